@@ -1,0 +1,568 @@
+Interface
+=========
+
+This document gives everything that is seen at the ports and registers of the two builds. Software and the testbenches are written from it. Types named here are in the shared package ``pyr_pkg``.
+
+Clock and resets
+----------------
+
+Every port is synchronous to ``clk`` (360 MHz). ``rst_n`` is the active-low asynchronous reset. It must be asserted together with the resets of the AXI interconnect, the memory and the antenna sources, as AXI requires. Its release is synchronized inside the block.
+
+The soft reset is bit ``SOFT_RESET`` of ``CTRL``. It clears the datapath while the register bus stays up. Both resets are described under `Resets`_.
+
+Ports
+-----
+
+MON1
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 56
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, OR of the enabled bits of ``IRQ_STATUS``
+   * - ``s_axis_ant0_tvalid``
+     - in
+     - 1
+     - antenna sample valid
+   * - ``s_axis_ant0_tready``
+     - out
+     - 1
+     - antenna sample ready
+   * - ``s_axis_ant0_tdata``
+     - in
+     - 32
+     - ``{Q, I}``, two's complement, 16 bits each, I in bits 15:0
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, see `Register bus`_
+   * - ``m_axis_rec_tvalid``
+     - out
+     - 1
+     - record beat valid
+   * - ``m_axis_rec_tready``
+     - in
+     - 1
+     - record beat ready
+   * - ``m_axis_rec_tdata``
+     - out
+     - 64
+     - record bytes, byte 0 of the beat in bits 7:0
+   * - ``m_axis_rec_tkeep``
+     - out
+     - 8
+     - always all ones, records are whole multiples of 16 bytes
+   * - ``m_axis_rec_tlast``
+     - out
+     - 1
+     - last beat of a record
+
+MON4
+~~~~
+
+MON4 has the ports of MON1 except the record stream, with four antenna inputs ``s_axis_ant0`` to ``s_axis_ant3`` and a 128-bit AXI4 write master ``m_axi_*`` (AW, W and B channels only).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 56
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``m_axi_awid``
+     - out
+     - 4
+     - always 0, so responses return in order
+   * - ``m_axi_awaddr``
+     - out
+     - 64
+     - byte address, 16-byte aligned
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - beats minus one, at most 15
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - always 4 (16 bytes)
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - always 4'b0011
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - always 0
+   * - ``m_axi_awvalid`` / ``m_axi_awready``
+     - out / in
+     - 1
+     - address handshake
+   * - ``m_axi_wdata``
+     - out
+     - 128
+     - write data
+   * - ``m_axi_wstrb``
+     - out
+     - 16
+     - always all ones
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - last beat of a burst
+   * - ``m_axi_wvalid`` / ``m_axi_wready``
+     - out / in
+     - 1
+     - data handshake
+   * - ``m_axi_bid``
+     - in
+     - 4
+     - ignored
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - OKAY, or an error (SLVERR, DECERR)
+   * - ``m_axi_bvalid`` / ``m_axi_bready``
+     - in / out
+     - 1
+     - response handshake
+
+No burst crosses a 4 KB boundary.
+
+Antenna inputs
+~~~~~~~~~~~~~~
+
+The antenna inputs share one handshake. A sample is taken from every antenna in the cycle in which every ``tvalid`` is high and ``tready`` is high, so the accepted counts of the antennas never differ. ``tready`` is the same signal on every antenna and does not depend on ``tvalid``. The block accepts 12.8 MS/s per antenna with ``tready`` held high after reset. Each accepted sample increments the 64-bit input sample count used for timestamps, starting from 0 after ``rst_n`` and after a soft reset.
+
+Register bus
+~~~~~~~~~~~~
+
+The AXI4-Lite slave has a 16-bit byte address (``s_axil_awaddr``, ``s_axil_araddr``), 32-bit data, ``wstrb`` and ``awprot``/``arprot`` (ignored). Accesses are 32-bit words. A write with a ``wstrb`` other than all ones writes only the enabled bytes of a plain register and is refused with SLVERR on the table areas. One read and one write are served at a time each, and a read and a write can be in progress together. The responses are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - response
+   * - mapped address
+     - OKAY
+   * - unmapped address, read or write
+     - DECERR, reads return 0, nothing changes
+   * - write to a table bank that is active or in use
+     - SLVERR, nothing changes
+   * - write to a read-only register or bit
+     - OKAY, ignored
+
+Register map
+------------
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5059_5258
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - [3:0] antennas, [4] combiner present, [5] DMA output (0: stream), [15:8] carriers (35)
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - [0] ``ENABLE``, [1] ``SOFT_RESET``, [4] ``TABLE_BANK`` (active table bank)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - [0] bank 0 idle, [1] bank 1 idle, [2] soft reset in progress, [3] active bank
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] ``DROP``, [1] ``LATE``, [2] ``CLIP``, [3] ``SUPPRESS``, [4] ``RING_FULL``, [5] ``DMA_ERROR``, [6] ``RECORD``
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - same bits as ``IRQ_STATUS``
+   * - 0x018
+     - ``DROP_COUNT``
+     - RC
+     - windows not captured because their region was busy
+   * - 0x01C
+     - ``LATE_COUNT``
+     - RC
+     - loop estimates that missed their strobe
+   * - 0x020
+     - ``CLIP_COUNT``
+     - RC
+     - windows with at least one clipped sample
+   * - 0x024
+     - ``SUPPRESS_COUNT``
+     - RC
+     - windows suppressed by a commit that moved the frame
+   * - 0x028
+     - ``RECORD_COUNT``
+     - RC
+     - records handed to the output
+   * - 0x040
+     - ``AGC``
+     - RW
+     - [7:0] target in 0.5 dB below full scale (reset 24), [11:8] largest step in gain codes per frame (reset 12), [12] enable (reset 1), [22:16] fixed gain code used while disabled (reset 0)
+   * - 0x044
+     - ``WINDOW``
+     - RW
+     - [4:0] symbols opened before the nominal slot start (reset 20), [15:8] window length in symbols, at most 188 (reset 188)
+   * - 0x048
+     - ``GUARD``
+     - RW
+     - [9:0] guard strobe point in quarter symbols of the slot (reset 616)
+   * - 0x04C
+     - ``SYNC``
+     - RW
+     - [7:0] no-burst ratio Q0.8 (reset 32), [15:8] ambiguity ratio Q0.8 (reset 192), [23:16] loop quality, minimum SNR in 0.25 dB (reset 24)
+   * - 0x050
+     - ``TIMING_LOOP``
+     - RW
+     - [3:0] gain shift (reset 2), [15:8] ramp limit in 1/256 sample per output sample (reset 4)
+   * - 0x054
+     - ``COMBINER``
+     - RW
+     - [15:0] forgetting factor Q0.16, 0 means 1.0 (reset 0xFD71, about 0.99)
+   * - 0x058
+     - ``SOFT``
+     - RW
+     - [7:0] soft-bit scale K (reset 16)
+
+RC counters saturate at 0xFFFF_FFFF and are cleared by a write of any value. A write to ``IRQ_STATUS`` clears the bits written as 1. A status bit that is set by hardware in the same cycle as software clears it stays set. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+
+``SOFT_RESET`` starts the soft reset when written with 1 and reads 1 until the datapath has drained and cleared. Writing 0 has no effect. ``ENABLE`` low stops new windows from opening. Windows already open finish and their jobs run to the end.
+
+The fields of ``AGC``, ``SYNC``, ``TIMING_LOOP``, ``COMBINER`` and ``SOFT`` take effect as written. ``WINDOW`` and ``GUARD`` are sampled per window when the window opens, and must only be changed while ``ENABLE`` is low. The window must open before the guard strobe that precedes it, so ``WINDOW[4:0]`` must be at least 3 when ``GUARD`` is 616.
+
+Ring registers (MON4)
+~~~~~~~~~~~~~~~~~~~~~
+
+Ring r (0 to 3) is at 0x080 + 0x20·r. In MON1 this range is unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - +0x00
+     - ``RING_BASE_LO``
+     - RW
+     - base address bits 31:0, bits 8:0 ignored (512-byte aligned)
+   * - +0x04
+     - ``RING_BASE_HI``
+     - RW
+     - base address bits 63:32
+   * - +0x08
+     - ``RING_CFG``
+     - RW
+     - [4:0] log2 of the slot count, 1 to 16, [31] enable
+   * - +0x0C
+     - ``RING_HEAD``
+     - RO
+     - [16:0] next slot the block will fill, counted modulo 2·slots
+   * - +0x10
+     - ``RING_TAIL``
+     - RW
+     - [16:0] next slot software will read, modulo 2·slots
+   * - +0x14
+     - ``RING_STATUS``
+     - RW
+     - [0] stopped by an error response (write 1 to clear), [1] full (RO)
+   * - +0x18
+     - ``RING_DROPS``
+     - RO
+     - records dropped on this ring and not yet reported in a descriptor
+
+Per-carrier registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Carrier c (0 to 34) is at 0x1000 + 0x40·c. The ``SET_*`` registers are the shadow set. A commit copies them into the active set at the carrier's next frame boundary as described under `Where requests meet`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - +0x00
+     - ``SET_CTRL``
+     - RW
+     - [0] enable, [13:8] channelizer bin, [17:16] ring, [23:20] frequency loop proportional shift, [27:24] integral shift
+   * - +0x04
+     - ``SET_NCO``
+     - RW
+     - NCO frequency word, 2^32 per channelizer sample (400 kHz)
+   * - +0x08
+     - ``SET_FRAME``
+     - RW
+     - [12:0] frame offset in quarter symbols (0 to 4999), [23:16] slot mask, bit s captures slot s
+   * - +0x0C
+     - ``SET_FN``
+     - RW
+     - [21:0] frame number, [31] load it at the commit
+   * - +0x10
+     - ``COMMIT``
+     - RW
+     - [0] write 1 to request a commit, reads 1 until it has been taken
+   * - +0x20
+     - ``ACT_CTRL``
+     - RO
+     - active copy of ``SET_CTRL``
+   * - +0x24
+     - ``ACT_NCO``
+     - RO
+     - active copy of ``SET_NCO``
+   * - +0x28
+     - ``ACT_FRAME``
+     - RO
+     - active copy of ``SET_FRAME``
+   * - +0x2C
+     - ``FRAME_NOW``
+     - RO
+     - [21:0] current frame number, [26:24] current slot
+   * - +0x30
+     - ``NCO_NOW``
+     - RO
+     - NCO frequency word in force, loop correction included
+
+All per-carrier registers reset to 0, so every carrier is disabled after reset.
+
+Burst tables
+~~~~~~~~~~~~
+
+Table bank b (0 or 1) is at 0x8000 + 0x4000·b. Software writes the bank that is not active, then selects it with ``CTRL.TABLE_BANK``. A window latches the active bank when it opens, and its job reads that bank until its record is done. A bank is in use while it is active or any job in flight holds it. ``STATUS`` shows it idle otherwise. A write to a bank in use returns SLVERR and changes nothing. Reads are always allowed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - offset
+     - name
+     - fields
+   * - +0x0000 + 4·t
+     - ``MIDAMBLE[t]``
+     - [25:0] training sequence t (0 to 7). Bit k is symbol k, with bit value v giving symbol 1 − 2v.
+   * - +0x0040 + 4·f
+     - ``LAYOUT[f]``
+     - [7:0] burst symbol index. f = 0: first data symbol of the left half, 1: its length, 2: first training symbol, 3: first data symbol of the right half, 4: its length, 5: burst length.
+   * - +0x0080 + 4·p
+     - ``LABEL[p]``
+     - [2:0] bits of 8PSK point p, the point at angle 2πp/8. Bit 2 is sent first.
+   * - +0x00C0
+     - ``NUM_TAPS``
+     - [2:0] channel taps L, 1 to 7
+   * - +0x2000 + 4·((8t + k)·32 + n)
+     - ``PINV[t][k][n]``
+     - [15:0] pseudo-inverse entry, signed Q1.15. Tap k (0 to L − 1) of the LS estimate is the sum over n (0 to 26 − L) of ``PINV[t][k][n]`` times the derotated sample at training symbol L − 1 + n.
+
+Prototype filter
+~~~~~~~~~~~~~~~~
+
+The 768 prototype coefficients are at 0x2000 + 4·k (k = 0 to 767), signed 18-bit in bits 17:0. They take effect as written, so software writes them while ``ENABLE`` is low or accepts the glitch. Reads return the written value.
+
+Record format
+-------------
+
+A record is a 64-byte header followed by one byte per soft bit, padded with zero bytes to a multiple of 16. A soft byte holds the 6-bit soft value sign-extended to 8 bits, positive for a bit of 0. The soft bits follow the burst order of the layout's data fields, left half first, and within a symbol the first-sent bit first. A no-burst record has no soft bits. The largest record is 64 + 352 bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 20 64
+
+   * - byte
+     - size
+     - field
+     - meaning
+   * - 0
+     - 2
+     - length
+     - whole record in bytes
+   * - 2
+     - 1
+     - version
+     - 1
+   * - 3
+     - 1
+     - carrier
+     - 0 to 34
+   * - 4
+     - 4
+     - frame
+     - frame number, bits 21:0
+   * - 8
+     - 1
+     - slot
+     - 0 to 7
+   * - 9
+     - 1
+     - num_taps
+     - L used by the channel estimate
+   * - 10
+     - 1
+     - tsc_modulation
+     - [2:0] detected TSC, [4] 1 for 8PSK, [6:5] ring
+   * - 11
+     - 1
+     - flags
+     - [0] no burst, [1] ambiguous, [2] clipped, [3] settings changed, [4] loops updated, [5] low quality
+   * - 12
+     - 1
+     - gain
+     - AGC gain code applied, 0.5 dB per step
+   * - 13
+     - 1
+     - training_errors
+     - training symbols sliced wrong
+   * - 14
+     - 2
+     - clip_count
+     - clipped samples in the slot
+   * - 16
+     - 4
+     - sequence
+     - per-carrier record count since reset, from 0
+   * - 20
+     - 8
+     - timestamp
+     - input sample count of the first window sample
+   * - 28
+     - 4
+     - nco_freq
+     - NCO word in force for the slot
+   * - 32
+     - 4
+     - freq_error
+     - burst frequency estimate, NCO word units, signed
+   * - 36
+     - 2
+     - timing
+     - burst position against nominal, 1/256 sample at 2 samples per symbol, signed
+   * - 38
+     - 2
+     - snr
+     - 1/64 dB, signed
+   * - 40
+     - 2
+     - cir
+     - carrier to interference, 1/64 dB, signed
+   * - 42
+     - 2
+     - evm
+     - 1/64 dB, signed
+   * - 44
+     - 2
+     - power
+     - input-referred slot power, 1/64 dB relative to full scale, signed
+   * - 46
+     - 2
+     - noise
+     - noise floor, 1/64 dB relative to full scale, signed
+   * - 48
+     - 2
+     - soft_bits
+     - number of soft bits that follow
+   * - 50
+     - 14
+     - reserved
+     - 0
+
+Every captured window yields exactly one record, and the records of one carrier leave in the order of their slots. Records of different carriers leave in order of window close, ties broken by carrier number.
+
+DMA rings (MON4)
+----------------
+
+Each carrier sends its records to the ring in its ``ring`` field. A ring is a contiguous region of 2^k slots of 512 bytes at ``RING_BASE``. Bytes 0 to 15 of a slot hold the descriptor, and the record starts at byte 16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - byte
+     - field
+     - meaning
+   * - 0
+     - sequence
+     - [31:0] ring sequence number of the descriptor, from 1 after reset
+   * - 4
+     - length
+     - [15:0] record length in bytes
+   * - 6
+     - flags
+     - [0] valid, always 1
+   * - 8
+     - overruns
+     - records dropped on this ring before this one and not reported before
+   * - 12
+     - reserved
+     - 0
+
+The record body is written first. The descriptor is written only after every body write has returned OKAY, so software polls the descriptor's sequence field. The head advances, and the overrun count is cleared, only when the descriptor write returns OKAY.
+
+- A ring is full when head and tail differ by the slot count. A record for a full ring is dropped and counted, and ``RING_FULL`` is raised. The count goes into the next descriptor written on that ring.
+- An error response on any write of a record stops its ring and raises ``DMA_ERROR``. The slot is not advanced, and the record is counted as dropped. Until software clears the stop, the ring's records are dropped and counted without stalling other rings. The next record after the clear reuses the same slot and carries the count.
+- A ring that is not enabled drops and counts its records in the same way.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - reset
+     - state after release
+     - first access after release
+   * - ``rst_n``
+     - Every register at its reset value, all work discarded, all counters 0, every carrier disabled. While asserted and until the synchronized release, every VALID and READY output is low.
+     - A register read in the first cycle after the synchronized release is accepted and returns the reset value. An antenna sample offered then is accepted. Nothing is output.
+   * - soft reset
+     - Registers, tables, ring heads, tails and overrun counts kept. Inputs stop accepting at once. The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Then the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
+     - Register accesses are served throughout. An antenna sample offered in the first cycle after ``SOFT_RESET`` reads 0 is accepted.
+
+Where requests meet
+-------------------
+
+- **Commit at the frame boundary.** The commit is decided once, when the slot 0 window of the next frame opens (or, for a slot 0 that is masked or disabled, at the time it would open). A ``COMMIT`` written after that point waits for the next frame. The window of the last slot of the old frame keeps the old set, and the front-end settings switch at the guard strobe before the boundary.
+- **Bank switch with jobs in flight.** Windows opened before the switch keep the old bank until their records are done. The old bank stays in use, and a write to it returns SLVERR, until the last of those records is done.
+- **Write and read of one field in the same cycle.** The read returns the value before the write.
+- **Hardware set and software clear of one status bit in the same cycle.** The bit stays set.
+- **Counter increment and clear in the same cycle.** The counter reads 1 after them.
+- **Soft reset during a record.** The record being sent on the stream is finished, including ``tlast``. Records not yet started are discarded without output.
+- **Two releases of burst memory in the same cycle** (sync for a no-burst job and the loader for another job) are both taken.

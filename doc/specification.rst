@@ -1,0 +1,163 @@
+Pyrolusite-RX specification
+===========================
+
+Pyrolusite-RX is a four-antenna, 35-carrier GSM-R monitoring receiver on one 360 MHz clock. It takes phase-coherent 12.8 MS/s antenna streams, splits them into 35 carriers, and turns every captured normal burst (GMSK or 3π/8-rotated 8PSK) into one record of soft bits and measurements. The ports, registers and record format are in the interface document. This document describes how the block works inside, unit by unit, and the rules that the units follow between them.
+
+.. code-block:: text
+
+   ant0..3 -> channelizer -> NCO -> resampler -> scheduler / burst memory --job--> sync -> channel estimator
+   AXIS       PFB, FFT, AGC         Farrow 2 sps   frame model, windows                           |
+                  ^ gain      ^ freq loop  ^ timing loop      |                                   v
+                  +-----------+------------+---- guard strobes              selector (MON1) or combiner (MON4)
+                                                                                                  |
+   AXI4-Lite -> registers, shadow sets, tables, irq        prefilter -> equalizer -> demapper -> stream (MON1) or DMA (MON4)
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - antennas
+     - combining
+     - output
+   * - MON4
+     - 4
+     - inverse QR-RLS, 4 antennas x 2 taps at T/2
+     - 128-bit AXI4 DMA master to descriptor rings
+   * - MON1
+     - 1
+     - none, the stronger T/2 phase is selected
+     - 64-bit AXI4-Stream
+
+One core, ``pyr_rx_core``, is parameterized by antenna count, combiner and output. ``pyr_mon1_top`` and ``pyr_mon4_top`` wrap it with the final port lists.
+
+Rates
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - rate
+     - cycles at 360 MHz
+   * - antenna sample, per antenna
+     - 12.8 MS/s
+     - 28.125
+   * - channelizer frame (32 new samples)
+     - 400 k/s
+     - 900
+   * - carrier word (35 carriers, all antennas in one word)
+     - 14 M/s
+     - 25.7
+   * - resampled word, 2 samples per symbol
+     - 18.96 M/s
+     - 19.0
+   * - symbol
+     - 270.833 k/s
+     - 1,329
+   * - slot, 156.25 symbols
+     - 1,733 /s
+     - 207,692
+   * - bursts, 280 per TDMA frame
+     - 60,667 /s
+     - 5,934
+   * - every back-end stage per burst, worst case
+     -
+     - 4,000 at most
+   * - equalizer per 8PSK burst
+     -
+     - 3,000 at most
+
+Unit interfaces
+---------------
+
+The units follow a small set of rules at their boundaries, so that they can be built and tested apart. Signals are named source_destination_meaning, for example ``sched_sync_job_valid``.
+
+Front-end streams
+~~~~~~~~~~~~~~~~~
+
+The channelizer, NCO and resampler pass ``carrier_word_t`` words with a valid and no ready. A receiver takes every valid word. Every antenna of a carrier is in the same word, and antennas a build does not have are zero. Words of one carrier keep their order. The channelizer sends the 35 carriers of a filter bank frame in carrier order, so a receiver sees at most one word per cycle and on average one word every 25.7 cycles.
+
+Guard strobes
+~~~~~~~~~~~~~
+
+The scheduler keeps each carrier's frame model and sends a ``guard_strobe_t`` (valid only) to each front-end unit once per slot. The strobe names the slot that starts after it and carries the gain for that slot. The strobe for the channelizer is sent when the frame model passes quarter symbol ``GUARD − LeadChanQsym`` of the ending slot, the one for the NCO at ``GUARD − LeadNcoQsym`` and the one for the resampler at ``GUARD − LeadResampQsym``, so that each change reaches the resampler output at the guard point. A unit applies a strobe from the next word of that carrier that it emits. ``boundary`` is set on the strobe before slot 0, where the front-end settings of the carrier (bin, NCO word) are taken from the active set.
+
+Loop estimates
+~~~~~~~~~~~~~~
+
+The channel estimator sends ``freq_estimate_t`` to the NCO, and sync sends ``timing_estimate_t`` to the resampler, each as a one-cycle valid. Only bursts that should steer the loops send an estimate (not no-burst, not ambiguous, not low quality). The estimate of burst (f, s) is applied at the strobe that starts slot s + 2, which is the strobe ending slot s + 1. An estimate that arrives after that strobe has passed is dropped, and the unit pulses ``nco_regs_late`` or ``resamp_regs_late``.
+
+Burst memory reads
+~~~~~~~~~~~~~~~~~~
+
+The burst memory has three read clients: sync, the channel estimator and the loader (selector or combiner). A client sends ``bmem_read_t`` requests over valid/ready, and receives ``ant_iq_t`` words with a valid, in request order, a fixed number of cycles after acceptance. A client never refuses a response. The memory gives its writer priority, so a request can wait.
+
+Release tokens
+~~~~~~~~~~~~~~
+
+A region (buffer, carrier) is busy from window close until its token returns. Sync returns it for a no-burst job, and the loader returns it for every other job once it has loaded the burst. Each return is a one-cycle valid with a ``region_t``. The two can come in the same cycle, and both are taken.
+
+Job chain
+~~~~~~~~~
+
+Jobs flow over valid/ready, one job per transfer, in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - payload
+   * - scheduler
+     - sync
+     - ``job_desc_t``
+   * - sync
+     - channel estimator
+     - ``job_desc_t``, ``sync_result_t``
+   * - channel estimator
+     - selector or combiner
+     - ``job_desc_t``, ``sync_result_t``, ``chan_result_t``
+   * - selector or combiner
+     - prefilter
+     - ``job_desc_t``, ``sync_result_t``, ``burst_meas_t``, ``comb_result_t``, and the burst buffer
+   * - prefilter
+     - equalizer
+     - ``job_desc_t``, ``sync_result_t``, ``burst_meas_t``, ``pre_result_t``, and the burst buffer
+   * - equalizer
+     - demapper
+     - ``job_desc_t``, ``sync_result_t``, ``burst_meas_t``, then ``eq_symbol_t`` per symbol
+   * - demapper
+     - output
+     - ``rec_word_t`` words, header first, ``last`` on the final word
+
+A no-burst job passes every stage without processing and still yields a record.
+
+Ping-pong buffers
+~~~~~~~~~~~~~~~~~
+
+Burst data passes to the selector or combiner, the prefilter and the equalizer through a two-bank buffer owned by the receiving stage. The receiver shows ``*_free`` high while a bank is free for filling. The sender writes that bank through ``*_wr_en``, ``*_wr_addr`` and ``*_wr_data``, and then transfers the job. The transfer marks the bank full, and the receiver works on full banks in order. A bank becomes free again when the receiver has finished with it. The sender must not write while ``*_free`` is low.
+
+Tables and settings
+~~~~~~~~~~~~~~~~~~~
+
+The register block holds the two table banks. Midambles, layout, labels and L of both banks are flat outputs. The pseudo-inverse is read through a port with one cycle of latency. The per-carrier active settings are outputs (``carrier_settings_t`` per carrier), as is ``global_config_t``. The prototype coefficients are held in the channelizer, which the register block writes through a write port.
+
+The scheduler decides each commit when the slot 0 window of a carrier opens, takes the shadow set directly at that point, and pulses ``sched_regs_commit_take`` with the carrier, which copies the shadow set into the active set and clears ``COMMIT``. A window pulses ``sched_regs_bank_acquire`` with its bank when it opens, and the demapper pulses ``demap_regs_bank_release`` when that job's record is done.
+
+Soft reset
+~~~~~~~~~~
+
+The register block raises ``regs_dp_drain`` when ``SOFT_RESET`` is written. The antenna inputs stop accepting, the scheduler opens no window, and the output finishes a record it has started and then raises ``out_regs_idle``. The register block then holds ``regs_dp_clear`` high for two cycles. Every datapath unit treats it as a synchronous reset of its control state. After that, ``regs_dp_drain`` falls and ``SOFT_RESET`` reads 0.
+
+Events
+~~~~~~
+
+Counters and interrupts are fed by one-cycle pulses: ``sched_regs_drop``, ``sched_regs_clip``, ``sched_regs_suppress``, ``nco_regs_late``, ``resamp_regs_late`` and ``demap_regs_record``, and from the DMA ``dma_regs_ring_full`` and ``dma_regs_error``.
+
+Units
+-----
+
+Each unit has its own section.
