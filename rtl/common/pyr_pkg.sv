@@ -92,6 +92,7 @@ package pyr_pkg;
   // One carrier sample for every antenna. Unused antennas of a build are zero.
   typedef struct packed {
     logic [CarrierW-1:0] carrier;
+    logic                clipped;  // a sample of this word saturated in the AGC
     ant_iq_t             sample;
   } carrier_word_t;
 
@@ -173,6 +174,8 @@ package pyr_pkg;
     logic [WinAddrW-1:0]     length;  // samples in the window
     logic [WinAddrW-1:0]     nominal;  // window sample of the nominal burst start
     logic                    half_sample;  // slot start rounded down by half a sample
+    logic [WinAddrW-1:0]     guard_open;  // window sample of the strobe that starts the slot
+    logic [WinAddrW-1:0]     guard_close;  // window sample of the strobe that ends the slot
     logic [TimestampW-1:0]   timestamp;  // input sample count of the first window sample
     logic [GainW-1:0]        gain;  // applied between the slot's guard strobes
     logic [ClipW-1:0]        clip_count;
