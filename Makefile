@@ -5,10 +5,18 @@ ROOT        := $(abspath .)
 BUILD       ?= $(ROOT)/build
 PYTHON      ?= python3
 VERILATOR   ?= verilator
+SLANG       ?= slang
 SEED        ?= 1
 JOBS        ?= $(shell nproc)
+TEST_TIMEOUT ?= 900
 
-export ROOT BUILD PYTHON VERILATOR SEED
+.DEFAULT_GOAL := help
+
+# Simulation models of the ASAP7 memory macros are recognised by their module
+# names. Synthesis and elaboration keep them out and take the macros as black boxes.
+MACRO_PATTERN := fake(ram7?|regfile)_[0-9]+x[0-9]+
+
+export ROOT BUILD PYTHON VERILATOR SLANG SEED JOBS TEST_TIMEOUT MACRO_PATTERN
 
 # SIMULATION FLAGS
 VL_TEST_FLAGS = --binary --timing --assert -O2 -j 2 \
@@ -17,8 +25,39 @@ VL_TEST_FLAGS = --binary --timing --assert -O2 -j 2 \
 VL_RUN_FLAGS  = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 export VL_TEST_FLAGS VL_RUN_FLAGS
 
+# LINT FLAGS
+# Every Verilator waiver sits in rtl/lint_waivers.vlt with its reason.
+VL_LINT_FLAGS = --lint-only -Wall $(ROOT)/rtl/lint_waivers.vlt
+
+# slang runs with every warning as an error, less these groups:
+#  case-redundant-default: we keep a default arm in unique case statements so
+#    that synthesis returns an unused state code to a legal state.
+#  sign-compare: loop indices and sized casts of int localparams compare with
+#    unsigned operands everywhere, and Verilator's WIDTH checks cover the widths.
+#  unused-but-set-variable: deliberately unused bits are collected in signals
+#    named unused_*, the form Verilator's UNUSED check accepts.
+SLANG_FLAGS = -Weverything -Werror --error-limit 0 \
+  -Wno-case-redundant-default \
+  -Wno-sign-compare \
+  -Wno-unused-but-set-variable
+export VL_LINT_FLAGS SLANG_FLAGS
+
+# CHECKED DESIGNS
+# lint and elab run on every shipped build whose file list exists and on every
+# registered unit. A unit registers itself from its dv/unit/<unit>/unit.mk with
+#   LINT_UNITS += name:top:list.f,list.f
+# where the file lists are paths from the repository root, separated by commas
+# (for example nco:pyr_nco:rtl/common/common.f,rtl/nco/rtl.f,rtl/nco/chk.f).
+# elab reads the same lists less any chk.f, since checkers are not synthesized.
+BUILDS     := mon1:pyr_mon1_top:rtl/mon1.f mon4:pyr_mon4_top:rtl/mon4.f
+LINT_UNITS :=
 TEST_TARGETS :=
-LINT_TARGETS :=
+
+comma := ,
+check_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(CHECK_ENTRIES))))
+check_top   = $(call check_field,$(1),2)
+check_lists = $(subst $(comma), ,$(call check_field,$(1),3))
+check_rtl_lists = $(filter-out %/chk.f chk.f,$(call check_lists,$(1)))
 
 # vl_test: name, top module, file lists, run arguments, prerequisite targets
 define vl_test
@@ -28,15 +67,65 @@ test-$(1): $(5)
 TEST_TARGETS += test-$(1)
 endef
 
+# Team tool steps (elab, synth, the second simulator) come first, so that the
+# unit and top-level makefiles can use their functions.
+-include tools/tools.mk
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include $(wildcard dv/top/top.mk)
--include tools/tools.mk
 
-.PHONY: test test-all clean
+CHECK_ENTRIES = $(LINT_UNITS) \
+  $(foreach b,$(BUILDS),$(if $(wildcard $(word 3,$(subst :, ,$(b)))),$(b)))
+CHECK_NAMES = $(foreach e,$(CHECK_ENTRIES),$(word 1,$(subst :, ,$(e))))
+
+.PHONY: help test lint mutants ci clean list
+
+help:
+	@echo "make lint      Verilator and slang on the builds and registered units"
+	@echo "make elab      synthesis in lint mode: latches, loops, drivers"
+	@echo "make test      every registered unit and top-level test"
+	@echo "make test-X    one test"
+	@echo "make mutants   mutant runs of the active units"
+	@echo "make ci        lint, elab, test and mutants, as CI runs them"
+	@echo "make synth     synthesis of SYNTH_TOP from SYNTH_FLIST (default MON1)"
+	@echo "make list      registered tests and checked designs"
+
+list:
+	@echo "tests: $(TEST_TARGETS:test-%=%)"
+	@echo "checked designs: $(CHECK_NAMES)"
+
+# TESTS
 test:
 	@rm -rf $(BUILD)/results
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_TARGETS) || true
+	@$(if $(TEST_TARGETS),$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_TARGETS) || true,echo "no tests are registered")
 	@$(ROOT)/dv/scripts/summary.sh $(TEST_TARGETS:test-%=%)
+
+# LINT
+lint:
+	@rm -rf $(BUILD)/lint/results
+	@$(if $(CHECK_NAMES),$(MAKE) --no-print-directory -k -j$(JOBS) $(CHECK_NAMES:%=lint-%) || true,echo "lint: no build list and no registered unit")
+	@RESULTS_DIR=$(BUILD)/lint/results KNOWN_FAILURES=/dev/null SUMMARY_LABEL=lint \
+	  $(ROOT)/dv/scripts/summary.sh $(CHECK_NAMES)
+
+lint-%:
+	@$(ROOT)/dv/scripts/lint.sh $* "$(call check_top,$*)" "$(call check_lists,$*)"
+
+# MUTANTS
+mutants:
+	@$(ROOT)/dv/mutants/run.sh
+
+# CI
+# Every stage runs even if an earlier one fails; the run fails if any did.
+CI_STAGES := lint elab test mutants
+ci:
+	@rm -rf $(BUILD)/ci
+	@mkdir -p $(BUILD)/ci
+	@for stage in $(CI_STAGES); do \
+	  echo "=== $$stage"; \
+	  if $(MAKE) --no-print-directory $$stage MUTANT_BASELINE=reuse 2>&1 | tee $(BUILD)/ci/$$stage.log; \
+	  then echo "$$stage passed" >> $(BUILD)/ci/status; \
+	  else echo "$$stage FAILED" >> $(BUILD)/ci/status; fi; \
+	done
+	@$(ROOT)/dv/scripts/ci_summary.sh $(CI_STAGES)
 
 clean:
 	rm -rf $(BUILD)

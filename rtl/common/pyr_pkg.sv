@@ -45,7 +45,7 @@ package pyr_pkg;
   localparam int unsigned MaxTaps = 7;
   localparam int unsigned TapsW = 3;
   localparam int unsigned PinvW = 16;  // pseudo-inverse entry, signed Q1.15
-  localparam int unsigned PinvAddrW = 13;  // {bank, tsc, tap, index}
+  localparam int unsigned PinvAddrW = 12;  // {bank, tsc[2:0], tap[2:0], index[4:0]}
   localparam int unsigned BurstSymbols = 148;
   localparam int unsigned SymW = 8;  // symbol index in a burst
   localparam int unsigned MaxDataSymbols = 116;
