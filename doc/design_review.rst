@@ -1,0 +1,94 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second review of the plan added the cases R2-1 to R2-6. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it. Where the covering test is not yet written, the test plan lists it and the known-issues list says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - Timing taken from a channel-wide energy window lands anywhere on the 4 to 5 symbol plateau of a single-path burst, so only about 1 burst in 5 to 11 is within half a sample at Eb/N0 3 dB.
+     - high
+     - The window metric picks only the rotation, TSC and LS placement. Timing is the strongest single-lag energy inside that window, refined by a parabolic fit.
+     - Sync testbench rate test at Eb/N0 3 dB, 1 and 4 antennas, single path and multipath.
+   * - DR-2
+     - A combiner trained on 20 midamble snapshots for 8 weights stays about 2 dB from the Wiener solution, and the decision-directed halves reach 0.5 dB only near their ends.
+     - high
+     - One recursion per burst (training, right half forward, left half backward), then the whole burst is recombined with the final weights.
+     - Combiner testbench on the two-wave case at SNR 10 and 20 dB.
+   * - DR-3
+     - Loop updates applied when the back end finishes give a loop delay that depends on the carrier's place in the queue, so the loops oscillate and the model cannot follow them.
+     - high
+     - The estimates of burst s are applied at the guard strobe that ends slot s + 1. A late estimate is dropped and counted.
+     - NCO and resampler unit tests (strobe placement, late count), top-level test with aligned carriers and ±1 kHz.
+   * - DR-4
+     - AGC gain stepping on block boundaries lands inside bursts, and the record's single gain is then wrong.
+     - high
+     - Gain per (carrier, slot), switched only at the guard strobe, carried in the descriptor.
+     - Channelizer and scheduler unit tests, top-level test with an empty slot before a saturated one.
+   * - DR-5
+     - A no-burst job never frees its region, so every later slot of that parity on the carrier drops. No-burst and ambiguous jobs also steered the loops.
+     - high
+     - A release token in the descriptor, returned at sync for a no-burst job and at the loader otherwise. Loop estimates are sent only for good bursts.
+     - Scheduler unit test with empty slots on every carrier, release-once property, sync unit test.
+   * - DR-6
+     - A commit at the frame boundary meets two open windows, so a record gets the wrong settings or frame number, and a frame-offset change duplicates or truncates a window.
+     - high
+     - Each window latches its settings, bank and frame number when it opens and finishes on them. A realigning commit suppresses and counts windows on still-open regions and never captures a (frame, slot) twice.
+     - Scheduler unit test with commits and ±100 quarter-symbol moves under traffic.
+   * - DR-7
+     - A reset in mid-transfer leaves a DMA burst half written, a register write without response, a stream record without ``tlast``, or the antennas out of step.
+     - high
+     - ``rst_n`` is asserted with the interconnect and sources. The soft reset drains the ports before clearing the datapath. The antenna inputs share one handshake.
+     - Channelizer, register block and output unit tests, top-level reset tests.
+   * - DR-8
+     - A DMA error on one ring stalls the whole output or loses records uncounted, and a full ring with writes in flight puts the overrun count on the wrong record.
+     - medium
+     - A stopped ring never stalls the output. Its records are dropped and counted until software clears the error. The count is latched when a slot is allocated.
+     - DMA unit test (not yet built).
+   * - DR-9
+     - A 175-symbol window misses the prefilter's span for a burst at the +8-symbol edge.
+     - medium
+     - Windows of up to 188 symbols. Every back-end stage takes at most 4,000 cycles per burst.
+     - Sync edge tests, cycle counts in each stage's testbench.
+   * - DR-10
+     - Reading all history banks for 256 of every 900 cycles leaves about 36 input samples per frame nowhere to go.
+     - medium
+     - A per-antenna input FIFO of one frame drained in idle cycles, and 13 history blocks.
+     - Channelizer unit test with ``tvalid`` every 28 cycles and ``tready`` never low.
+   * - R2-1
+     - The combiner trains on one raw antenna's channel, which carries the interferer's projection onto the training columns, so trained C/I is about 9 dB and the SINR misses the target by nearly 3 dB.
+     - high
+     - The reference channel is taken from the antenna channels after whitening with the estimator's covariance. To be confirmed in the double-precision model before the combiner RTL.
+     - Model check of the two-wave case, then the combiner testbench (not yet built).
+   * - R2-2
+     - With the strobe at quarter symbol 600, a gain raised for an empty next slot lands on the last samples of a burst with 5 symbols of delay spread.
+     - high
+     - The default strobe point is quarter symbol 616. The descriptor carries the window positions of both strobes, and the loader zeroes samples outside them.
+     - Scheduler unit test for the strobe point, top-level test with a strong slot before an empty one.
+   * - R2-3
+     - A DMA error or soft reset between the writes of one record leaves a ring slot without a descriptor, and software waits on it.
+     - high
+     - The head advances and the overrun count clears only when the descriptor write returns OKAY. The unfinished slot is reused. Head and count survive the soft reset.
+     - Rule in the interface document. DMA unit test (not yet built).
+   * - R2-4
+     - The 33 correlation lags end at +8 symbols, so a late burst whose main tap comes 5 symbols after a weak leading tap is never correlated on its main path.
+     - high
+     - 46 lags, so every one of the 33 window starts has a full 14-lag window, and the strongest lag is searched over all of them.
+     - Sync unit test with a late burst and a weak leading tap.
+   * - R2-5
+     - A commit written between the slot 0 window opening and the boundary strobe gives the new front-end settings to a window that latched the old set.
+     - medium
+     - The commit is decided once, when the slot 0 window opens. A later request waits for the next frame.
+     - Scheduler unit test with a commit in that gap.
+   * - R2-6
+     - Power and clip count taken over the whole window include the neighbouring slots at their own gains, and the NCO word is sampled at the wrong time.
+     - medium
+     - Power and clips are measured between the slot's two guard strobes. The gain and NCO word in force there are latched into the descriptor.
+     - Scheduler unit test, top-level test with alternating slot levels.

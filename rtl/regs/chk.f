@@ -1,0 +1,1 @@
+rtl/regs/pyr_regs_chk.sv

@@ -1,0 +1,84 @@
+// Bound assertions for the register block.
+module pyr_regs_chk
+  import pyr_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+    input logic        regs_dp_drain,
+    input logic        regs_dp_clear,
+    input logic        irq
+);
+
+  // RESPONSE CHANNELS HOLD UNTIL TAKEN
+  property p_hold_b;
+    @(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+        s_axil_bresp
+    );
+  endproperty
+  a_hold_b :
+  assert property (p_hold_b);
+
+  property p_hold_r;
+    @(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+        s_axil_rdata
+    ) && $stable(
+        s_axil_rresp
+    );
+  endproperty
+  a_hold_r :
+  assert property (p_hold_r);
+
+  // NO RESPONSE WITHOUT A REQUEST
+  int unsigned writes_open;
+  int unsigned reads_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_open <= 0;
+      reads_open  <= 0;
+    end else begin
+      writes_open <= writes_open + 32'(s_axil_awvalid && s_axil_awready)
+                   - 32'(s_axil_bvalid && s_axil_bready);
+      reads_open  <= reads_open + 32'(s_axil_arvalid && s_axil_arready)
+                   - 32'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  a_b_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> writes_open > 0);
+  a_r_after_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> reads_open > 0);
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 1);
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 1);
+
+  // SOFT RESET ORDER
+  a_clear_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_dp_clear |-> regs_dp_drain);
+
+  // QUIET IN RESET
+  a_reset_quiet :
+  assert property (@(posedge clk)
+                                   !rst_n |-> !s_axil_awready && !s_axil_wready
+                                              && !s_axil_arready && !s_axil_bvalid
+                                              && !s_axil_rvalid);
+
+endmodule
+
+bind pyr_regs pyr_regs_chk u_pyr_regs_chk (.*);

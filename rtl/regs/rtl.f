@@ -1,0 +1,3 @@
+rtl/regs/pyr_regs_carriers.sv
+rtl/regs/pyr_regs_tables.sv
+rtl/regs/pyr_regs.sv
