@@ -25,21 +25,41 @@ VL_TEST_FLAGS = --binary --timing --assert -O2 -j 2 \
 VL_RUN_FLAGS  = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 export VL_TEST_FLAGS VL_RUN_FLAGS
 
+# The compiler cache serves the mutant builds most, since each mutant copy
+# recompiles the same runtime and unchanged modules.
+OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
+OBJCACHE   := $(OBJCACHE)
+CCACHE_DIR ?= $(BUILD)/ccache
+export OBJCACHE CCACHE_DIR
+
 # LINT FLAGS
 # Every Verilator waiver sits in rtl/lint_waivers.vlt with its reason.
 VL_LINT_FLAGS = --lint-only -Wall $(ROOT)/rtl/lint_waivers.vlt
 
 # slang runs with every warning as an error, less these groups:
-#  case-redundant-default: we keep a default arm in unique case statements so
-#    that synthesis returns an unused state code to a legal state.
-#  sign-compare: loop indices and sized casts of int localparams compare with
-#    unsigned operands everywhere, and Verilator's WIDTH checks cover the widths.
+#  case-redundant-default, case-enum-explicit: we keep a default arm in case
+#    statements so that synthesis returns an unused state code to a legal
+#    state, and that arm stands for the enum values a case does not name.
+#  sign-compare, sign-conversion, arith-op-mismatch: parameter arithmetic mixes
+#    int, int unsigned and the integer that $clog2 returns on nearly every line,
+#    and loop indices compare with unsigned bounds. Verilator's WIDTH checks
+#    still cover the widths of signal arithmetic.
 #  unused-but-set-variable: deliberately unused bits are collected in signals
 #    named unused_*, the form Verilator's UNUSED check accepts.
+#  unused-package-parameter, unused-package-typedef: the shared package serves
+#    every unit, and one unit uses only part of it.
+#  unused-def: a unit is linted with the whole common list, of which it
+#    instantiates only some modules.
 SLANG_FLAGS = -Weverything -Werror --error-limit 0 \
   -Wno-case-redundant-default \
+  -Wno-case-enum-explicit \
   -Wno-sign-compare \
-  -Wno-unused-but-set-variable
+  -Wno-sign-conversion \
+  -Wno-arith-op-mismatch \
+  -Wno-unused-but-set-variable \
+  -Wno-unused-package-parameter \
+  -Wno-unused-package-typedef \
+  -Wno-unused-def
 export VL_LINT_FLAGS SLANG_FLAGS
 
 # CHECKED DESIGNS
@@ -48,7 +68,8 @@ export VL_LINT_FLAGS SLANG_FLAGS
 #   LINT_UNITS += name:top:list.f,list.f
 # where the file lists are paths from the repository root, separated by commas
 # (for example nco:pyr_nco:rtl/common/common.f,rtl/nco/rtl.f,rtl/nco/chk.f).
-# elab reads the same lists less any chk.f, since checkers are not synthesized.
+# elab reads the same lists less any chk.f (checkers) and sim.f (simulation
+# models), and takes every macro model found under rtl/ as a black box.
 BUILDS     := mon1:pyr_mon1_top:rtl/mon1.f mon4:pyr_mon4_top:rtl/mon4.f
 LINT_UNITS :=
 TEST_TARGETS :=
@@ -57,7 +78,7 @@ comma := ,
 check_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(CHECK_ENTRIES))))
 check_top   = $(call check_field,$(1),2)
 check_lists = $(subst $(comma), ,$(call check_field,$(1),3))
-check_rtl_lists = $(filter-out %/chk.f chk.f,$(call check_lists,$(1)))
+check_rtl_lists = $(filter-out %/chk.f chk.f %/sim.f sim.f,$(call check_lists,$(1)))
 
 # vl_test: name, top module, file lists, run arguments, prerequisite targets
 define vl_test

@@ -1,0 +1,95 @@
+Running the checks
+------------------
+
+Every check starts from the Makefile at the repository root and writes only below ``build/``. The tools behind synthesis and the second simulator are described in ``tools/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+     - Results
+   * - ``make lint``
+     - Verilator ``--lint-only -Wall`` and slang on each shipped build and each registered unit
+     - ``build/lint/<name>/``
+   * - ``make elab``
+     - synthesis in lint mode on the same designs, refusing latches, logic loops, and undriven or multiply driven nets
+     - ``build/elab/<name>/``
+   * - ``make test``
+     - every registered unit and top-level test, in parallel
+     - ``build/tests/<test>/``
+   * - ``make test-<test>``
+     - one test
+     - ``build/tests/<test>/``
+   * - ``make mutants``
+     - the mutant rows of the active units
+     - ``build/mutants/report.txt``
+   * - ``make ci``
+     - ``lint``, ``elab``, ``test`` and ``mutants``, each run even if an earlier one fails
+     - ``build/ci/``
+   * - ``make synth``
+     - synthesis of ``SYNTH_TOP`` from ``SYNTH_FLIST`` (MON1 by default) at the slow corner and 360 MHz
+     - ``build/synth/``
+
+CI runs ``.ci/run``. It installs its Debian packages, checks that every tool it needs is present, runs ``make ci`` on all cores and ends with one line ``N passed, N failed``, the sum over all four stages. It fails if any stage fails. Each stage prints its own count first.
+
+Designs under lint and elab
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The shipped builds are MON1 (``pyr_mon1_top``, ``rtl/mon1.f``) and MON4 (``pyr_mon4_top``, ``rtl/mon4.f``). A build is checked once its file list exists. Each unit also registers itself in its ``dv/unit/<unit>/unit.mk``::
+
+   LINT_UNITS += nco:pyr_nco:rtl/common/common.f,rtl/nco/rtl.f,rtl/nco/chk.f
+
+The fields are the name, the top module and the file lists, separated by commas. Lint reads all lists. Elab leaves out the checker lists (``chk.f``) and the simulation lists (``sim.f``) and takes every macro as a black box. Verilator waivers live in ``rtl/lint_waivers.vlt`` and the slang options in the Makefile, each with its reason. Lint fails on any warning.
+
+Tests
+~~~~~
+
+A unit registers a test with ``vl_test`` and, for a four-state run from random start values, with ``fourstate_test``, which takes the same arguments and the name of the module under test.
+
+- A test passes only if it builds, exits 0, prints a line starting ``TEST PASSED`` and reports no error.
+- Every test runs from random initial state (``+verilator+rand+reset+2``) with assertions on. ``SEED`` (default 1) sets the seed for the whole run.
+- Each run is stopped after ``TEST_TIMEOUT`` seconds (default 900) and then counts as failed.
+- ``build/tests/<test>/outcome`` reads ``pass``, ``fail``, ``build`` or ``timeout``.
+- A test listed in ``dv/known_failures.txt`` is counted as failed but does not fail the run. Every such line must also stand in the known-issues list with its reason.
+- ``make test`` with no registered test fails and says so, as do ``make lint`` and ``make elab`` with nothing to check.
+
+Mutants
+~~~~~~~
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate one-line faults. They are applied only to copies of the tree, never to the product. Each row gives the id, unit, file, line, class (control or datapath), the old and new text of the line, the test that must catch it and an optional waiver.
+
+- ``dv/mutants/shares.tsv`` gives each unit's share of the 30 rows.
+- ``dv/mutants/draw.py UNIT TEST`` draws the unit's rows. It collects the lines of the unit's RTL that one of the fixed operators can change, shuffles them with ``shuf`` from a stream seeded by the unit name, so a draw repeats, and takes lines until half of the whole table is control logic. Each line gets one operator, chosen from its hash. In TEST, ``{name}`` stands for the file name without ``pyr_`` and ``.sv``, so ``common_{name}`` sends a fault in ``pyr_fifo.sv`` to ``common_fifo``. ``--dry-run`` prints the rows without writing them.
+- The table is committed before any run. A row leaves only if it does not build or its line is gone, and later draws only add rows.
+- A unit joins ``dv/mutants/active.txt`` in the landing where its own tests first pass.
+- ``run.sh`` first runs each named test on the product. In CI it reuses the result of ``make test``. Each mutant is then applied to a fresh copy of the tree and its test is run there with a limit of ``MUTANT_TIMEOUT`` seconds (default 300). The copies share one compiler cache (``build/ccache``) when ccache is installed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+     - Counts as
+   * - killed
+     - the test failed, its own watchdog included
+     - passed
+   * - survived
+     - the test passed
+     - failed, unless waived
+   * - timeout
+     - the wall-clock limit was reached
+     - failed, unless waived
+   * - no-build
+     - the copy did not build, so the row must leave
+     - failed
+   * - gone
+     - the old text is no longer in the file, so the row must leave
+     - failed
+
+A survivor gets a new test or is proved equivalent. At most two rows may carry a waiver, each with its reason, and ``run.sh`` fails if there are more.
+
+What was run
+~~~~~~~~~~~~
+
+We ran ``make lint``, ``make elab``, ``make test`` and ``make mutants`` on the tree before any unit was registered. The first three failed with "nothing was checked", and ``make mutants`` reported no active units. We then added a small pipelined unit with a macro model, a checker, a Verilator test and a four-state test to a scratch copy of the tree and ran ``.ci/run`` there with an empty HOME and a bare PATH. Lint, elab, both tests and six drawn mutants passed (five killed and one waived survivor). Planted faults were caught as expected: an unused signal failed lint, a latch and a logic loop failed elab, and a broken line and a stale row showed as no-build and gone. The scratch unit is not part of the project.

@@ -1,0 +1,17 @@
+#!/usr/bin/env bash
+# Sum the counts of the CI stages and fail if any stage failed. A stage that
+# failed without a failed count (nothing to check, a crash) counts as one failure.
+set -u
+pass=0 fail=0
+for stage in "$@"; do
+  counts=$(grep -oE '[0-9]+ passed, [0-9]+ failed$' "$BUILD/ci/$stage.log" 2>/dev/null | tail -n 1)
+  read -r stage_pass _ stage_fail _ <<< "${counts:-0 passed, 0 failed}"
+  if grep -qx "$stage FAILED" "$BUILD/ci/status" && [ "$stage_fail" -eq 0 ]; then
+    stage_fail=1
+  fi
+  pass=$((pass + stage_pass)) fail=$((fail + stage_fail))
+done
+echo "=== stages"
+cat "$BUILD/ci/status"
+echo "$pass passed, $fail failed"
+! grep -q FAILED "$BUILD/ci/status"

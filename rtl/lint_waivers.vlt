@@ -1,0 +1,8 @@
+`verilator_config
+
+// Checkers sample rst_n in "disable iff", which Verilator counts as a
+// synchronous use of the asynchronous reset.
+lint_off -rule SYNCASYNCNET
+
+// The shared package serves every unit, and one unit uses only part of it.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/pyr_pkg.sv"
