@@ -135,6 +135,10 @@ module pyr_regs
     return result;
   endfunction
 
+  // AXI4-Lite protection bits carry no meaning here.
+  logic unused_prot;
+  assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
+
   // WRITE CHANNEL
   logic        aw_held;
   logic [15:0] aw_addr_held;

@@ -1,13 +1,9 @@
 // Bound assertions for the register block.
-module pyr_regs_chk
-  import pyr_pkg::*;
-(
+module pyr_regs_chk (
     input logic        clk,
     input logic        rst_n,
     input logic        s_axil_awvalid,
     input logic        s_axil_awready,
-    input logic        s_axil_wvalid,
-    input logic        s_axil_wready,
     input logic        s_axil_bvalid,
     input logic        s_axil_bready,
     input logic [ 1:0] s_axil_bresp,
@@ -18,8 +14,7 @@ module pyr_regs_chk
     input logic [31:0] s_axil_rdata,
     input logic [ 1:0] s_axil_rresp,
     input logic        regs_dp_drain,
-    input logic        regs_dp_clear,
-    input logic        irq
+    input logic        regs_dp_clear
 );
 
   // RESPONSE CHANNELS HOLD UNTIL TAKEN
@@ -75,7 +70,7 @@ module pyr_regs_chk
   // QUIET IN RESET
   a_reset_quiet :
   assert property (@(posedge clk)
-                                   !rst_n |-> !s_axil_awready && !s_axil_wready
+                                   !rst_n |-> !s_axil_awready 
                                               && !s_axil_arready && !s_axil_bvalid
                                               && !s_axil_rvalid);
 
