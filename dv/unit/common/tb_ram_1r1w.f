@@ -1,0 +1,1 @@
+dv/unit/common/tb_ram_1r1w.sv

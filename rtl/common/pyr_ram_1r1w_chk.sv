@@ -1,0 +1,44 @@
+// Checker for pyr_ram_1r1w.
+module pyr_ram_1r1w_chk #(
+    parameter  int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH = 32,
+    localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic             clk,
+    input logic             wr_en,
+    input logic [AddrW-1:0] wr_addr,
+    input logic [WIDTH-1:0] wr_data,
+    input logic             rd_en,
+    input logic [AddrW-1:0] rd_addr
+);
+
+  // ACCESS RULES
+  a_wr_addr_range :
+  assert property (@(posedge clk) wr_en |-> (32'(wr_addr) < DEPTH))
+  else $error("pyr_ram_1r1w: write address %0d outside depth %0d", wr_addr, DEPTH);
+
+  a_rd_addr_range :
+  assert property (@(posedge clk) rd_en |-> (32'(rd_addr) < DEPTH))
+  else $error("pyr_ram_1r1w: read address %0d outside depth %0d", rd_addr, DEPTH);
+
+  a_wr_known :
+  assert property (@(posedge clk) wr_en |-> !$isunknown({wr_addr, wr_data}))
+  else $error("pyr_ram_1r1w: unknown write address or data");
+
+  a_rd_known :
+  assert property (@(posedge clk) rd_en |-> !$isunknown(rd_addr))
+  else $error("pyr_ram_1r1w: unknown read address");
+
+endmodule
+
+bind pyr_ram_1r1w pyr_ram_1r1w_chk #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_pyr_ram_1r1w_chk (
+    .clk    (clk),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .wr_data(wr_data),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr)
+);
