@@ -1,0 +1,1 @@
+dv/unit/equalizer/tb_equalizer.sv
