@@ -1,0 +1,102 @@
+"""LS channel estimate per stream, residual covariance, SNR, C/I and frequency error."""
+
+import math
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import params as P
+from .sync import derotate
+from .tables import ls_matrix
+
+
+@dataclass
+class ChanResult:
+    h: np.ndarray  # streams x L, stream = 2 * antenna + phase
+    residual: np.ndarray  # streams x observations
+    covariance: np.ndarray  # streams x streams
+    noise: np.ndarray  # residual power per stream
+    signal: float  # mean tap energy per stream
+    noise_floor: float
+    interference: float
+    snr_db: float
+    cir_db: float
+    freq_hz: float
+    freq_word: int
+    observations: np.ndarray  # streams x observations, derotated training samples
+
+
+def to_db(x, floor=1e-30):
+    return 10.0 * math.log10(max(float(x), floor))
+
+
+def db_code(value_db):
+    return int(np.clip(np.round(value_db * P.DB_FRAC), -(1 << 15), (1 << 15) - 1))
+
+
+def training_samples(z, mid_start, num_taps):
+    """Derotated samples at training symbols L-1 .. 25 for both phases of every antenna."""
+    obs = P.MIDAMBLE_LEN - num_taps + 1
+    n = z.shape[-1]
+    rows = []
+    for a in range(z.shape[0]):
+        for p in range(2):
+            idx = mid_start + p + 2 * np.arange(obs)
+            ok = (idx >= 0) & (idx < n)
+            row = np.zeros(obs, dtype=complex)
+            row[ok] = z[a, idx[ok]]
+            rows.append(row)
+    return np.array(rows)
+
+
+def half_correlation_frequency(y, h, midamble, num_taps):
+    """Phase step between the first and second half of the training correlation."""
+    a = ls_matrix(midamble, num_taps)
+    recon = h @ a.T  # streams x observations
+    obs = y.shape[1]
+    half = obs // 2
+    first = np.sum(y[:, :half] * np.conj(recon[:, :half]))
+    second = np.sum(y[:, obs - half :] * np.conj(recon[:, obs - half :]))
+    distance = obs - half  # symbols between the half centres
+    step = np.angle(second * np.conj(first))
+    return step / (2.0 * math.pi * distance * P.SYMBOL_TIME)
+
+
+def estimate(samples, sync, tables, cfg, quantized_pinv=False):
+    L = tables.num_taps
+    z = derotate(samples, sync.modulation)
+    y = training_samples(z, sync.mid_start, L)
+    pinv = tables.pinv(sync.tsc, quantized=quantized_pinv)
+    if quantized_pinv:
+        pinv = pinv / float(1 << P.PINV_FRAC)
+    h = y @ pinv.T
+    a = ls_matrix(tables.midambles[sync.tsc], L)
+    resid = y - h @ a.T
+    dof = max(y.shape[1] - L, 1)
+    cov = resid @ resid.conj().T / dof
+    noise = np.real(np.diag(cov)).copy()
+
+    streams = y.shape[0]
+    antennas = streams // 2
+    signal = float(np.mean(np.sum(np.abs(h) ** 2, axis=1)))
+    floor = float(np.mean(noise))
+    if antennas > 1:
+        cross = [abs(cov[2 * i + p, 2 * j + p]) for p in range(2) for i in range(antennas) for j in range(i + 1, antennas)]
+        interference = float(np.mean(cross))
+    else:
+        interference = floor
+    freq = half_correlation_frequency(y, h, tables.midambles[sync.tsc], L)
+    return ChanResult(
+        h=h,
+        residual=resid,
+        covariance=cov,
+        noise=noise,
+        signal=signal,
+        noise_floor=floor,
+        interference=interference,
+        snr_db=to_db(signal / max(floor, 1e-30)),
+        cir_db=to_db(signal / max(interference, 1e-30)),
+        freq_hz=float(freq),
+        freq_word=P.hz_to_nco(freq),
+        observations=y,
+    )

@@ -1,0 +1,155 @@
+"""Back end of the receiver: one capture window in, one record out."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import params as P
+from . import chanest, combiner, demap, equalizer, prefilter, sync
+from .stimulus import Window
+
+
+@dataclass
+class JobDesc:
+    """What the scheduler latches for a window (job_desc_t)."""
+
+    carrier: int = 0
+    frame: int = 0
+    slot: int = 0
+    nominal: int = 40
+    half_sample: int = 0
+    timestamp: int = 0
+    gain: int = 0
+    clip_count: int = 0
+    power_db: float = 0.0  # input-referred window power, dB full scale
+    nco_freq: int = 0
+    table_bank: int = 0
+    ring: int = 0
+    settings_changed: bool = False
+    sequence: int = 0
+
+
+@dataclass
+class BurstResult:
+    record: demap.Record
+    sync: sync.SyncResult
+    chan: chanest.ChanResult = None
+    comb: combiner.CombResult = None
+    pre_right: prefilter.Prefilter = None
+    pre_left: prefilter.Prefilter = None
+    points: np.ndarray = None  # hard decisions per burst symbol, -1 where not equalized
+    hard_bits: np.ndarray = None  # data bits in record order
+    soft: np.ndarray = None  # float soft values in record order
+    sigma2_out: float = 0.0
+
+    @property
+    def steers_loops(self):
+        r = self.record
+        return not (r.no_burst or r.ambiguous or r.low_quality)
+
+
+def process(samples, job, tables, cfg):
+    """Run sync, estimation, combining, prefilter, equalizer and demapper on one window."""
+    window = Window(samples, job.nominal, job.half_sample)
+    rec = demap.Record(
+        carrier=job.carrier,
+        frame=job.frame,
+        slot=job.slot,
+        num_taps=tables.num_taps,
+        ring=job.ring,
+        clipped=job.clip_count > 0,
+        settings_changed=job.settings_changed,
+        gain=job.gain,
+        clip_count=job.clip_count,
+        sequence=job.sequence,
+        timestamp=job.timestamp,
+        nco_freq=job.nco_freq,
+        power=chanest.db_code(job.power_db),
+    )
+
+    # SYNC
+    sres = sync.synchronize(window, tables, cfg)
+    rec.tsc = sres.tsc
+    rec.modulation = sres.modulation
+    rec.timing = sres.timing_code
+    rec.no_burst = sres.no_burst
+    rec.ambiguous = sres.ambiguous
+    if sres.no_burst:
+        return BurstResult(record=rec, sync=sres)
+
+    # CHANNEL ESTIMATE
+    ch = chanest.estimate(samples, sres, tables, cfg)
+    rec.snr = chanest.db_code(ch.snr_db)
+    rec.cir = chanest.db_code(ch.cir_db)
+    rec.noise = chanest.db_code(chanest.to_db(ch.noise_floor))
+    rec.freq_error = ch.freq_word
+    rec.low_quality = ch.snr_db < cfg.glob.loop_quality / 4.0
+    rec.loops_updated = not (rec.ambiguous or rec.low_quality)
+
+    # COMBINER OR SELECTOR
+    if cfg.mon4:
+        comb = combiner.combine(samples, sres, ch, tables, cfg)
+    else:
+        comb = combiner.select(samples, sres, ch, tables, cfg)
+
+    # PREFILTER
+    L = tables.num_taps
+    t0 = tables.training_start
+    n_burst = tables.burst_length
+    pre_r = prefilter.design(comb.c, comb.sigma2)
+    pre_l = prefilter.design(prefilter.reverse_channel(comb.c), comb.sigma2)
+    right_syms = np.arange(t0, n_burst)
+    left_syms = np.arange(t0 - 1, -1, -1)
+    y_right = prefilter.filter_right(comb.z, pre_r.f, right_syms)
+    y_left = prefilter.filter_left(comb.z, pre_l.f, left_syms, L)
+
+    # EQUALIZER, BOTH HALVES FROM THE MIDAMBLE OUTWARD
+    train = combiner.training_points(tables, sres.tsc)
+    mod = sres.modulation
+    known_r = [int(train[P.MIDAMBLE_LEN - 1 - k]) for k in range(L)]
+    known_l = [int(train[k]) for k in range(L)]
+    eq_r = equalizer.ddfse(y_right[P.MIDAMBLE_LEN :], pre_r.b, known_r, mod)
+    eq_l = equalizer.ddfse(y_left, pre_l.b, known_l, mod)
+
+    points = np.full(n_burst, -1, dtype=int)
+    points[t0 : t0 + P.MIDAMBLE_LEN] = train
+    points[t0 + P.MIDAMBLE_LEN :] = eq_r.decisions
+    points[left_syms] = eq_l.decisions
+    states = len(equalizer.alphabet(mod))
+    metrics = np.zeros((n_burst, states))
+    metrics[t0 + P.MIDAMBLE_LEN :] = eq_r.metrics
+    metrics[left_syms] = eq_l.metrics
+    errs = np.zeros(n_burst)
+    errs[t0 + P.MIDAMBLE_LEN :] = eq_r.errors / max(abs(pre_r.b[0]) ** 2, 1e-30)
+    errs[left_syms] = eq_l.errors / max(abs(pre_l.b[0]) ** 2, 1e-30)
+
+    # DEMAPPER AND MEASUREMENTS
+    data = tables.data_indices()
+    sigma2_out = 0.5 * (pre_r.sigma2 + pre_l.sigma2)
+    _, soft_f, soft_codes = demap.soft_values(metrics[data], tables, mod, sigma2_out, cfg.glob.soft_scale)
+    hard = np.concatenate([demap.point_bits(points[n], tables, mod) for n in data]).astype(int)
+    half = P.MIDAMBLE_LEN // 2
+    y_mid = np.concatenate(
+        [prefilter.filter_left(comb.z, pre_l.f, np.arange(t0, t0 + half), L), y_right[half : P.MIDAMBLE_LEN]]
+    )
+    rec.training_errors = demap.training_errors(y_mid, pre_l.b, pre_r.b, tables, sres.tsc, mod)
+    rec.evm = chanest.db_code(chanest.to_db(np.mean(errs[data])))
+    rec.soft = soft_codes
+    rec.hard_bits = hard
+    rec.soft_float = soft_f
+    return BurstResult(
+        record=rec,
+        sync=sres,
+        chan=ch,
+        comb=comb,
+        pre_right=pre_r,
+        pre_left=pre_l,
+        points=points,
+        hard_bits=hard,
+        soft=soft_f,
+        sigma2_out=sigma2_out,
+    )
+
+
+def job_for_window(window, **fields):
+    return JobDesc(nominal=window.nominal, half_sample=window.half_sample, **fields)

@@ -1,0 +1,227 @@
+"""Whole receiver: antenna streams in, records out, with the loops closed."""
+
+import math
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import params as P
+from . import carrier, channelizer, framing, receiver, timing
+from .tables import Tables
+
+
+@dataclass
+class TopJob:
+    carrier: int
+    close_sample: int
+    result: receiver.BurstResult
+    slot: framing.SlotTiming
+    samples: np.ndarray
+    desc: receiver.JobDesc
+
+
+@dataclass
+class TopResult:
+    jobs: list  # in dispatch order
+    records: list
+    bank_frames: int
+    latency: float  # seconds from input sample 0 to quarter symbol 0
+    trace: dict = field(default_factory=dict)
+
+
+def frontend_latency(start_position=1.0):
+    """Signal time of quarter symbol 0: bank group delay and the resampler's first position."""
+    newest = P.FRAME_ADVANCE * start_position + P.FRAME_ADVANCE - 1
+    return (newest - channelizer.GROUP_DELAY) / P.INPUT_RATE
+
+
+class CarrierChain:
+    """Front end of one carrier after the bank: AGC, NCO, resampler, frame model."""
+
+    START = 1.0  # resampler position of output sample 0, in bank frames
+
+    def __init__(self, index, bins, ccfg, rcfg, tables, integer=False):
+        self.integer = integer  # bins are the bank's integer words, AGC in integers
+        self.index = index
+        self.x = bins  # bank output of this carrier's bin, frames x antennas
+        self.ccfg = ccfg
+        self.rcfg = rcfg
+        self.glob = rcfg.glob
+        self.tables = tables
+        frames, ants = bins.shape
+        self.prepared = np.zeros((frames, ants), dtype=complex)
+        self.clipped = np.zeros(frames, dtype=bool)
+        self.m_prep = 0
+        self.switches = []  # (first frame, gain code, NCO word)
+        initial = self.glob.agc_fixed_gain
+        self.gain_table = [initial] * P.SLOTS_PER_FRAME
+        self.floop = carrier.FrequencyLoop(ccfg.nco_freq, ccfg.loop_kp_shift, ccfg.loop_ki_shift)
+        self.nco = carrier.Nco(self.floop.word)
+        self.tloop = timing.TimingLoop(self.glob.timing_gain_shift, self.glob.timing_ramp_max)
+        self.current = (initial, self.floop.word)
+        self.max_out = int(math.floor((frames - 3 - self.START) / timing.STEP)) - 2
+        self.out = np.zeros((self.max_out, ants), dtype=complex)
+        self.positions = np.zeros(self.max_out)
+        self.n = 0
+        self.pending = {}  # strobe g -> (freq estimate, timing estimate)
+        self.sequence = 0
+        self.trace = {"nco": [], "timing": [], "gain": []}
+
+    # FRAMES
+    def ensure_frames(self, upto):
+        upto = min(upto, self.x.shape[0])
+        while self.m_prep < upto:
+            gain, word = self._setting_at(self.m_prep)
+            stop = upto
+            for first, _, _ in self.switches:
+                if self.m_prep < first < stop:
+                    stop = first
+            seg = self.x[self.m_prep : stop]
+            if self.integer:
+                re, im, clip = channelizer.integer_agc(seg.real.astype(np.int64), seg.imag.astype(np.int64), gain)
+                scaled = re + 1j * im
+            else:
+                scaled, clip = channelizer.apply_gain(seg, gain)
+            self.nco.word = word & carrier.MASK
+            rot = self.nco.derotate(scaled)
+            self.prepared[self.m_prep : stop] = np.floor(rot.real + 0.5) + 1j * np.floor(rot.imag + 0.5)
+            self.clipped[self.m_prep : stop] = np.any(clip, axis=1)
+            self.m_prep = stop
+
+    # OUTPUTS
+    def produce(self, upto):
+        upto = min(upto, self.max_out)
+        count = upto - self.n
+        if count <= 0:
+            return
+        phase = self.tloop.advance(count)
+        idx = np.arange(self.n, upto)
+        pos = self.START + (idx + phase / float(P.TIME_FRAC)) * timing.STEP
+        self.ensure_frames(int(np.floor(pos[-1])) + 3)
+        y = timing.interpolate(self.prepared, pos)
+        top = (1 << (P.IQ_BITS - 1)) - 1
+        re = np.clip(np.floor(y.real + 0.5), -top - 1, top)
+        im = np.clip(np.floor(y.imag + 0.5), -top - 1, top)
+        self.out[self.n : upto] = re + 1j * im
+        self.positions[self.n : upto] = pos
+        self.n = upto
+
+    def frame_at(self, sample):
+        """Bank frame from which a change at this output sample takes effect."""
+        pos = self.START + sample * timing.STEP + self.tloop.phase / float(P.TIME_FRAC) * timing.STEP
+        return int(math.floor(pos)) - 1
+
+    # STROBES
+    def strobe(self, g, slot_next):
+        """Strobe that ends slot g: gain of slot g+1, loop estimates of burst g-1."""
+        freq, tim = self.pending.pop(g, (None, None))
+        if freq is not None:
+            self.floop.update(freq)
+        first = self.frame_at(slot_next.strobe_open)
+        gain = self.gain_table[slot_next.slot]
+        self.switches.append((first, gain, self.floop.word))
+        self.trace["nco"].append((g, self.floop.word))
+        self.trace["gain"].append((g + 1, gain))
+        return tim
+
+    # WINDOWS
+    def capture(self, st):
+        samples = self.out[st.first_sample : st.first_sample + st.length].T.copy()
+        lo = max(st.guard_open, 0)
+        hi = min(st.guard_close, st.length)
+        slot_part = samples[:, lo:hi]
+        power12 = channelizer.power_dbfs(slot_part)
+        f0 = self.frame_at(st.strobe_open)
+        f1 = self.frame_at(st.strobe_close)
+        clips = int(np.count_nonzero(self.clipped[max(f0, 0) : max(f1, 0)]))
+        gain = self._gain_of(f0)
+        first_pos = self.positions[st.first_sample]
+        timestamp = P.FRAME_ADVANCE * (int(np.floor(first_pos)) + 2) + P.FRAME_ADVANCE - 1
+        desc = receiver.JobDesc(
+            carrier=self.index,
+            frame=(st.frame + self.ccfg.frame_number) % (1 << 22),
+            slot=st.slot,
+            nominal=st.nominal,
+            half_sample=st.half_sample,
+            timestamp=timestamp,
+            gain=gain,
+            clip_count=min(clips, (1 << 9) - 1),
+            power_db=power12 - gain * P.GAIN_STEP_DB,
+            nco_freq=self._word_of(f0),
+            ring=self.ccfg.ring,
+            settings_changed=self.sequence == 0,
+            sequence=self.sequence,
+        )
+        self.sequence += 1
+        self.gain_table[st.slot] = channelizer.next_gain(gain, power12, clips, self.glob)
+        return samples, desc
+
+    def _setting_at(self, frame):
+        gain, word = self.current
+        for first, g, w in self.switches:
+            if first <= frame:
+                gain, word = g, w
+        return gain, word
+
+    def _gain_of(self, frame):
+        return self._setting_at(frame)[0]
+
+    def _word_of(self, frame):
+        return self._setting_at(frame)[1] & carrier.MASK
+
+
+def run(streams, carriers, rcfg=None, tables=None, prototype=None, integer_bank=False):
+    """Run the receiver on antenna streams.
+
+    streams: complex 16-bit samples, antennas x N (integers as I + jQ).
+    carriers: list of CarrierConfig (index = carrier number); None or disabled skip.
+    prototype: unit-gain taps, or 18-bit codes with integer_bank, which runs the
+    bank and AGC in the channelizer's integer arithmetic.
+    """
+    rcfg = rcfg or P.ReceiverConfig()
+    tables = tables or Tables()
+    ants = rcfg.antennas
+    x = np.asarray(streams)[:ants]
+    if integer_bank:
+        codes = channelizer.prototype_codes(channelizer.design_prototype()) if prototype is None else prototype
+        re, im = channelizer.integer_bank(np.real(x).astype(np.int64), np.imag(x).astype(np.int64), codes)
+        frames = re + 1j * im
+    else:
+        h = channelizer.design_prototype() if prototype is None else np.asarray(prototype, dtype=float)
+        frames = channelizer.FilterBank(h, ants).run(x)
+
+    jobs = []
+    for c, ccfg in enumerate(carriers):
+        if ccfg is None or not ccfg.enable:
+            continue
+        chain = CarrierChain(c, frames[:, :, ccfg.bin % P.NUM_BINS], ccfg, rcfg, tables, integer_bank)
+        g = 0
+        # The first slot whose window starts at or after output sample 0.
+        while framing.slot_timing(g, ccfg.frame_offset, rcfg.glob).first_sample < 0:
+            g += 1
+        while True:
+            st = framing.slot_timing(g, ccfg.frame_offset, rcfg.glob)
+            nxt = framing.slot_timing(g + 1, ccfg.frame_offset, rcfg.glob)
+            if st.last_sample >= chain.max_out:
+                break
+
+            # Strobe ending slot g. Its settings are fixed before the samples
+            # around it are made, and the timing ramp starts at the strobe.
+            tim = chain.strobe(g, nxt)
+            chain.produce(st.strobe_close)
+            if tim is not None:
+                chain.tloop.start(tim)
+
+            # Window of slot g closes after the strobe.
+            chain.produce(st.last_sample + 1)
+            if ccfg.slot_mask >> st.slot & 1:
+                samples, desc = chain.capture(st)
+                res = receiver.process(samples, desc, tables, rcfg)
+                if res.steers_loops and res.chan is not None:
+                    chain.pending[g + 1] = (res.chan.freq_word, res.record.timing)
+                res.record.loops_updated = res.steers_loops
+                jobs.append(TopJob(c, st.last_sample, res, st, samples, desc))
+            g += 1
+
+    ordered = framing.dispatch_order(jobs)
+    return TopResult(ordered, [j.result.record for j in ordered], frames.shape[0], frontend_latency(CarrierChain.START))
