@@ -1,0 +1,276 @@
+Channelizer
+===========
+
+The channelizer splits each antenna stream into 64 bins of 200 kHz with a 2x oversampled polyphase filter bank and a 64-point FFT, picks the bin of each carrier and applies the carrier's AGC gain. It is ``pyr_channelizer #(NumAnt)`` in ``rtl/channelizer``, with ``NumAnt`` 1 (MON1) or 4 (MON4). One filter and one FFT serve all antennas in turn.
+
+.. code-block:: text
+
+   ant -> input FIFO -> history (13 banks) -> 12 MACs -> FFT (R2^2 SDF) -> reorder buffer -> AGC -> NCO
+          32 samples    drained when idle     + prototype   one bin a cycle   bit reversal,      per carrier
+                                                                           carrier scan
+
+Every 32 accepted samples make a frame (400 k frames/s, 900 cycles). When a frame is complete, the filter runs one branch a cycle for each antenna in turn (NumAnt x 64 cycles), and the FFT turns each antenna's 64 branch outputs into 64 bins. After the last antenna the reorder buffer holds the frame, and a scan of the 35 carriers emits one word for every enabled carrier, in carrier order, with all antennas in the word.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 14 48
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 
+     - clock, synchronized asynchronous reset
+   * - ``regs_dp_drain``, ``regs_dp_clear``
+     - in
+     - 
+     - soft reset: stop accepting, then clear the control state
+   * - ``ant_chan_valid``
+     - in
+     - ``[NumAnt]``
+     - sample valid per antenna
+   * - ``ant_chan_data``
+     - in
+     - ``in_iq_t [NumAnt]``
+     - 16-bit I/Q per antenna
+   * - ``chan_ant_ready``
+     - out
+     - 
+     - shared ready, independent of the valids
+   * - ``chan_sched_input_count``
+     - out
+     - 64 bits
+     - samples accepted since the last reset
+   * - ``regs_chan_proto_wr_en``, ``_wr_addr``, ``_wr_data``
+     - in
+     - 10 + 18 bits
+     - prototype write, coefficient k at address k
+   * - ``regs_chan_proto_rd_addr``
+     - in
+     - 10 bits
+     - prototype read address
+   * - ``chan_regs_proto_rd_data``
+     - out
+     - 18 bits
+     - coefficient at the address of the cycle before, 0 for addresses 768 and up
+   * - ``regs_chan_settings``
+     - in
+     - ``carrier_settings_t [35]``
+     - active settings, the channelizer uses ``enable`` and ``bin``
+   * - ``sched_chan_strobe_valid``, ``sched_chan_strobe``
+     - in
+     - ``guard_strobe_t``
+     - gain for a carrier, ``boundary`` to take its bin from the settings
+   * - ``chan_nco_valid``, ``chan_nco_word``
+     - out
+     - ``carrier_word_t``
+     - carrier words, at most one a cycle
+
+Input and history
+-----------------
+
+A sample is taken from every antenna in a cycle in which all ``ant_chan_valid`` and ``chan_ant_ready`` are high, so the antennas never drift apart. The samples go into one FIFO of 32 entries with a lane per antenna (4,096 bits of flops in MON4). Ready is ``rst_n`` and not drain and not clear and a registered "FIFO not full" flag, so it never looks at the valids. At the specified rate the FIFO holds at most about ten samples, and ready stays high.
+
+The drain writes one antenna's sample per cycle into the history, only in cycles in which the filter does not read it and no finished frame is waiting for the filter. Sample n (counted from the last reset) goes to bank ``(n div 64) mod 13`` at offset ``n mod 64``. Each bank is a ``pyr_ram_1p`` of NumAnt x 64 words of 32 bits, addressed ``{antenna, offset}``, which is one fakeram7_256x32 macro in MON4 and flops in MON1. The bank never sees a read and a write in the same cycle.
+
+The history holds 13 blocks because a frame spans 768 samples that start half way into a block in even frames. A bank that has not been written since the last reset stands for samples before sample 0, and its reads are replaced by zero. After a reset the outputs are therefore those of a bank filled with zeros.
+
+A frame is complete when the drain writes the last antenna of sample 32m + 31. The filter then starts (if idle) and runs NumAnt x 64 read beats, then 64 flush beats that push the last antenna through the FFT without reading the history. The drain continues during the flush.
+
+Filter
+------
+
+Frame m uses samples up to ``32m + 31``. Branch p (0 to 63) is
+
+.. math::
+
+   acc_m[p] = \sum_{q=0}^{11} h[p + 64q] \, x[32m + 31 - p - 64q]
+
+for I and Q apart, computed exactly (37 bits). Samples before the first one accepted after a reset count as zero. The branch output is ``v_m[p] = sat18(floor((acc_m[p] + 2^14) / 2^15))``. With coefficients read as Q1.16 (prototype gain of 64 at DC when the codes sum to 2^22), v carries input LSBs with one fraction bit and one bit of headroom.
+
+FFT input j of frame m is branch ``(32 * (m mod 2) - j) mod 64``. The reversed order makes the FFT's ``e^{-j}`` kernel give the bank's ``e^{+j}`` sum, and the 32 for odd frames is the circular shift that removes the (-1)^(km) of decimating by 32 with 64 branches. All 12 taps of a branch share one offset, ``(j + 31) mod 64``, and sit in 12 different banks, so one read of 12 banks gives a whole branch. The thirteenth bank is not enabled.
+
+The 768 coefficients are flops in 12 banks of 64, coefficient k in bank ``k div 64`` at entry ``k mod 64``. A write takes effect for every read after it, so a write during a frame gives a frame of mixed coefficients. The coefficients have no reset: they keep their value through both resets and are undefined after power-up until written.
+
+The MAC pipeline has six stages: coefficient read (stage 1), tap routing and zeroing (stage 2, the multiplier input registers), 24 products of 18 x 16 bits (stage 3), two adder levels to three partial sums (stage 4), the final three-input sum (stage 5), and rounding with saturation (stage 6).
+
+FFT
+---
+
+The FFT is a radix-2^2 single-delay-feedback pipeline: BF2I and BF2II butterflies with delays 32 and 16, a twiddle multiplier, delays 8 and 4, a twiddle multiplier, and delays 2 and 1. It takes one branch output per beat in natural order and gives the bins in bit-reversed order. The beats of a run (NumAnt frames and the flush frame) are contiguous, so every stage keeps 64-beat alignment from the position tag that travels with each beat.
+
+The arithmetic, level by level for a block of N = 64, 16 and 4 points, is:
+
+1. BF2I: with d the N words of the block in stream order, ``a[n] = d[n] + d[n + N/2]`` and ``b[n] = d[n] - d[n + N/2]`` for n below N/2.
+2. BF2II: for ``H = a`` (k1 = 0) and ``H = b`` (k1 = 1), with ``y[n] = H[n + N/4]`` multiplied by -j when k1 = 1, the outputs are ``H[n] + y[n]`` (k2 = 0) and ``H[n] - y[n]`` (k2 = 1) at stream position ``k1 N/2 + k2 N/4 + n`` for n below N/4.
+3. For N = 64 and 16, the word at position (k1, k2, n) is multiplied by ``W_N^(n (k1 + 2 k2))`` with ``W_N = exp(-j 2 pi / N)``. Each component of the product is rounded as ``floor((p + 2^13) / 2^14)`` and saturated to the word width at that point.
+4. Each quarter of N/4 words then goes through the next level as its own block.
+
+The word at output position s is bin ``bitrev6(s)``. Bin k holds the frequency k x 200 kHz (bins 32 to 63 are the negative frequencies).
+
+.. list-table:: Word widths and scaling
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - point
+     - bits (I, Q)
+     - scaling
+   * - branch output, FFT input
+     - 18
+     - half input LSB
+   * - after BF2I (32), BF2II (16)
+     - 19, 20
+     - none, one bit of growth per butterfly, exact
+   * - after twiddle W64
+     - 20
+     - unity, rounded by 14 bits, saturated
+   * - after BF2I (8), BF2II (4)
+     - 21, 22
+     - none, exact
+   * - after twiddle W16
+     - 22
+     - unity, rounded by 14 bits, saturated
+   * - after BF2I (2), BF2II (1), bins
+     - 23, 24
+     - none, exact
+
+Twiddle e (0 to 45, with W16 entries at 4e) holds ``round(2^14 cos(2 pi e / 64))`` and ``round(-2^14 sin(2 pi e / 64))`` as 16-bit signed values, in ``pyr_chan_twiddle_rom``, which ``gen_chan_roms.py`` writes. A twiddle of 1 (16384) passes its input unchanged. A twiddle output saturates only when the words before it are near full scale in both components, which takes saturated branch outputs, as a full-range random prototype gives.
+
+Bins, reorder and strobes
+-------------------------
+
+The FFT output of antenna a is written to its own ``pyr_ram_1r1w`` of 2 x 64 words of 48 bits (one fakeregfile_128x64 macro) at ``{buffer, bin}``. The two halves are a ping-pong, so the next frame can be written while the last is read. When the last antenna's bin 63 position is written, the frame is ready, and a scan visits carriers 0 to 34, one a cycle. For every carrier that is enabled it reads the carrier's bin from all antennas at once.
+
+Each carrier keeps a latched bin, a registered copy of its ``enable`` and its gain.
+
+- The enable copy is the setting of the cycle before. A carrier gets a word in a frame if its enable copy is set when the scan reaches it.
+- While the enable copy is low, the latched bin follows ``bin`` of the settings, so a carrier that is enabled starts on the bin written with the enable.
+- A strobe for the carrier with ``boundary`` set loads the bin from the settings. A change of ``bin`` alone does not move an enabled carrier.
+- A strobe for the carrier loads its gain. The frame and slot fields of the strobe are not used.
+- ``regs_dp_clear`` loads every bin from the settings and sets every gain to 0. ``rst_n`` sets the gains and bins to 0 and the enable copies to low, so the bins follow the settings from the first cycle.
+
+A strobe in cycle t applies to every word of that carrier that leaves in cycle t + 6 or later, and words leaving before that carry the previous gain and bin. The word of carrier c leaves exactly c - c0 cycles after the word of carrier c0 of the same frame, because the scan reads one carrier a cycle and the AGC has a fixed latency of 5 cycles.
+
+AGC
+---
+
+The gain is common to the antennas of a carrier. Gain code g (0 to 127) is split into ``e = g div 12`` (0 to 10, by comparisons with 12, 24, ..., 120) and ``r = g - 12 e``. Each component X (24 bits) of every antenna then goes through:
+
+1. ``Y = floor((X * 2^e + 2^6) / 2^7)``, saturated to 16 bits.
+2. ``P = Y * M[r]`` with ``M[r] = round(2^15 * 2^(r / 12))`` (32768, 34716, 36781, 38968, 41285, 43740, 46341, 49097, 52016, 55109, 58386, 61858).
+3. ``out = floor((P + 2^18) / 2^19)``, saturated to 12 bits (-2048 to 2047).
+
+``clipped`` is set in the word when any saturation of step 1 or 3 happened in any component of any antenna. Antennas the build lacks are zero.
+
+Full scale: a complex tone of amplitude A at a bin centre gives a bin of magnitude ``A * S / 2^15``, where S is the sum of the coefficient codes. With S = 2^22 (DC gain 64 in Q1.16, as our reference prototype has) the bin is A x 128, and the output magnitude before saturation is ``A * 2^(g/12) / 16``. Gain code 0 therefore maps an input tone of full scale (A = 2^15) to the 12-bit full scale (2^11), and every code adds 0.5 dB. A tone at P dBFS at the input reaches the output at P + g/2 dBFS, so the scheduler's input-referred power is the measured power less g/2 dB. A full-scale tone is at the saturation edge at code 0 and clips at any higher code.
+
+Latency and cycle counts
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - quantity
+     - MON4
+     - MON1
+   * - filter beats per frame (read, then flush)
+     - 256 + 64
+     - 64 + 64
+   * - drain cycles per frame
+     - 128
+     - 32
+   * - MAC pipeline, sequencer to FFT input
+     - 6
+     - 6
+   * - FFT, input beat to output (63 beats of delay, 12 registers)
+     - 75
+     - 75
+   * - scan read to carrier word
+     - 5
+     - 5
+   * - last sample of a frame accepted to word of carrier c (FIFO empty, filter idle)
+     - 349 + c
+     - 154 + c
+   * - input rate with ``tvalid`` always high (burst test)
+     - 11.9 cycles a sample
+     - 4.0 cycles a sample
+
+The frame work (NumAnt x 64 read beats, 64 flush beats and the drain) fits the 900-cycle frame with room to spare, and the last word of a frame leaves within 383 cycles (MON4) of its last sample.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - reset
+     - behaviour
+   * - ``rst_n``
+     - Ready is low while asserted. Every control flop is reset: FIFO empty, input count 0, history read as zero, filter idle, FFT and reorder buffer empty, no word in flight, gains 0. Ready is high in the first cycle after release, and a sample offered then is taken. The prototype is kept.
+   * - ``regs_dp_drain``
+     - Ready is low. Samples already taken are still processed, and the words of every frame completed before the drain still leave.
+   * - ``regs_dp_clear``
+     - Ready is low. The control state is cleared as for ``rst_n``, bins are loaded from the settings, and nothing leaves after it. Ready is high in the first cycle in which drain and clear are both low.
+
+Reference prototype
+-------------------
+
+Our tests use a 768-tap Kaiser-windowed sinc (cutoff 140 kHz, beta 11) scaled so that the codes sum to about 2^22 and rounded to 18 bits (largest code 91,732). ``chan_gen.py`` designs it and prints its response.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - property
+     - value
+   * - passband ripple to 90 kHz
+     - 0.01 dB
+   * - response at 100 kHz
+     - -0.07 dB
+   * - largest response at 200 kHz and above (adjacent bin centre)
+     - -102.5 dB
+   * - alias rejection, 300 kHz and above (folds into the band after decimation)
+     - 102.5 dB
+   * - measured: tones at -14.7 dBFS, empty bins at gain code 127
+     - 95.0 dB (MON4), 95.5 dB (MON1)
+   * - measured: mirror bins (64 - k) of the tones
+     - 95.6 dB (MON4), 96.1 dB (MON1)
+
+The measured figures sit below the prototype's own because the tones carry 16-bit quantization noise, which alone is 99.4 dB below them in a bin.
+
+Verification
+------------
+
+The testbench (``dv/unit/channelizer``) drives the antenna sources, strobes, settings and prototype port of ``pyr_channelizer`` and compares every word with a bit-accurate frame model in Python (``chan_model.py``), written from the arithmetic above. The model works frame by frame on whole arrays and knows nothing of the beat timing. ``chan_gen.py`` writes the stimulus and expected words for each test. Every word, the input count in every cycle, the ready rules and the prototype read-back are checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test (4 and 1 antennas)
+     - what it covers
+   * - ``channelizer_tone``
+     - Reference prototype, five tones 37.3 kHz off their bin centres on every antenna with different phases, 13 carriers on tone, empty and mirror bins in scrambled carrier order. Bit-exact words, and leakage at least 85 dB below the tones.
+   * - ``channelizer_random``
+     - Three prototypes (small random, full-range random that saturates the branches and about 50 twiddle outputs, random Kaiser design), full-scale random inputs, random bin tables with repeated bins, random enables, bin changes with and without boundary strobes, random gains. Soft reset between the three.
+   * - ``channelizer_rate``
+     - ``tvalid`` exactly every 28 cycles for 400 frames, all 35 carriers. Ready must be high in every cycle after reset, and each frame's last word must leave within 900 cycles of its last sample.
+   * - ``channelizer_burst``
+     - ``tvalid`` always high for 150 frames, so the FIFO fills and ready throttles the input. The input rate must be at least twice the specified rate.
+   * - ``channelizer_gain``
+     - Tones from -61 to -11 dBFS, a new gain for ten carriers every frame, bins moved by boundary strobes, and three strobes a frame placed exactly 6 cycles before their carrier's word leaves or one cycle later, which pins the strobe timing to the cycle. A sixth to a quarter of the words are clipped.
+   * - ``channelizer_reset``
+     - Seven segments joined by ``rst_n`` (mid-stream, 0 to 27 cycles after a sample) and by the soft reset, with antenna valids skewed by up to 3 cycles and a different signal on every antenna. After each release a sample offered in the first cycle must be taken, and the words must match a run from a cleared state. Words cut off by ``rst_n`` may only belong to frames finished less than 900 cycles before it.
+
+The bound checkers assert the input handshake (ready low in reset, drain and clear, input count stepping with accepted samples and cleared by the soft reset), the FIFO (no overflow or underflow, count and space flag), the history port (no read and write in one cycle, no drain while the filter reads or a frame waits), the filter run length, the reorder buffer (at most two frames, no write over an unread frame), the scan order, and the output (every word comes from a read five cycles before, in carrier order, absent antennas zero, no word after a clear).
+
+We have not tested prototype writes during a running frame (the outcome is defined but not modelled) or strobes for carrier numbers 35 to 63 (the checker flags them, the channelizer ignores them).
+
+Synthesis of the MON4 unit alone at the slow corner, with the macros as black boxes, meets the 2,778 ps clock by its layout estimate: 116,847 cells, 24,895 of them flops (13,824 for the prototype, 4,096 for the input FIFO), 22,600 µm² of standard cells. The longest path is the AGC mantissa product. The FFT twiddle products (up to 22 x 16 bits) and the MAC products (18 x 16 bits) are a little wider than the 16 x 16 guide, with registers at both ends. The unit has not been placed and routed.

@@ -1,0 +1,117 @@
+// Checker for the channelizer reorder buffer and carrier word output.
+module pyr_chan_reorder_chk
+  import pyr_pkg::*;
+#(
+    parameter int unsigned NumAnt = 4
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         regs_dp_clear,
+    input logic                         fft_reorder_valid,
+    input logic                         sched_chan_strobe_valid,
+    input logic          [CarrierW-1:0] strobe_carrier,
+    input logic                         strobe_boundary,
+    input logic          [         1:0] ready_q,
+    input logic                         wr_buf_q,
+    input logic                         rd_buf_q,
+    input logic                         scan_active_q,
+    input logic          [CarrierW-1:0] scan_carrier_q,
+    input logic                         rd_en,
+    input logic                         chan_nco_valid,
+    input carrier_word_t                chan_nco_word
+);
+
+  localparam int unsigned WordDelay = 5;
+
+  // BUFFERS
+  a_ready_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_q <= 2'd2)
+  else $error("more than two frames waiting in the reorder buffer");
+
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_reorder_valid |-> ready_q != 2'd2)
+  else $error("FFT output written over a frame not yet read");
+
+  a_buffers_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_q == 2'd1 |-> wr_buf_q != rd_buf_q)
+  else $error("writer and reader on the same buffer");
+
+  // SCAN ORDER
+  a_scan_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) scan_active_q && $past(
+      scan_active_q
+  ) |-> scan_carrier_q == $past(
+      scan_carrier_q
+  ) + 1'b1)
+  else $error("carrier scan skipped or repeated a carrier");
+
+  a_scan_range :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_carrier_q < CarrierW'(NumCarriers))
+  else $error("carrier scan past the last carrier");
+
+  a_read_in_scan :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> scan_active_q)
+  else $error("buffer read outside a scan");
+
+  // OUTPUT
+  a_word_from_read :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_nco_valid |-> $past(
+      rd_en, WordDelay
+  ) && chan_nco_word.carrier == $past(
+      scan_carrier_q, WordDelay
+  ))
+  else $error("carrier word without its read five cycles before");
+
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(chan_nco_valid))
+  else $error("unknown carrier word valid");
+
+  a_word_known :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_nco_valid |-> !$isunknown(
+      chan_nco_word
+  ))
+  else $error("unknown carrier word");
+
+  for (genvar ant = NumAnt; ant < MaxAnt; ant++) begin : g_absent
+    a_absent_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chan_nco_valid |-> chan_nco_word.sample[ant] == '0)
+    else $error("antenna %0d of a one-antenna build is not zero", ant);
+  end
+
+  // STROBES
+  a_strobe_carrier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_chan_strobe_valid |-> strobe_carrier < CarrierW'(NumCarriers))
+  else $error("guard strobe for carrier %0d", strobe_carrier);
+
+  c_clipped :
+  cover property (@(posedge clk) disable iff (!rst_n) chan_nco_valid && chan_nco_word.clipped);
+
+  c_two_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) ready_q == 2'd2);
+
+  c_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) sched_chan_strobe_valid && strobe_boundary);
+
+endmodule
+
+bind pyr_chan_reorder pyr_chan_reorder_chk #(
+    .NumAnt(NumAnt)
+) u_pyr_chan_reorder_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .regs_dp_clear          (regs_dp_clear),
+    .fft_reorder_valid      (fft_reorder_valid),
+    .sched_chan_strobe_valid(sched_chan_strobe_valid),
+    .strobe_carrier         (sched_chan_strobe.carrier),
+    .strobe_boundary        (sched_chan_strobe.boundary),
+    .ready_q                (ready_q),
+    .wr_buf_q               (wr_buf_q),
+    .rd_buf_q               (rd_buf_q),
+    .scan_active_q          (scan_active_q),
+    .scan_carrier_q         (scan_carrier_q),
+    .rd_en                  (rd_en),
+    .chan_nco_valid         (chan_nco_valid),
+    .chan_nco_word          (chan_nco_word)
+);
