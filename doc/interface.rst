@@ -395,7 +395,7 @@ Table bank b (0 or 1) is at 0x8000 + 0x4000·b. Software writes the bank that is
 Prototype filter
 ~~~~~~~~~~~~~~~~
 
-The 768 prototype coefficients are at 0x2000 + 4·k (k = 0 to 767), signed 18-bit in bits 17:0. They take effect as written, so software writes them while ``ENABLE`` is low or accepts the glitch. Reads return the written value.
+The 768 prototype coefficients are at 0x2000 + 4·k (k = 0 to 767), signed 18-bit in bits 17:0. They take effect as written, so software writes them while ``ENABLE`` is low or accepts the glitch. Reads return the written value. The coefficients are not reset. They keep their values through both resets and are undefined after power-up until written.
 
 Record format
 -------------
@@ -550,7 +550,7 @@ Resets
      - state after release
      - first access after release
    * - ``rst_n``
-     - Every register at its reset value, all work discarded, all counters 0, every carrier disabled. While asserted and until the synchronized release, every VALID and READY output is low.
+     - Every register at its reset value (the prototype coefficients excepted), all work discarded, all counters 0, every carrier disabled. While asserted and until the synchronized release, every VALID and READY output is low.
      - A register read in the first cycle after the synchronized release is accepted and returns the reset value. An antenna sample offered then is accepted. Nothing is output.
    * - soft reset
      - Registers, tables, ring heads, tails and overrun counts kept. Inputs stop accepting at once. The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Then the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
