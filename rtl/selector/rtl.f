@@ -1,0 +1,2 @@
+rtl/selector/pyr_burst_loader.sv
+rtl/selector/pyr_selector.sv
