@@ -1,0 +1,1 @@
+dv/unit/demapper/tb_demapper.sv

@@ -1,0 +1,1 @@
+dv/unit/stream_out/tb_stream_out.sv

@@ -1,0 +1,1 @@
+rtl/stream_out/pyr_stream_out.sv
