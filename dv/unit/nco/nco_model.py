@@ -1,0 +1,136 @@
+import math
+
+NUM_CARRIERS = 35
+MAX_ANT = 4
+NCO_BITS = 32
+NCO_MOD = 1 << NCO_BITS
+INDEX_MOD = 1 << 25  # {frame, slot}
+LATENCY = 8
+PHASE_BITS = 13
+AMPLITUDE = 32767
+IQ_MAX = 2047
+IQ_MIN = -2048
+
+
+def signed32(value):
+    value %= NCO_MOD
+    return value - NCO_MOD if value >= NCO_MOD // 2 else value
+
+
+def round_shift(value, shift):
+    """value / 2^shift rounded half up, value a signed integer."""
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def index_after(a, b):
+    diff = (a - b) % INDEX_MOD
+    return diff != 0 and diff < INDEX_MOD // 2
+
+
+def trig(phase):
+    """Cosine and sine at the centre of the 13-bit phase step that holds phase."""
+    step = phase >> (NCO_BITS - PHASE_BITS)
+    angle = (step + 0.5) * 2.0 * math.pi / (1 << PHASE_BITS)
+    return (int(math.floor(AMPLITUDE * math.cos(angle) + 0.5)),
+            int(math.floor(AMPLITUDE * math.sin(angle) + 0.5)))
+
+
+def saturate(value):
+    return max(IQ_MIN, min(IQ_MAX, value))
+
+
+def derotate(i, q, cos_value, sin_value):
+    half = 1 << 14
+    out_i = (i * cos_value + q * sin_value + half) >> 15
+    out_q = (q * cos_value - i * sin_value + half) >> 15
+    return saturate(out_i), saturate(out_q)
+
+
+class Carrier:
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.phase = 0
+        self.base = 0
+        self.freq = 0  # loop correction
+        self.rate = 0  # loop integrator
+        self.kp = 0
+        self.ki = 0
+        self.seen = False
+        self.last = 0
+        self.pending = None  # (target, error)
+
+    @property
+    def word(self):
+        return (self.base + self.freq) % NCO_MOD
+
+
+class NcoModel:
+    """Per-carrier phase, frequency loop and estimate timing."""
+
+    def __init__(self, num_ant):
+        self.num_ant = num_ant
+        self.carriers = [Carrier() for _ in range(NUM_CARRIERS)]
+        self.settings = [(0, 0, 0) for _ in range(NUM_CARRIERS)]  # (nco_freq, kp, ki)
+        self.late = 0
+        self.applied = []  # (carrier, slot index) of every estimate applied
+
+    def set_settings(self, carrier, nco_freq, kp, ki):
+        self.settings[carrier] = (nco_freq % NCO_MOD, kp, ki)
+
+    def hard_reset(self):
+        for c in self.carriers:
+            c.reset()
+
+    def clear(self):
+        for n, c in enumerate(self.carriers):
+            c.reset()
+            c.base, c.kp, c.ki = self.settings[n]
+
+    def estimate(self, carrier, frame, slot, error):
+        c = self.carriers[carrier]
+        target = (frame * 8 + slot + 2) % INDEX_MOD
+        if c.seen and not index_after(target, c.last):
+            self.late += 1
+            return
+        if c.pending is not None:
+            self.late += 1
+        c.pending = (target, signed32(error))
+
+    def strobe(self, carrier, frame, slot, boundary):
+        c = self.carriers[carrier]
+        index = (frame * 8 + slot) % INDEX_MOD
+        hit = None
+        if c.pending is not None:
+            target, error = c.pending
+            if target == index:
+                hit = error
+                c.pending = None
+            elif index_after(index, target):
+                self.late += 1
+                c.pending = None
+        c.seen = True
+        c.last = index
+        if boundary:
+            c.base, c.kp, c.ki = self.settings[carrier]
+        if hit is not None:
+            step_i = round_shift(hit, c.ki) if c.ki else 0
+            step_p = round_shift(hit, c.kp) if c.kp else 0
+            c.rate = signed32(c.rate + step_i)
+            c.freq = signed32(c.freq + step_p + c.rate)
+            self.applied.append((carrier, index))
+
+    def word(self, carrier, samples):
+        """Derotate one carrier word; returns the output samples and the word in force used."""
+        c = self.carriers[carrier]
+        cos_value, sin_value = trig(c.phase)
+        out = []
+        for a in range(MAX_ANT):
+            if a < self.num_ant:
+                out.append(derotate(samples[a][0], samples[a][1], cos_value, sin_value))
+            else:
+                out.append((0, 0))
+        used = c.word
+        c.phase = (c.phase + used) % NCO_MOD
+        return out, used

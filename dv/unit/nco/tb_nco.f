@@ -1,0 +1,1 @@
+dv/unit/nco/tb_nco.sv

@@ -1,0 +1,1 @@
+dv/unit/resampler/tb_resampler.sv

@@ -1,0 +1,1 @@
+rtl/resampler/pyr_resampler_chk.sv
