@@ -250,7 +250,7 @@ Global registers
    * - 0x050
      - ``TIMING_LOOP``
      - RW
-     - [3:0] gain shift (reset 2), [15:8] ramp limit in 1/256 sample per output sample (reset 4)
+     - [3:0] gain shift (reset 2), [15:8] ramp limit in 1/256 sample per output sample (reset 4, values above 64 act as 64). The ramp runs for (625 − ``GUARD``)/2 output samples, rounded down.
    * - 0x054
      - ``COMBINER``
      - RW
@@ -324,7 +324,7 @@ Carrier c (0 to 34) is at 0x1000 + 0x40·c. The ``SET_*`` registers are the shad
    * - +0x00
      - ``SET_CTRL``
      - RW
-     - [0] enable, [13:8] channelizer bin, [17:16] ring, [23:20] frequency loop proportional shift, [27:24] integral shift
+     - [0] enable, [13:8] channelizer bin, [17:16] ring, [23:20] frequency loop proportional shift, [27:24] integral shift (a shift of 0 turns its term off, kp = 2 and ki = 5 are the recommended values)
    * - +0x04
      - ``SET_NCO``
      - RW
