@@ -1,0 +1,306 @@
+#!/usr/bin/env python3
+"""Stimulus and expected results of the sync testbench.
+
+usage: sync_gen.py MODE CASEDIR [--antennas N] [--count N] [--seed N]
+"""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+import sync_model as model
+import sync_signal as sig
+
+# CATEGORY KINDS
+KIND_NONE = 0  # bit-exact checks only
+KIND_BURST = 1  # timing within half a sample, modulation and TSC right, not no-burst
+KIND_EMPTY = 2  # flagged no-burst
+KIND_AMBIGUOUS = 3  # flagged ambiguous
+KIND_CLEAN = 4  # neither no-burst nor ambiguous
+
+SEGMENT_LEAD = 32  # samples written before the region
+SEGMENT_LEN = model.REGION_LEN + 64
+MIDAMBLE_SEEDS = (7, 8)
+TRAINING_STARTS = (61, 50)
+NUM_REGIONS = 70
+RATE_EBN0 = 3.0
+
+
+class Case:
+    def __init__(self, category):
+        self.category = category
+        self.modulation = 0
+        self.tsc = 0
+        self.bank = 0
+        self.nominal = 40
+        self.half = 0
+        self.present = False
+        self.truth = 0.0  # samples against nominal
+        self.window_i = None
+        self.window_q = None
+
+
+class Setup:
+    def __init__(self, antennas, seed, num_taps=(7, 7), ratios=(32, 192)):
+        self.antennas = antennas
+        self.rng = np.random.default_rng(seed)
+        self.mids = [sig.search_midambles(s) for s in MIDAMBLE_SEEDS]
+        self.words = [[sig.midamble_word(m) for m in bank] for bank in self.mids]
+        self.num_taps = list(num_taps)
+        self.ratios = ratios
+        self.categories = []
+        self.cases = []
+
+    def tables(self):
+        return model.Tables(self.words, list(TRAINING_STARTS), self.num_taps)
+
+    def category(self, name, kind, threshold):
+        self.categories.append((name, kind, threshold))
+        return len(self.categories) - 1
+
+
+# WINDOWS
+def burst_window(setup, case, bursts, ebn0_db, noise=True):
+    """Window buffer of one job. bursts is a list of (modulation, tsc, profile, offset, power_db)."""
+    rng = setup.rng
+    ant = setup.antennas
+    fine_len = sig.BUFFER_LEN * sig.DECIM + len(sig.RX_FILTER) - 1
+    clean = np.zeros((ant, fine_len), dtype=complex)
+    truth = None
+    for mod, tsc, profile, offset, power_db in bursts:
+        delays, gains = sig.draw_channel(rng, profile, ant)
+        gains = gains * 10.0 ** (power_db / 20.0)
+        sym = sig.burst_symbols(rng, mod, setup.mids[case.bank][tsc], TRAINING_STARTS[case.bank])
+        start = case.nominal + 0.5 * case.half + offset
+        clean += sig.synthesize(rng, sym, delays, gains, start)
+        if truth is None:
+            truth = sig.true_peak(delays, gains, offset)
+    ref_mod = bursts[0][0] if bursts else 0
+    esn0 = sig.esn0_from_ebn0(ebn0_db, ref_mod) if noise else 200.0
+    y = sig.receive(rng, clean, esn0, ant)
+    case.window_i, case.window_q = sig.quantize(y)
+    case.truth = 0.0 if truth is None else truth
+
+
+def random_burst_case(setup, cat, ebn0_db, profile, mod=None, tsc=None, offset=None, bank=0, nominal=None):
+    rng = setup.rng
+    case = Case(cat)
+    case.bank = bank
+    case.modulation = int(rng.integers(2)) if mod is None else mod
+    case.tsc = int(rng.integers(8)) if tsc is None else tsc
+    case.half = int(rng.integers(2))
+    case.nominal = 2 * sig.WIN_PRE if nominal is None else nominal
+    off = rng.uniform(-16.0, 16.0) if offset is None else offset
+    case.present = True
+    burst_window(setup, case, [(case.modulation, case.tsc, profile, off, 0.0)], ebn0_db)
+    return case
+
+
+def empty_case(setup, cat, ebn0_db, nominal=None):
+    case = Case(cat)
+    case.half = int(setup.rng.integers(2))
+    case.nominal = 2 * sig.WIN_PRE if nominal is None else nominal
+    burst_window(setup, case, [], ebn0_db)
+    # Noise only: the level is set as if a burst at this Eb/N0 were present.
+    return case
+
+
+# MODES
+def mode_exact(setup, count):
+    """Random settings, levels and channels, checked bit for bit."""
+    rng = setup.rng
+    cat = setup.category("exact", KIND_NONE, 0)
+    setup.num_taps = [int(rng.integers(1, 8)), 0]  # bank 1 uses 0, which acts as 7
+    setup.ratios = (int(rng.integers(16, 64)), int(rng.integers(96, 250)))
+    profiles = list(sig.PROFILES)
+    for k in range(count):
+        kind = k % 10
+        bank = int(rng.integers(2))
+        nominal = int(rng.integers(20, 70))
+        if kind == 0:
+            case = empty_case(setup, cat, rng.uniform(-3, 10), nominal)
+        elif kind == 1:
+            # Saturating input
+            case = random_burst_case(setup, cat, 40.0, "single", bank=bank, nominal=nominal)
+            case.window_i = np.clip(case.window_i * 8, -2048, 2047)
+            case.window_q = np.clip(case.window_q * 8, -2048, 2047)
+        elif kind == 2:
+            case = Case(cat)
+            case.bank = bank
+            case.nominal = nominal
+            case.window_i = np.zeros((setup.antennas, sig.BUFFER_LEN), dtype=np.int64)
+            case.window_q = np.zeros((setup.antennas, sig.BUFFER_LEN), dtype=np.int64)
+        else:
+            profile = profiles[int(rng.integers(len(profiles)))]
+            case = random_burst_case(setup, cat, rng.uniform(-2, 30), profile, bank=bank, nominal=nominal)
+        setup.cases.append(case)
+
+
+def mode_rate(setup, count, profiles):
+    """Timing and modulation at Eb/N0 3 dB, per profile, and at the search edges."""
+    names = [p for p in profiles if p != "edges"]
+    parts = len(profiles)
+    per = max(count // parts, 1)
+    for name in names:
+        cat = setup.category(f"{name} {RATE_EBN0:g} dB", KIND_BURST, 995)
+        for _ in range(per):
+            setup.cases.append(random_burst_case(setup, cat, RATE_EBN0, name))
+    if "edges" in profiles:
+        rng = setup.rng
+        cat = setup.category(f"edges and late burst {RATE_EBN0:g} dB", KIND_BURST, 995)
+        for k in range(per):
+            if k % 2:
+                prof, off = "late5", rng.uniform(12.0, 16.0)
+            else:
+                prof, off = "single", float(rng.choice((-1.0, 1.0))) * rng.uniform(14.0, 16.0)
+            setup.cases.append(random_burst_case(setup, cat, RATE_EBN0, prof, offset=off))
+
+
+def mode_corner(setup, count):
+    """Blind TSC, edges, late burst, empty slots and the co-channel interferer."""
+    rng = setup.rng
+    cat_tsc = setup.category("every TSC and modulation, 10 dB", KIND_BURST, 1000)
+    for rep in range(2):
+        for mod in range(2):
+            for tsc in range(8):
+                setup.cases.append(random_burst_case(setup, cat_tsc, 10.0, "single", mod, tsc, bank=rep))
+    cat_edge = setup.category("search edges at +-8 symbols, 10 dB", KIND_BURST, 1000)
+    for off in (-16.0, -15.7, -15.5, 15.5, 15.7, 16.0) * 2:
+        setup.cases.append(random_burst_case(setup, cat_edge, 10.0, "single", offset=off))
+    cat_late = setup.category("weak lead, main tap 5 symbols later, +8 symbols, 10 dB", KIND_BURST, 1000)
+    for off in (14.0, 15.0, 15.5, 16.0) * 3:
+        setup.cases.append(random_burst_case(setup, cat_late, 10.0, "late5", offset=off))
+    cat_empty = setup.category("empty slot, noise only", KIND_EMPTY, 0)
+    for _ in range(count // 2):
+        setup.cases.append(empty_case(setup, cat_empty, RATE_EBN0))
+    cat_miss = setup.category("urban6 burst at 3 dB, detection", KIND_NONE, 0)
+    for _ in range(count // 2):
+        setup.cases.append(random_burst_case(setup, cat_miss, RATE_EBN0, "urban6"))
+    cochannel_cases(setup, 16, 0)
+
+
+def cochannel_cases(setup, count, threshold):
+    rng = setup.rng
+    cat = setup.category("equal-power co-channel, same midamble, 10 dB", KIND_AMBIGUOUS, threshold)
+    for _ in range(count):
+        case = Case(cat)
+        case.modulation = int(rng.integers(2))
+        case.tsc = int(rng.integers(8))
+        case.nominal = 2 * sig.WIN_PRE
+        case.half = int(rng.integers(2))
+        first = rng.uniform(-16.0, -8.0)
+        second = first + rng.uniform(16.0, 24.0)
+        burst_window(setup, case, [(case.modulation, case.tsc, "single", first, 0.0),
+                                   (case.modulation, case.tsc, "single", second, 0.0)], 10.0)
+        setup.cases.append(case)
+
+
+def mode_cochannel(setup, count):
+    """Co-channel interferer against clean bursts, at the ambiguity ratio of the run."""
+    cochannel_cases(setup, count // 2, 1000)
+    cat = setup.category("single burst, 10 dB, neither flag", KIND_CLEAN, 1000)
+    for _ in range(count - count // 2):
+        setup.cases.append(random_burst_case(setup, cat, 10.0, "single"))
+
+
+def mode_flow(setup, count):
+    """Random bursts for the reset, backpressure and cycle-count runs."""
+    rng = setup.rng
+    cat = setup.category("flow", KIND_NONE, 0)
+    for k in range(count):
+        if k % 5 == 4:
+            setup.cases.append(empty_case(setup, cat, 3.0))
+        else:
+            setup.cases.append(random_burst_case(setup, cat, rng.uniform(0, 20), "single", bank=int(rng.integers(2))))
+
+
+def reset_events(setup, count):
+    """Clears and hardware resets at random points of random jobs."""
+    rng = setup.rng
+    events = []
+    job = 3
+    while job < count - 3:
+        kind = int(rng.integers(2))
+        events.append((job, int(rng.integers(0, 2200)), kind, int(rng.integers(1, 6))))
+        job += int(rng.integers(3, 8))
+    return events
+
+
+# OUTPUT
+def sample_words(case, antennas, start, length):
+    lines = []
+    for n in range(length):
+        addr = (start + n) & model.ADDR_MASK
+        word = 0
+        for a in range(antennas):
+            i = int(case.window_i[a, addr]) & 0xFFF
+            q = int(case.window_q[a, addr]) & 0xFFF
+            word |= ((q << 12) | i) << (24 * a)
+        lines.append(f"{word:x}")
+    return lines
+
+
+def write_case(setup, casedir, events):
+    tables = setup.tables()
+    nb, amb = setup.ratios
+    with open(os.path.join(casedir, "config.txt"), "w") as f:
+        f.write(f"{len(setup.cases)} {nb} {amb} {len(setup.categories)} {len(events)}\n")
+        for b in range(2):
+            words = " ".join(f"{w:x}" for w in setup.words[b])
+            f.write(f"{TRAINING_STARTS[b]} {setup.num_taps[b]} {words}\n")
+        for name, kind, threshold in setup.categories:
+            f.write(f"{kind} {threshold} {name.replace(' ', '_')}\n")
+        for job, delay, kind, length in events:
+            f.write(f"{job} {delay} {kind} {length}\n")
+    with open(os.path.join(casedir, "jobs.txt"), "w") as fj, open(os.path.join(casedir, "expect.txt"), "w") as fe:
+        for k, case in enumerate(setup.cases):
+            job = model.Job(case.nominal, case.half, case.bank, case.window_i, case.window_q)
+            r = model.decide(job, tables, nb, amb)
+            region = k % NUM_REGIONS
+            carrier = region % 35
+            buffer = region // 35
+            start = (case.nominal + 2 * TRAINING_STARTS[case.bank] - model.REGION_LEAD - SEGMENT_LEAD) & model.ADDR_MASK
+            fj.write(f"{k} {carrier} {k // 8} {k % 8} {buffer} {case.nominal} {case.half} {case.bank} "
+                     f"{case.category} {start} {SEGMENT_LEN}\n")
+            fj.write("\n".join(sample_words(case, setup.antennas, start, SEGMENT_LEN)) + "\n")
+            truth = int(round(case.truth * 256))
+            fe.write(f"{k} {r['no_burst']} {r['ambiguous']} {r['modulation']} {r['tsc']} {r['mid_start']} "
+                     f"{r['timing']} {r['peak_energy']:x} {r['region_energy']:x} "
+                     f"{int(case.present)} {case.modulation} {case.tsc} {truth}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("mode", choices=("exact", "rate", "corner", "cochannel", "flow", "reset"))
+    parser.add_argument("casedir")
+    parser.add_argument("--antennas", type=int, default=4)
+    parser.add_argument("--count", type=int, default=200)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--ambiguity-ratio", type=int, default=192)
+    parser.add_argument("--profiles", default="single", help="comma-separated profiles of the rate mode, or edges")
+    args = parser.parse_args()
+
+    os.makedirs(args.casedir, exist_ok=True)
+    setup = Setup(args.antennas, args.seed, ratios=(32, args.ambiguity_ratio))
+    events = []
+    if args.mode == "exact":
+        mode_exact(setup, args.count)
+    elif args.mode == "rate":
+        mode_rate(setup, args.count, args.profiles.split(","))
+    elif args.mode == "corner":
+        mode_corner(setup, args.count)
+    elif args.mode == "cochannel":
+        mode_cochannel(setup, args.count)
+    else:
+        mode_flow(setup, args.count)
+        if args.mode == "reset":
+            events = reset_events(setup, args.count)
+    write_case(setup, args.casedir, events)
+    print(f"{args.mode}: {len(setup.cases)} jobs, {args.antennas} antennas, {len(events)} resets")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,156 @@
+"""Bit-accurate model of the sync and detection unit, written from its specification."""
+
+import math
+
+import numpy as np
+
+# SIZES
+REGION_LEN = 96  # samples read per antenna
+NUM_LAGS = 46
+LAG_NOMINAL = 18  # lag of a zero-delay path
+REGION_LEAD = 18  # samples read before the nominal midamble position
+REF_LEN = 26
+NUM_TSC = 8
+ADDR_MASK = 511
+NOBURST_SHIFT = 6  # 2^6 * best window energy is compared with ratio * region energy
+ROT_STEP = (4, 3)  # per sample, in pi/16: GMSK pi/2 and 8PSK 3pi/8 per symbol
+COEF_ONE = 1 << 14
+
+
+def rotation_table():
+    """cos and sin of p * pi/16, p = 0 .. 31, signed Q1.14."""
+    cos = [int(math.floor(COEF_ONE * math.cos(p * math.pi / 16) + 0.5)) for p in range(32)]
+    sin = [int(math.floor(COEF_ONE * math.sin(p * math.pi / 16) + 0.5)) for p in range(32)]
+    return np.array(cos, dtype=np.int64), np.array(sin, dtype=np.int64)
+
+
+COS_TABLE, SIN_TABLE = rotation_table()
+
+
+def derotate(i, q, index, modulation):
+    """Derotator: samples (int arrays) times exp(-j * index * step * pi/16), 3 fraction bits out."""
+    i = np.asarray(i, dtype=np.int64)
+    q = np.asarray(q, dtype=np.int64)
+    step = ROT_STEP[int(modulation)]
+    phase = (-(np.asarray(index, dtype=np.int64) * step)) & 31
+    c = COS_TABLE[phase]
+    s = SIN_TABLE[phase]
+    out_i = (i * c - q * s + 1024) >> 11
+    out_q = (i * s + q * c + 1024) >> 11
+    return out_i, out_q
+
+
+def midamble_signs(word):
+    """Reference signs of the correlator for one 26-bit midamble word."""
+    bits = [(word >> j) & 1 for j in range(REF_LEN)]
+    return np.array([1 - 2 * b for b in bits], dtype=np.int64)
+
+
+def window_len(num_taps):
+    taps = int(num_taps) & 7
+    return 2 * (7 if taps == 0 else taps)
+
+
+class Job:
+    """One job: its descriptor fields and the window buffer of every antenna."""
+
+    def __init__(self, nominal, half_sample, table_bank, window_i, window_q):
+        self.nominal = int(nominal)
+        self.half_sample = int(half_sample)
+        self.table_bank = int(table_bank)
+        self.window_i = np.asarray(window_i, dtype=np.int64)  # antennas x 512
+        self.window_q = np.asarray(window_q, dtype=np.int64)
+
+
+class Tables:
+    """Both table banks as the register block presents them."""
+
+    def __init__(self, midambles, training_start, num_taps):
+        self.midambles = midambles  # [bank][tsc] 26-bit words
+        self.training_start = training_start  # [bank]
+        self.num_taps = num_taps  # [bank]
+
+
+def energies(job, tables):
+    """Region energy and the single-lag energies E[rotation][tsc][lag]."""
+    bank = job.table_bank
+    start = (job.nominal + 2 * tables.training_start[bank] - REGION_LEAD) & ADDR_MASK
+    addr = (start + np.arange(REGION_LEN)) & ADDR_MASK
+    yi = job.window_i[:, addr]
+    yq = job.window_q[:, addr]
+    region_energy = int(np.sum(yi * yi + yq * yq))
+
+    signs = np.stack([midamble_signs(w) for w in tables.midambles[bank]])  # tsc x 16
+    pos = np.arange(NUM_LAGS)[:, None] + 2 * np.arange(REF_LEN)[None, :]  # lag x 16
+    index = addr & 31  # phase reference is window sample 0
+    lag_energy = np.zeros((2, NUM_TSC, NUM_LAGS), dtype=np.int64)
+    for rot in range(2):
+        di, dq = derotate(yi, yq, index[None, :], rot)
+        xi = di >> 3
+        xq = dq >> 3
+        ci = np.einsum("alj,tj->atl", xi[:, pos], signs)
+        cq = np.einsum("alj,tj->atl", xq[:, pos], signs)
+        ci >>= 2
+        cq >>= 2
+        lag_energy[rot] = np.sum(ci * ci + cq * cq, axis=0)
+    return region_energy, lag_energy
+
+
+def decide(job, tables, noburst_ratio, ambiguity_ratio, lag_energy=None, region_energy=None):
+    """Decisions and result fields of one job, as a dict."""
+    if lag_energy is None:
+        region_energy, lag_energy = energies(job, tables)
+    bank = job.table_bank
+    span = window_len(tables.num_taps[bank])
+
+    # Window sums, first best in (rotation, tsc, start) order
+    csum = np.concatenate([np.zeros((2, NUM_TSC, 1), dtype=np.int64), np.cumsum(lag_energy, axis=2)], axis=2)
+    starts = np.arange(NUM_LAGS - span + 1)
+    win = csum[:, :, starts + span] - csum[:, :, starts]
+    flat = win.reshape(-1)
+    best = int(np.argmax(flat))  # argmax returns the first maximum
+    rot, tsc, start = np.unravel_index(best, win.shape)
+    best_win = int(flat[best])
+
+    # Strongest lag inside the window, first of equals
+    e = lag_energy[rot, tsc]
+    inside = e[start : start + span]
+    peak_lag = int(start + np.argmax(inside))
+    peak = int(e[peak_lag])
+
+    # Parabolic fit
+    frac = 0
+    if 0 < peak_lag < NUM_LAGS - 1:
+        a = max(peak - int(e[peak_lag - 1]), 0)
+        b = max(peak - int(e[peak_lag + 1]), 0)
+        den = a + b
+        if den != 0:
+            num = abs(a - b)
+            quot = (256 * num + den) // (2 * den)
+            frac = quot if a >= b else -quot
+
+    timing = (peak_lag - LAG_NOMINAL) * 256 + frac - 128 * job.half_sample
+    timing = ((timing + (1 << 15)) & 0xFFFF) - (1 << 15)
+    p0 = job.nominal + 2 * tables.training_start[bank]
+    mid_start = (p0 + int(start) - LAG_NOMINAL + span - 2) & ADDR_MASK
+
+    no_burst = (best_win << NOBURST_SHIFT) <= noburst_ratio * region_energy
+    far = np.abs(starts - start) >= span
+    other = int(np.max(win[rot, tsc][far])) if np.any(far) else 0
+    ambiguous = (not no_burst) and (256 * other >= ambiguity_ratio * best_win)
+
+    return {
+        "no_burst": int(no_burst),
+        "ambiguous": int(ambiguous),
+        "modulation": int(rot),
+        "tsc": int(tsc),
+        "mid_start": int(mid_start),
+        "timing": int(timing),
+        "peak_energy": best_win,
+        "region_energy": int(region_energy),
+        # search internals
+        "window_start": int(start),
+        "peak_lag": peak_lag,
+        "peak_lag_energy": peak,
+        "other_window": other,
+    }

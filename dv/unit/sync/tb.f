@@ -1,0 +1,1 @@
+dv/unit/sync/tb_sync.sv

@@ -1,0 +1,1 @@
+-GNumAnt=1

@@ -1,0 +1,77 @@
+# SYNC AND DETECTION
+SYNC_FLISTS := rtl/common/common.f rtl/common/sim.f rtl/common/chk.f rtl/sync/rtl.f \
+  rtl/sync/chk.f dv/unit/sync/tb.f
+SYNC_GEN := cd $(ROOT)/dv/unit/sync && $(PYTHON) sync_gen.py
+SYNC_RATE_COUNT ?= 20000
+
+LINT_UNITS += sync:pyr_sync:rtl/common/common.f,rtl/common/sim.f,rtl/sync/rtl.f,rtl/sync/chk.f
+LINT_UNITS += sync_derotator:pyr_derotator:rtl/common/common.f,rtl/sync/rtl.f,rtl/sync/chk.f
+
+# sync-gen-NAME: MODE ANTENNAS COUNT [extra generator options]
+define sync_case
+.PHONY: sync-gen-$(1)
+sync-gen-$(1):
+	@mkdir -p $(BUILD)/tests/sync_$(1)
+	@$(SYNC_GEN) $(2) $(BUILD)/tests/sync_$(1) --antennas $(3) --count $(4) $(5) > $(BUILD)/tests/sync_$(1)/gen.log
+endef
+
+SYNC_MULTI := --profiles two_path,urban6,weak_lead,late5,edges
+
+$(eval $(call sync_case,exact_a4,exact,4,300))
+$(eval $(call sync_case,exact_a1,exact,1,300))
+$(eval $(call sync_case,rate_single_a4,rate,4,1000))
+$(eval $(call sync_case,rate_single_a1,rate,1,1000))
+$(eval $(call sync_case,rate_multi_a4,rate,4,1500,$(SYNC_MULTI)))
+$(eval $(call sync_case,rate_multi_a1,rate,1,1500,$(SYNC_MULTI)))
+$(eval $(call sync_case,corner_a4,corner,4,400))
+$(eval $(call sync_case,corner_a1,corner,1,400))
+$(eval $(call sync_case,cochannel_a4,cochannel,4,128,--ambiguity-ratio 128))
+$(eval $(call sync_case,cochannel_a1,cochannel,1,128,--ambiguity-ratio 128))
+$(eval $(call sync_case,reset_a4,reset,4,150))
+$(eval $(call sync_case,reset_a1,reset,1,150))
+$(eval $(call sync_case,cycles_a4,flow,4,60))
+$(eval $(call sync_case,long_single_a4,rate,4,$(SYNC_RATE_COUNT)))
+$(eval $(call sync_case,long_single_a1,rate,1,$(SYNC_RATE_COUNT)))
+$(eval $(call sync_case,long_multi_a4,rate,4,$(SYNC_RATE_COUNT),$(SYNC_MULTI)))
+$(eval $(call sync_case,long_multi_a1,rate,1,$(SYNC_RATE_COUNT),$(SYNC_MULTI)))
+
+SYNC_A1 := $(SYNC_FLISTS) dv/unit/sync/tb_ant1.f
+DEROT_FLISTS := rtl/common/common.f dv/unit/sync/tb_derot.f
+
+.PHONY: sync-gen-derot
+sync-gen-derot:
+	@mkdir -p $(BUILD)/tests/sync_derot
+	@cd $(ROOT)/dv/unit/sync && $(PYTHON) derot_gen.py $(BUILD)/tests/sync_derot > $(BUILD)/tests/sync_derot/gen.log
+
+$(eval $(call vl_test,sync_derot,tb_derotator,$(DEROT_FLISTS),,sync-gen-derot))
+
+$(eval $(call vl_test,sync_exact_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=60 +out_ready_pct=50,sync-gen-exact_a4))
+$(eval $(call vl_test,sync_exact_a1,tb_sync,$(SYNC_A1),+bmem_ready_pct=60 +out_ready_pct=50 +bmem_latency=5,sync-gen-exact_a1))
+SYNC_RATE_ARGS := +bmem_ready_pct=90 +out_ready_pct=100 +job_gap_max=0
+
+$(eval $(call vl_test,sync_rate_single_a4,tb_sync,$(SYNC_FLISTS),$(SYNC_RATE_ARGS),sync-gen-rate_single_a4))
+$(eval $(call vl_test,sync_rate_single_a1,tb_sync,$(SYNC_A1),$(SYNC_RATE_ARGS),sync-gen-rate_single_a1))
+$(eval $(call vl_test,sync_rate_multi_a4,tb_sync,$(SYNC_FLISTS),$(SYNC_RATE_ARGS),sync-gen-rate_multi_a4))
+$(eval $(call vl_test,sync_rate_multi_a1,tb_sync,$(SYNC_A1),$(SYNC_RATE_ARGS),sync-gen-rate_multi_a1))
+$(eval $(call vl_test,sync_corner_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-corner_a4))
+$(eval $(call vl_test,sync_corner_a1,tb_sync,$(SYNC_A1),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-corner_a1))
+$(eval $(call vl_test,sync_cochannel_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-cochannel_a4))
+$(eval $(call vl_test,sync_cochannel_a1,tb_sync,$(SYNC_A1),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-cochannel_a1))
+$(eval $(call vl_test,sync_reset_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=50 +out_ready_pct=40,sync-gen-reset_a4))
+$(eval $(call vl_test,sync_reset_a1,tb_sync,$(SYNC_A1),+bmem_ready_pct=50 +out_ready_pct=40 +bmem_latency=2,sync-gen-reset_a1))
+$(eval $(call vl_test,sync_cycles_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=25 +out_ready_pct=100 +job_gap_max=0 +bmem_latency=8,sync-gen-cycles_a4))
+
+# LONG RATE RUNS
+# Outside CI: SYNC_RATE_COUNT bursts per run, each run printing its rates per profile.
+SYNC_LONG := long_single_a4 long_single_a1 long_multi_a4 long_multi_a1
+
+$(eval $(call vl_test,sync_long_single_a4,tb_sync,$(SYNC_FLISTS),$(SYNC_RATE_ARGS),sync-gen-long_single_a4))
+$(eval $(call vl_test,sync_long_single_a1,tb_sync,$(SYNC_A1),$(SYNC_RATE_ARGS),sync-gen-long_single_a1))
+$(eval $(call vl_test,sync_long_multi_a4,tb_sync,$(SYNC_FLISTS),$(SYNC_RATE_ARGS),sync-gen-long_multi_a4))
+$(eval $(call vl_test,sync_long_multi_a1,tb_sync,$(SYNC_A1),$(SYNC_RATE_ARGS),sync-gen-long_multi_a1))
+TEST_TARGETS := $(filter-out $(SYNC_LONG:%=test-sync_%),$(TEST_TARGETS))
+
+.PHONY: sync-rates
+sync-rates:
+	@$(MAKE) --no-print-directory -k $(SYNC_LONG:%=test-sync_%) || true
+	@for t in $(SYNC_LONG); do echo "== sync_$$t"; grep -h '^rate\|^cycles\|^TEST' $(BUILD)/tests/sync_$$t/run.log; done

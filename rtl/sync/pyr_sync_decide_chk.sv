@@ -1,0 +1,85 @@
+// Assertions on the decisions of pyr_sync_decide: peak inside the window, fit range, result hold.
+module pyr_sync_decide_chk
+  import pyr_pkg::*;
+  import pyr_sync_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          regs_dp_clear,
+    input logic                          decide_sync_valid,
+    input logic                          decide_sync_ready,
+    input sync_result_t                  decide_sync_result,
+    input logic                          fit_issue,
+    input logic                          div_out_valid,
+    input logic         [      LagW-1:0] peak_lag_q,
+    input logic         [      LagW-1:0] best_start_q,
+    input logic         [     SpanW-1:0] span_q,
+    input logic         [LagEnergyW-1:0] peak_q,
+    input logic         [WinEnergyW-1:0] best_sum_q,
+    input logic signed  [     FracW-1:0] frac
+);
+
+  a_result_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+    decide_sync_valid && !decide_sync_ready |=> decide_sync_valid
+        && $stable(
+      decide_sync_result
+  ));
+
+  a_peak_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_sync_valid |-> (peak_lag_q >= best_start_q)
+        && (32'(peak_lag_q) < 32'(best_start_q) + 32'(span_q)));
+
+  a_window_holds_peak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_sync_valid |-> 38'(peak_q) <= best_sum_q);
+
+  a_start_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_sync_valid |-> 32'(best_start_q) + 32'(span_q) <= NumLags);
+
+  a_fit_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_sync_valid |-> (frac >= -9'sd128) && (frac <= 9'sd128));
+
+  a_span_even :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_sync_valid |-> !span_q[0] && (span_q >= 4'd2) && (span_q <= 4'(MaxSpan)));
+
+  // One division per job, answered before the next is issued
+  logic div_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_busy_q <= 1'b0;
+    end else if (regs_dp_clear) begin
+      div_busy_q <= 1'b0;
+    end else if (fit_issue) begin
+      div_busy_q <= 1'b1;
+    end else if (div_out_valid) begin
+      div_busy_q <= 1'b0;
+    end
+  end
+
+  a_div_one :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) fit_issue |-> !div_busy_q);
+
+endmodule
+
+bind pyr_sync_decide pyr_sync_decide_chk u_pyr_sync_decide_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .regs_dp_clear     (regs_dp_clear),
+    .decide_sync_valid (decide_sync_valid),
+    .decide_sync_ready (decide_sync_ready),
+    .decide_sync_result(decide_sync_result),
+    .fit_issue         (fit_issue),
+    .div_out_valid     (div_out_valid),
+    .peak_lag_q        (peak_lag_q),
+    .best_start_q      (best_start_q),
+    .span_q            (span_q),
+    .peak_q            (peak_q),
+    .best_sum_q        (best_sum_q),
+    .frac              (frac)
+);
