@@ -387,7 +387,7 @@ Table bank b (0 or 1) is at 0x8000 + 0x4000·b. Software writes the bank that is
      - [2:0] bits of 8PSK point p, the point at angle 2πp/8. Bit 2 is sent first.
    * - +0x00C0
      - ``NUM_TAPS``
-     - [2:0] channel taps L, 1 to 7
+     - [2:0] channel taps L, 1 to 7, and 0 is taken as 7
    * - +0x2000 + 4·((8t + k)·32 + n)
      - ``PINV[t][k][n]``
      - [15:0] pseudo-inverse entry, signed Q1.15. Tap k (0 to L − 1) of the LS estimate is the sum over n (0 to 26 − L) of ``PINV[t][k][n]`` times the derotated sample at training symbol L − 1 + n.

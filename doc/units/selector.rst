@@ -8,9 +8,9 @@ Loader
 
 The loader takes one job at a time from the channel estimator (``est_load_job_*``). For a burst it reads ``2 * ZLen`` = 360 samples, two T/2 phases for each of the 180 buffer entries. Entry e holds burst symbol n = e − ``ZPad`` (so entry 0 is burst symbol −16), and phase p of burst symbol n is window sample
 
-    w = ``mid_start`` + 2 (n − t) + p,
+    w = ``mid_start`` − 2 (L − 1) + 2 (n − t) + p,
 
-where t is the first training symbol of the job's layout bank (``LAYOUT[2]``). Samples are issued in the order entry 0 phase 0, entry 0 phase 1, entry 1 phase 0 and so on.
+where t is the first training symbol of the job's layout bank (``LAYOUT[2]``) and L is the job's ``num_taps`` (0 counts as 7). ``mid_start`` is the window sample of training symbol L − 1, so burst symbol n lines up with the first channel tap. Samples are issued in the order entry 0 phase 0, entry 0 phase 1, entry 1 phase 0 and so on.
 
 A sample is replaced by zero when w is outside the window (w < 0 or w ≥ ``length``) or outside the slot's guard strobes (w < ``guard_open`` or w ≥ ``guard_close``). This keeps a neighbouring slot, taken at its own gain, out of the burst. A zero sample is still read from address 0 so that every request has a response, which keeps the pairing of responses and tags simple.
 
@@ -25,7 +25,7 @@ Selector (MON1)
 
 The selector owns a two-bank buffer of 2 x 256 entries per bank in a ``pyr_ram_1r1w``. A job transfer from the loader marks the fill bank full, and the selector works on full banks in order.
 
-For a burst, the selector computes the energy of each stream s (stream 2a + p for antenna a and phase p) as the sum of |h_s[k]|² over the job's L taps, one tap per cycle, and picks the stream with the highest energy (the lowest stream number on a tie). It then waits for ``sel_pre_free``, copies entries 0 to 179 of that stream to the prefilter's buffer at the same entry numbers, and transfers the job with:
+For a burst, the selector computes the energy of each stream s (stream 2a + p for antenna a and phase p) as the sum of |h_s[k]|² over the job's L taps (0 counts as 7), one tap per cycle, and picks the stream with the highest energy (the lowest stream number on a tie). It then waits for ``sel_pre_free``, copies entries 0 to 179 of that stream to the prefilter's buffer at the same entry numbers, and transfers the job with:
 
 .. list-table::
    :header-rows: 1

@@ -77,7 +77,8 @@ module pyr_burst_loader
   assign load_buf_job_chan = job_chan_q;
 
   // ISSUE
-  // Burst symbol n, phase p sits at window sample mid_start + 2 (n - training start) + p.
+  // mid_start is the window sample of training symbol L - 1, so burst symbol n, phase p
+  // sits at window sample mid_start - 2 (L - 1) + 2 (n - training start) + p.
   // Entry e of the buffer is burst symbol e - ZPad. Positions outside the window or the
   // slot's guard strobes are read from address 0 and replaced by zero.
   logic        [SampleW-1:0] issue_count;
@@ -90,11 +91,16 @@ module pyr_burst_loader
   logic                      issue_done;
   logic        [        7:0] train_start;
   logic signed [   PosW-1:0] first_pos;
+  logic        [  TapsW-1:0] job_taps;
 
   assign train_start = est_load_job_desc.table_bank ? regs_load_layout[1][TrainField]
                                                     : regs_load_layout[0][TrainField];
+  assign job_taps = (est_load_job_desc.num_taps == '0) ? TapsW'(MaxTaps)
+                                                      : est_load_job_desc.num_taps;
   assign first_pos = $signed(
       {2'b00, est_load_job_sync.mid_start}
+  ) - $signed(
+      PosW'({job_taps - 1'b1, 1'b0})
   ) - $signed(
       PosW'({train_start, 1'b0})
   ) - $signed(

@@ -144,7 +144,7 @@ module pyr_selector
   logic                     log_busy;
 
   assign job = bank_job[work_bank];
-  assign num_taps = (job.desc.num_taps == '0) ? TapsW'(1) : job.desc.num_taps;
+  assign num_taps = (job.desc.num_taps == '0) ? TapsW'(MaxTaps) : job.desc.num_taps;
   assign energy_issue = state == SEL_ENERGY;
   assign energy_last  = (energy_stream == StreamW'(NumStreams - 1))
                      && (energy_tap == num_taps - 1'b1);
