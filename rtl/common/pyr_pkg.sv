@@ -193,7 +193,7 @@ package pyr_pkg;
     logic                ambiguous;
     modulation_e         modulation;
     logic [TscW-1:0]     tsc;
-    logic [WinAddrW-1:0] mid_start;  // window sample of the first LS training sample
+    logic [WinAddrW-1:0] mid_start;  // window sample of training symbol L - 1, phase 0
     logic signed [TimeW-1:0] timing;  // peak position against nominal, 1/256 sample
     logic [EnergyW-1:0]  peak_energy;
     logic [EnergyW-1:0]  region_energy;

@@ -1,0 +1,390 @@
+Channel estimator
+=================
+
+The channel estimator takes one job at a time from sync, reads the midamble region of every antenna from burst memory through the shared derotator, and forms a least-squares (LS) estimate of L taps for every stream. A stream is one antenna at one T/2 phase (stream 2a + p), so MON4 has 8 streams and MON1 has 2. From the residual of the fit we form the stream covariance, the noise per stream, SNR and C/I, and from the correlation of the samples with the reconstructed training signal we estimate the burst's frequency error. The job leaves with its descriptor, the sync result and a ``chan_result_t``, and a burst that may steer the carrier loop also sends one ``freq_estimate_t`` to the NCO.
+
+The datapath has one lane per stream. A lane holds its taps, rebuilds the training signal from them, forms the residual and owns one complex multiplier with an accumulator. A sequencer issues one op per cycle to all lanes together, in four passes over a small sample RAM: the LS pass, the tap energy pass, the frequency pass and one covariance pass per stream. Nothing stalls the passes, so their length depends only on L and the stream count.
+
+The unit is ``pyr_chanest #(NumAnt)`` in ``rtl/chanest``. It contains:
+
+- ``pyr_chanest_fetch``, burst memory reads, one ``pyr_derotator`` per antenna and the sample RAM writes,
+- ``pyr_chanest_seq``, the op sequencer and the pseudo-inverse reads,
+- ``pyr_chanest_lane``, one per stream,
+- ``pyr_chanest_sum``, the sums over lanes for the tap energy and the half correlations,
+- ``pyr_chanest_cov``, the reciprocal scaling of the covariance rows, the noise and the C/I pairs,
+- ``pyr_chanest_post``, the normalizer, ``pyr_cordic_vec``, ``pyr_log2db`` and the final SNR, C/I and frequency.
+
+``pyr_derotator`` and its package come from ``rtl/sync`` and must be compiled before ``rtl/chanest/rtl.f``. Our test lists name them in ``dv/unit/chanest/derot.f``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - clock, asynchronous reset (active low)
+   * - ``regs_dp_clear``
+     - in
+     - 1
+     - soft reset of all control state
+   * - ``regs_est_cfg``
+     - in
+     - ``global_config_t``
+     - only ``loop_quality`` is used
+   * - ``regs_est_midambles``
+     - in
+     - [2][8][26]
+     - ``MIDAMBLE`` words of both table banks
+   * - ``est_regs_pinv_rd_en``, ``est_regs_pinv_rd_addr``
+     - out
+     - 1, ``PinvAddrW``
+     - pseudo-inverse read, address {bank, tsc, tap, n}
+   * - ``regs_est_pinv_rd_data``
+     - in
+     - ``PinvW``
+     - entry read in the cycle before, signed Q1.15
+   * - ``sync_est_job_valid`` / ``sync_est_job_ready``
+     - in / out
+     - 1
+     - job transfer from sync
+   * - ``sync_est_job_desc``, ``sync_est_job_sync``
+     - in
+     - ``job_desc_t``, ``sync_result_t``
+     - job payload
+   * - ``est_bmem_rd_valid`` / ``est_bmem_rd_ready``
+     - out / in
+     - 1
+     - burst memory read request
+   * - ``est_bmem_rd_req``
+     - out
+     - ``bmem_read_t``
+     - region of the job and window address
+   * - ``bmem_est_rd_valid``, ``bmem_est_rd_data``
+     - in
+     - 1, ``ant_iq_t``
+     - read response, in request order, never refused
+   * - ``est_load_job_valid`` / ``est_load_job_ready``
+     - out / in
+     - 1
+     - job transfer to the selector or combiner
+   * - ``est_load_job_desc``, ``est_load_job_sync``, ``est_load_job_chan``
+     - out
+     - ``job_desc_t``, ``sync_result_t``, ``chan_result_t``
+     - job payload, descriptor and sync result unchanged
+   * - ``est_nco_freq_valid``, ``est_nco_freq``
+     - out
+     - 1, ``freq_estimate_t``
+     - one-cycle loop estimate for a good burst
+
+Operation
+---------
+
+Job flow
+~~~~~~~~
+
+``sync_est_job_ready`` is high only while the unit is idle, which is after the previous job has left. The accepted descriptor and sync result are held until the job leaves, together with L and the job's training word ``regs_est_midambles[table_bank][tsc]``. L is the descriptor's ``num_taps``, and a value of 0 is taken as 7.
+
+A burst job runs the fetch, the four passes and the measurements, and then shows ``est_load_job_valid``. Its results stay in the output registers until ``est_load_job_ready`` takes them. A no-burst job reads nothing and goes straight to the output with the floor result given under `Special cases`_. An ambiguous burst is processed in full.
+
+In the first cycle of the output, a good burst pulses ``est_nco_freq_valid`` with the carrier, frame and slot of the descriptor and the frequency error. A burst is good when it is neither no-burst nor ambiguous and ``snr_db`` ≥ 16 · ``loop_quality`` (1/64 dB against 1/4 dB).
+
+Samples
+~~~~~~~
+
+With N = 27 − L, ``mid_start`` is the window sample of training symbol L − 1 as sync reports it, so the training sample of symbol m = L − 1 + n of stream 2a + p is window sample mid_start + 2n + p, for n = 0 to N − 1. The fetch therefore reads the 2N window samples mid_start + j, j = 0 to 2N − 1, modulo 512, one request per cycle while the memory takes them. Sample j goes to row j/2 of the RAM of phase j mod 2. Every read word carries all antennas, and antenna a is derotated by its own ``pyr_derotator`` with the window address as the index, as the sync unit's document defines. The derotated sample y has the ``ch_iq_t`` format.
+
+Each phase has a 26 x (32 · NumAnt) sample RAM behind ``pyr_ram_1r1w``, so one read of row n gives sample n of every stream. Both are 4,096 bits or smaller and are built from flops.
+
+Passes
+~~~~~~
+
+Every op multiplies an operand a by the conjugate of an operand b in every lane and adds the product to the lane's accumulator. The op carries flags that restart the sum and mark its last term. An op takes eleven stages: the read in stage 0, the reconstruction in stages 2 and 3, the residual in stage 4, the operand choice in stage 5, the four products in stage 6, the complex sums in stage 7 and the accumulation in stage 8. The 38-bit accumulator is kept as two 19-bit halves with the carry between them registered, so the last carry is added in stage 9 and the finished sum is taken by its consumer in stage 10. An LS sum starts from 2\ :sup:`14` instead of 0, which rounds the tap without a further add.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 24 40
+
+   * - pass
+     - ops
+     - a, b
+     - result
+   * - LS
+     - L · N (k outer, n inner)
+     - y\ :sub:`s`\ [n], PINV[k][n]
+     - tap h\ :sub:`s`\ [k] after every N ops
+   * - gap
+     - 8 idle cycles
+     -
+     - the last tap is written before any pass reads the taps
+   * - energy
+     - L
+     - h\ :sub:`s`\ [k], h\ :sub:`s`\ [k]
+     - tap energy, summed over lanes
+   * - frequency
+     - N
+     - y\ :sub:`s`\ [n], r\ :sub:`s`\ [n]
+     - two half correlations, summed over lanes
+   * - covariance
+     - S · N (row i outer)
+     - e\ :sub:`i`\ [n], e\ :sub:`s`\ [n]
+     - row i of the covariance, one entry per lane
+
+In a covariance pass the residual of stream i is sent to every lane. The row is then copied to a hold register and scaled there one column at a time, from column i on, while the next row accumulates. Entries left of the diagonal are not formed.
+
+Measurements
+~~~~~~~~~~~~
+
+The two half correlations and the counted covariance pairs go through one normalizer and one ``pyr_cordic_vec`` (24-bit input, 16-bit angle, 16 iterations). The half correlations give two angles and the pairs give magnitudes, which are summed. After the last pass the tap energy, the total noise and the interference sum go through one ``pyr_log2db`` in consecutive cycles, and SNR and C/I are formed from the three results. The frequency word is formed from the two angles in parallel.
+
+Number formats
+--------------
+
+Every quantity is an integer. Shifts are arithmetic, so x >> s is floor(x / 2\ :sup:`s`). sat16 saturates to −32768 .. 32767. Complex values are handled as their real and imaginary parts, each rounded and saturated on its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - quantity
+     - format
+     - definition
+   * - y\ :sub:`s`\ [n]
+     - 16-bit I, Q
+     - derotated sample, 3 fraction bits on the 12-bit scale
+   * - acc\ :sub:`s,k`
+     - exact
+     - Σ\ :sub:`n=0..N−1` PINV[k][n] · y\ :sub:`s`\ [n]
+   * - h\ :sub:`s`\ [k], k < L
+     - 16-bit I, Q
+     - sat16((acc\ :sub:`s,k` + 2\ :sup:`14`) >> 15), 3 fraction bits; taps k ≥ L and streams ≥ S are 0
+   * - t[j]
+     - ±1
+     - 1 − 2 · bit j of the training word
+   * - r\ :sub:`s`\ [n]
+     - exact, 20 bits
+     - Σ\ :sub:`k<L` t[L − 1 + n − k] · h\ :sub:`s`\ [k]
+   * - e\ :sub:`s`\ [n]
+     - 16-bit I, Q
+     - sat16(y\ :sub:`s`\ [n] − r\ :sub:`s`\ [n])
+   * - E
+     - exact, 40 bits
+     - Σ\ :sub:`s`\ Σ\ :sub:`k<L` (h\ :sub:`I`\ :sup:`2` + h\ :sub:`Q`\ :sup:`2`)
+   * - X\ :sub:`1`, X\ :sub:`2`
+     - exact, 40 bits
+     - Σ\ :sub:`s`\ Σ y\ :sub:`s`\ [n] · conj(sat16(r\ :sub:`s`\ [n])) over n < H and over n ≥ N − H, H = floor(N/2)
+   * - acc\ :sub:`ij`
+     - exact, 38 bits
+     - Σ\ :sub:`n` e\ :sub:`i`\ [n] · conj(e\ :sub:`j`\ [n]), i ≤ j
+   * - avg\ :sub:`ij`
+     - 35 bits
+     - (acc\ :sub:`ij` · R[L] + 2\ :sup:`18`) >> 19
+   * - ``noise[s]``
+     - 32 bits
+     - Re avg\ :sub:`ss`, limited to 0 .. 2\ :sup:`32` − 1, on the ChW scale squared
+   * - ``covariance[c(i,j)]``
+     - 16-bit I, Q
+     - sat16((avg\ :sub:`ij` + 128) >> 8)
+   * - N\ :sub:`tot`
+     - 35 bits
+     - Σ\ :sub:`s` ``noise[s]``
+   * - I
+     - 48 bits
+     - Σ over the counted pairs of the magnitude of avg\ :sub:`ij`, below
+
+The covariance is averaged over the residual's degrees of freedom, N − L = 27 − 2L, so the noise of a white residual is unbiased. R[L] = round(2\ :sup:`19` / (27 − 2L)). The upper triangle is stored row major over ``MaxStreams``, entry c(i, j) = 8i − i(i − 1)/2 + (j − i), whatever the build, and entries of streams the build does not have are 0. The covariance entries are the averages divided by 256, so one step is 4 LSB\ :sup:`2` of the 12-bit scale. ``noise`` keeps the full resolution of 1/64 LSB\ :sup:`2`.
+
+Coherent interference
+~~~~~~~~~~~~~~~~~~~~~
+
+The counted pairs (i, j), i < j, are the cross terms that white noise leaves at zero. With more than one antenna they are the pairs of the same T/2 phase on two different antennas, 12 pairs in MON4. With one antenna the only cross term, (0, 1) between the two phases, is counted. Note that the receive filter correlates white noise between the two phases as well, so with one antenna I also holds part of the noise and C/I reads high when there is no interferer.
+
+The magnitude of a pair goes through the normalizer and the CORDIC. The normalizer takes the smallest shift s (0 to 16) that brings both parts of a 40-bit signed value into 24 signed bits, so the magnitude of a pair is mag(avg\ :sub:`I` >> s, avg\ :sub:`Q` >> s) · 2\ :sup:`s`. The CORDIC magnitude is within one step plus 2\ :sup:`−18` of the exact magnitude, as the common blocks' document states.
+
+SNR and C/I
+~~~~~~~~~~~
+
+Both are in 1/64 dB. dB(x) is the ``pyr_log2db`` output for x (IN_W 48, no fraction bits), which is within 0.57 steps of 640 · log10(x).
+
+- ``snr_db`` = sat16(dB(E) − dB(N\ :sub:`tot`)). This is the total channel energy over the total residual noise, which equals the mean per-stream channel energy over the mean per-stream noise.
+- ``cir_db`` = sat16(dB(E) − dB(I) + C), with C = round(640 · log10(P / S)) for P counted pairs and S streams. C is +113 in MON4 (P = 12, S = 8) and −193 in MON1 (P = 1, S = 2), so that C/I is the mean per-stream channel energy over the mean magnitude of a counted pair.
+
+Frequency error
+~~~~~~~~~~~~~~~
+
+The angles a\ :sub:`1` and a\ :sub:`2` of X\ :sub:`1` and X\ :sub:`2` are taken from the CORDIC after the same normalization, in 1/65536 turn. The common blocks' document bounds their error by 1 + 3,687 / \|z\| steps, which is about one step once a correlation needs a shift. A zero correlation is given angle 0. With Δ = (a\ :sub:`2` − a\ :sub:`1`) as a 16-bit signed value and Dc = N − H symbols between the half centres,
+
+``freq_error`` = (Δ · K[L] + 4) >> 3, K[L] = round(2\ :sup:`19` · 65 / (96 · Dc)).
+
+This is Δ / 65536 turns in Dc symbols, turned into NCO words of 2\ :sup:`32` per 400 kHz (one symbol is 65/96 of a 400 kHz sample). A positive value means that the burst's phase advances, so its carrier lies above the NCO frequency. The word is unambiguous up to half a turn between the halves, ±10.4 kHz for L = 1 and 2 and ±13.5 kHz for L = 7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - N
+     - N − L
+     - H
+     - Dc
+     - R[L]
+     - K[L]
+   * - 1
+     - 26
+     - 25
+     - 13
+     - 13
+     - 20972
+     - 27307
+   * - 2
+     - 25
+     - 23
+     - 12
+     - 13
+     - 22795
+     - 27307
+   * - 3
+     - 24
+     - 21
+     - 12
+     - 12
+     - 24966
+     - 29582
+   * - 4
+     - 23
+     - 19
+     - 11
+     - 12
+     - 27594
+     - 29582
+   * - 5
+     - 22
+     - 17
+     - 11
+     - 11
+     - 30840
+     - 32272
+   * - 6
+     - 21
+     - 15
+     - 10
+     - 11
+     - 34953
+     - 32272
+   * - 7
+     - 20
+     - 13
+     - 10
+     - 10
+     - 40330
+     - 35499
+
+For odd N the middle sample belongs to neither half.
+
+Accuracy of the frequency estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The estimate is biased towards zero. The LS fit has L free taps, and a rotation across the midamble can be partly described by them, so the reconstructed signal r follows part of the rotation and the phase step between the halves shrinks. The effect grows with L and with the offset. Channel energy outside the L taps adds scatter, more for 8PSK. We measured the model on bursts from our generator (30 dB SNR, delay spread of 0 or 1 symbol, GMSK and 8PSK, 80 bursts per cell, both signs of the offset). The error is given towards zero as positive.
+
+.. list-table::
+   :header-rows: 1
+
+   * - antennas, L
+     - 1 kHz: mean, std, max (Hz)
+     - 5 kHz: mean, std, max (Hz)
+   * - 4, L = 5
+     - 59, 57, 221
+     - 390, 357, 1624
+   * - 4, L = 7
+     - 140, 79, 364
+     - 1214, 568, 2501
+   * - 1, L = 5
+     - 48, 70, 292
+     - 478, 445, 1780
+   * - 1, L = 7
+     - 149, 107, 429
+     - 1222, 603, 2616
+
+The estimate is therefore good for the ±1 kHz range of the carrier loop, where it reads 5 to 15 % low, and only coarse at 5 kHz. The bound used by the tests is an error of at most 0.4 times the offset plus 150 Hz for L = 5 and a spread of up to one symbol.
+
+Special cases
+-------------
+
+- A no-burst job has every tap, noise and covariance entry 0, ``snr_db`` and ``cir_db`` at the floor −32768, and ``freq_error`` 0. It reads neither burst memory nor the pseudo-inverse and sends no loop estimate.
+- If E is 0, ``snr_db`` and ``cir_db`` are −32768. Otherwise a zero N\ :sub:`tot` gives ``snr_db`` = 32767 and a zero I gives ``cir_db`` = 32767.
+- Saturation of y − r, of r for the frequency pass and of the taps is defined above. It only occurs for windows that are far from the model, such as a wrong placement or a full-scale square wave.
+
+Cycle count
+-----------
+
+The passes take L · N + 8 + L + N + S · N cycles. Before them the fetch takes 2N requests plus the memory latency and 3 cycles of derotation, and after them about 30 cycles drain the pipeline and run the logarithms. For MON4 with L = 7 and a memory latency of 3 this is 48 + 335 + 28 cycles. We measured, from the job transfer in to the first cycle of the output:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build, L
+     - memory
+     - cycles
+   * - MON4, L = 7
+     - always ready, latency 3
+     - 411
+   * - MON4, L = 7
+     - ready 25 % of cycles, latency 8
+     - 569 at most over 40 jobs
+   * - MON1, any L
+     - always ready, latency 3
+     - 296 at most
+
+The stage budget is 4,000 cycles. The next job can be taken in the cycle after the output transfer.
+
+Timing
+------
+
+We synthesized the MON4 estimator alone at the slow corner with the project's constraints. By the estimate of the layout the 2,778 ps clock is met with 22 ps to spare, and the critical path is the 16x16 product in the lanes. The unit has about 22,000 registers, of which 6,656 hold the two sample RAMs.
+
+Resets
+------
+
+``rst_n`` returns every control flop to idle, and ``regs_dp_clear`` does the same synchronously. Both discard the job in flight, and no output or loop estimate follows for it. While either is asserted, ``sync_est_job_ready``, ``est_load_job_valid`` and ``est_bmem_rd_valid`` are low, and a job offered in the first cycle after the release is taken. The derotators, and our own valid pipes beside the CORDIC and the logarithm, are cleared too, so results still in flight are never taken for the next job. We rely on the burst memory dropping its read pipeline on ``regs_dp_clear``, which it does. Responses that arrive while no read of the job is outstanding are ignored.
+
+Verification
+------------
+
+The testbench ``tb_chanest`` has a job source with random gaps, a burst memory with random ready and a fixed latency that drops its pipeline on either reset, a one-cycle model of the pseudo-inverse port, an output sink with random ready and a monitor of the loop estimates. The expected results come from ``dv/unit/chanest/chanest_model.py``, written from this document. The generator ``gen_chanest.py`` builds our own training sequences (16-symbol cores with 5-symbol cyclic extensions), their pseudo-inverses for every L, and bursts at 2 samples per symbol from a linearized GMSK pulse (the main Laurent pulse for BT 0.3), GMSK or 8PSK symbols with their rotations, multipath of up to 5 symbols including a weak leading path, an optional co-channel interferer, AWGN and a frequency offset, for 1 and 4 antennas.
+
+Taps, noise and covariance entries are compared exactly. SNR and C/I are compared within the bounds of the logarithm and the CORDIC (2 steps for SNR, more for C/I as the model computes per job). The frequency error is compared within the CORDIC's angle bound, turned into words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - what it covers
+   * - ``chanest_mon4``
+     - 95 jobs, 4 antennas, L = 0 to 7, GMSK and 8PSK, SNR 0 to 40 dB, interferers, wrong placement, no-burst, ambiguous, zero, noise-only and full-scale windows, weak and strong bursts; memory ready 70 %, output ready 60 %, back-to-back jobs
+   * - ``chanest_mon1``
+     - the same for 1 antenna with 145 jobs, memory latency 6, memory ready 50 %, output ready 40 %
+   * - ``chanest_freq4``, ``chanest_freq1``
+     - 32 bursts at +1, −1, +5 and −5 kHz, L = 5, against the model and against the true offset within 0.4 times the offset plus 150 Hz
+   * - ``chanest_reset4``, ``chanest_reset1``
+     - 12 resets each, a soft reset and ``rst_n`` in each of fetch, passes and output wait, a job offered in the first cycle after every reset, the aborted job never delivered
+   * - ``chanest_budget4``
+     - 40 jobs with L = 7 and 4 antennas, memory ready 25 % and latency 8, every job within 4,000 cycles
+   * - ``chanest_reset4_4state``
+     - ``chanest_reset4`` in the four-state simulator, every register starting unknown
+
+Every test also checks a job offered in the first cycle after the initial reset, the descriptor and sync result passed on unchanged, the region and bank of every read, and that a burst expected to steer the loop sent exactly one estimate and no other burst sent one. Jobs whose SNR is too close to the loop quality to tell are not held to either.
+
+The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job writes exactly 2N samples, that the passes and measurements finish within 600 cycles, that no tap is written while a later op reads the taps, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, and that taps beyond L are 0, the covariance diagonal is real and a no-burst result is the floor result.
+
+Not covered:
+
+- The frequency estimate is not tested against the true offset for L other than 5, nor above 5 kHz. Its bias is a property of the method and is described above.
+- C/I against a true carrier-to-interference ratio. The tests hold C/I to its definition only.
+- A change of ``loop_quality`` during a job, and tables rewritten during a job, which the bank rules exclude.

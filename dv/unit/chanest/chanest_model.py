@@ -1,0 +1,251 @@
+"""Model of the channel estimator, written from its unit specification."""
+
+import math
+
+import numpy as np
+
+# SIZES
+MIDAMBLE_LEN = 26
+MAX_TAPS = 7
+MAX_STREAMS = 8
+ADDR_MASK = 511
+CH_MAX = (1 << 15) - 1
+CH_MIN = -(1 << 15)
+DB_MAX = (1 << 15) - 1
+DB_FLOOR = -(1 << 15)
+NOISE_MAX = (1 << 32) - 1
+PINV_SHIFT = 15
+RECIP_SHIFT = 19
+COV_SHIFT = 8
+FREQ_SHIFT = 3
+CORDIC_W = 24
+NORM_IN_W = 40
+ANGLE_STEPS = 1 << 16
+DB_STEPS = 64
+
+# Derotator (sync unit): exp(-j * index * step * pi/16), Q1.14 table, 3 fraction bits out.
+ROT_STEP = (4, 3)  # GMSK pi/2 and 8PSK 3pi/8 per symbol, per sample in pi/16
+ROT_ONE = 1 << 14
+ROT_COS = [int(math.floor(ROT_ONE * math.cos(p * math.pi / 16) + 0.5)) for p in range(32)]
+ROT_SIN = [int(math.floor(ROT_ONE * math.sin(p * math.pi / 16) + 0.5)) for p in range(32)]
+
+
+def taps_used(num_taps):
+    num_taps = int(num_taps) & 7
+    return 7 if num_taps == 0 else num_taps
+
+
+def sat(value, lo, hi):
+    return min(max(int(value), lo), hi)
+
+
+def sat_ch(value):
+    return sat(value, CH_MIN, CH_MAX)
+
+
+def recip_dof(taps):
+    return int(math.floor((1 << RECIP_SHIFT) / (27 - 2 * taps) + 0.5))
+
+
+def half_spacing(taps):
+    n_obs = 27 - taps
+    return n_obs - n_obs // 2
+
+
+def freq_gain(taps):
+    return int(math.floor((1 << 19) * 65 / (96 * half_spacing(taps)) + 0.5))
+
+
+def cir_offset(num_ant):
+    pairs = 1 if num_ant == 1 else num_ant * (num_ant - 1)
+    return int(math.floor(DB_STEPS * 10 * math.log10(pairs / (2 * num_ant)) + 0.5))
+
+
+def pair_counted(num_ant, row, col):
+    if num_ant == 1:
+        return row == 0 and col == 1
+    return row < col and (row & 1) == (col & 1) and (row >> 1) != (col >> 1)
+
+
+def cov_index(row, col):
+    return row * MAX_STREAMS - row * (row - 1) // 2 + (col - row)
+
+
+def derotate(i, q, index, modulation):
+    phase = (-(index * ROT_STEP[modulation])) & 31
+    c, s = ROT_COS[phase], ROT_SIN[phase]
+    return (i * c - q * s + 1024) >> 11, (i * s + q * c + 1024) >> 11
+
+
+def norm_shift(x, y):
+    """Smallest right shift that brings both parts into CORDIC_W signed bits."""
+    lo, hi = -(1 << (CORDIC_W - 1)), (1 << (CORDIC_W - 1)) - 1
+    for shift in range(NORM_IN_W - CORDIC_W + 1):
+        if lo <= (x >> shift) <= hi and lo <= (y >> shift) <= hi:
+            return shift
+    raise ValueError("normalizer input out of range")
+
+
+def db64(value):
+    return DB_STEPS * 10.0 * math.log10(value)
+
+
+def estimate(window_i, window_q, mid_start, modulation, num_taps, midamble, pinv, num_ant):
+    """All outputs of one burst job.
+
+    window_i, window_q: antennas x 512 integer window samples (12-bit).
+    midamble: 26-bit word, bit k is training symbol k.
+    pinv: function (tap, n) -> signed 16-bit entry of the job's bank and TSC.
+    Returns a dict; values that pass through the CORDIC or the logarithm come with a bound.
+    """
+    taps = taps_used(num_taps)
+    n_obs = 27 - taps
+    streams = 2 * num_ant
+    half = n_obs // 2
+
+    # Samples y_s[n] at training symbol L - 1 + n, window sample mid_start + 2m + p
+    yi = np.zeros((streams, n_obs), dtype=np.int64)
+    yq = np.zeros((streams, n_obs), dtype=np.int64)
+    for j in range(2 * n_obs):
+        addr = (mid_start + 2 * (taps - 1) + j) & ADDR_MASK
+        n, p = j >> 1, j & 1
+        for a in range(num_ant):
+            di, dq = derotate(int(window_i[a][addr]), int(window_q[a][addr]), addr, modulation)
+            yi[2 * a + p, n] = di
+            yq[2 * a + p, n] = dq
+
+    # LS taps
+    h_i = np.zeros((streams, MAX_TAPS), dtype=np.int64)
+    h_q = np.zeros((streams, MAX_TAPS), dtype=np.int64)
+    half_lsb = 1 << (PINV_SHIFT - 1)
+    for s in range(streams):
+        for k in range(taps):
+            acc_i = sum(int(pinv(k, n)) * int(yi[s, n]) for n in range(n_obs))
+            acc_q = sum(int(pinv(k, n)) * int(yq[s, n]) for n in range(n_obs))
+            h_i[s, k] = sat_ch((acc_i + half_lsb) >> PINV_SHIFT)
+            h_q[s, k] = sat_ch((acc_q + half_lsb) >> PINV_SHIFT)
+
+    # Reconstruction and residual
+    train = [1 - 2 * ((midamble >> b) & 1) for b in range(MIDAMBLE_LEN)]
+    r_i = np.zeros((streams, n_obs), dtype=np.int64)
+    r_q = np.zeros((streams, n_obs), dtype=np.int64)
+    e_i = np.zeros((streams, n_obs), dtype=np.int64)
+    e_q = np.zeros((streams, n_obs), dtype=np.int64)
+    for s in range(streams):
+        for n in range(n_obs):
+            m = taps - 1 + n
+            ri = sum(train[m - k] * int(h_i[s, k]) for k in range(taps))
+            rq = sum(train[m - k] * int(h_q[s, k]) for k in range(taps))
+            e_i[s, n] = sat_ch(int(yi[s, n]) - ri)
+            e_q[s, n] = sat_ch(int(yq[s, n]) - rq)
+            r_i[s, n] = sat_ch(ri)
+            r_q[s, n] = sat_ch(rq)
+
+    # Tap energy
+    energy = int(sum(int(h_i[s, k]) ** 2 + int(h_q[s, k]) ** 2 for s in range(streams) for k in range(taps)))
+
+    # Half correlations, y times conj(r)
+    def corr(ns):
+        re = sum(int(yi[s, n]) * int(r_i[s, n]) + int(yq[s, n]) * int(r_q[s, n]) for s in range(streams) for n in ns)
+        im = sum(int(yq[s, n]) * int(r_i[s, n]) - int(yi[s, n]) * int(r_q[s, n]) for s in range(streams) for n in ns)
+        return re, im
+
+    x1 = corr(range(0, half))
+    x2 = corr(range(n_obs - half, n_obs))
+
+    # Covariance, e_i times conj(e_j), scaled by the reciprocal of N - L
+    recip = recip_dof(taps)
+    round_half = 1 << (RECIP_SHIFT - 1)
+    noise = [0] * MAX_STREAMS
+    cov = [(0, 0)] * (MAX_STREAMS * (MAX_STREAMS + 1) // 2)
+    avg = {}
+    for row in range(streams):
+        for col in range(row, streams):
+            re = sum(int(e_i[row, n]) * int(e_i[col, n]) + int(e_q[row, n]) * int(e_q[col, n]) for n in range(n_obs))
+            im = sum(int(e_q[row, n]) * int(e_i[col, n]) - int(e_i[row, n]) * int(e_q[col, n]) for n in range(n_obs))
+            are = (re * recip + round_half) >> RECIP_SHIFT
+            aim = (im * recip + round_half) >> RECIP_SHIFT
+            avg[(row, col)] = (are, aim)
+            cov_half = 1 << (COV_SHIFT - 1)
+            cov[cov_index(row, col)] = (sat_ch((are + cov_half) >> COV_SHIFT), sat_ch((aim + cov_half) >> COV_SHIFT))
+            if row == col:
+                noise[row] = sat(are, 0, NOISE_MAX)
+    noise_total = sum(noise)
+
+    # Interference: magnitudes of the counted pairs, each through the normalizer
+    interference = 0.0
+    interference_tol = 0.0
+    for (row, col), (are, aim) in avg.items():
+        if pair_counted(num_ant, row, col):
+            shift = norm_shift(are, aim)
+            mag = math.hypot(are >> shift, aim >> shift)
+            interference += mag * (1 << shift)
+            # CORDIC magnitude bound of the common tests, plus the floor of the shift
+            interference_tol += (1.0 + mag * 2.0**-18 + 1.5) * (1 << shift)
+
+    # SNR and C/I, 1/64 dB. Each logarithm is within 0.57 steps, and the C/I offset is rounded.
+    if energy == 0:
+        snr, snr_tol = DB_FLOOR, 0.0
+    elif noise_total == 0:
+        snr, snr_tol = DB_MAX, 0.0
+    else:
+        snr = db64(energy) - db64(noise_total)
+        snr_tol = 1.2
+    if energy == 0:
+        cir, cir_tol = DB_FLOOR, 0.0
+    elif interference == 0.0:
+        cir, cir_tol = DB_MAX, 0.0
+    else:
+        cir = db64(energy) - db64(interference) + cir_offset(num_ant)
+        ratio = interference_tol / interference
+        cir_tol = 1.2 + DB_STEPS * 10 * math.log10(1 + ratio) + 0.01
+        if ratio > 0.5:
+            cir_tol = float("inf")
+
+    # Frequency: angles of the normalized half correlations, in 1/65536 turn
+    def angle(x):
+        shift = norm_shift(*x)
+        xs, ys = x[0] >> shift, x[1] >> shift
+        if xs == 0 and ys == 0:
+            return 0.0, 0.0
+        ang = math.atan2(ys, xs) / (2 * math.pi) * ANGLE_STEPS
+        per_rad = ANGLE_STEPS / (2 * math.pi)
+        tol = 1.0 + per_rad * math.sqrt(2) * 16 * 2.0**-6 / math.hypot(xs, ys)
+        return ang, tol
+
+    a1, t1 = angle(x1)
+    a2, t2 = angle(x2)
+    delta = (a2 - a1 + ANGLE_STEPS / 2) % ANGLE_STEPS - ANGLE_STEPS / 2
+    gain = freq_gain(taps)
+    freq = delta * gain / (1 << FREQ_SHIFT)
+    freq_tol = (t1 + t2) * gain / (1 << FREQ_SHIFT) + 1.0
+
+    return {
+        "taps": taps,
+        "h_i": h_i,
+        "h_q": h_q,
+        "noise": noise,
+        "cov": cov,
+        "snr": snr,
+        "snr_tol": snr_tol,
+        "cir": cir,
+        "cir_tol": cir_tol,
+        "freq": freq,
+        "freq_tol": freq_tol,
+    }
+
+
+def no_burst_result():
+    return {
+        "taps": 0,
+        "h_i": np.zeros((MAX_STREAMS, MAX_TAPS), dtype=np.int64),
+        "h_q": np.zeros((MAX_STREAMS, MAX_TAPS), dtype=np.int64),
+        "noise": [0] * MAX_STREAMS,
+        "cov": [(0, 0)] * (MAX_STREAMS * (MAX_STREAMS + 1) // 2),
+        "snr": DB_FLOOR,
+        "snr_tol": 0.0,
+        "cir": DB_FLOOR,
+        "cir_tol": 0.0,
+        "freq": 0.0,
+        "freq_tol": 0.0,
+    }

@@ -1,0 +1,2 @@
+rtl/sync/pyr_sync_pkg.sv
+rtl/sync/pyr_derotator.sv

@@ -1,0 +1,393 @@
+"""Bursts, tables and expected results for the channel estimator testbench."""
+
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+import chanest_model as M
+
+# BURST AND WINDOW
+BURST_SYMBOLS = 148
+TRAIN_START = 61
+WIN_PRE = 20  # window sample 2 * WIN_PRE is burst symbol 0 at zero delay
+WINDOW_SAMPLES = 376
+BUFFER = 512
+FULL_SCALE = 2047
+SYMBOL_RATE = 1625000.0 / 6.0
+NCO_HZ = 400e3 / 2.0**32  # Hz per NCO word step
+ROTATION = (math.pi / 2, 3 * math.pi / 8)
+LOOP_QUALITY = 40  # 10 dB in 1/4 dB
+
+# LINEARIZED GMSK PULSE
+BT = 0.3
+PULSE_SPAN = 4  # symbols of the frequency pulse
+GRID = 64  # points per symbol
+
+
+def laurent_c0():
+    """Main Laurent pulse of BT 0.3 GMSK on GRID points per symbol, support 0 .. PULSE_SPAN + 1."""
+    t = np.arange(0, PULSE_SPAN * GRID + 1) / GRID - PULSE_SPAN / 2
+    scale = 2 * math.pi * BT / math.sqrt(math.log(2))
+    q_func = np.vectorize(lambda x: 0.5 * math.erfc(x / math.sqrt(2)))
+    g = q_func(scale * (t - 0.5)) - q_func(scale * (t + 0.5))
+    q = np.concatenate([[0.0], np.cumsum(0.5 * (g[1:] + g[:-1]))])
+    q *= 0.5 / q[-1]
+
+    def s_func(index):
+        out = np.zeros(len(index))
+        rise = (index >= 0) & (index <= PULSE_SPAN * GRID)
+        fall = (index > PULSE_SPAN * GRID) & (index <= 2 * PULSE_SPAN * GRID)
+        out[rise] = np.sin(math.pi * q[index[rise]])
+        out[fall] = np.cos(math.pi * q[index[fall] - PULSE_SPAN * GRID])
+        return out
+
+    index = np.arange(0, (PULSE_SPAN + 1) * GRID + 1)
+    c0 = np.ones(len(index))
+    for i in range(PULSE_SPAN):
+        c0 *= s_func(index + i * GRID)
+    c0 /= math.sqrt(np.sum(c0**2) / GRID)
+    return c0
+
+
+C0 = laurent_c0()
+C0_CENTRE = (PULSE_SPAN + 1) / 2
+
+
+def pulse(tau):
+    """Pulse value at tau symbols from its centre, linear interpolation on the grid."""
+    x = (np.asarray(tau, dtype=float) + C0_CENTRE) * GRID
+    inside = (x >= 0) & (x <= len(C0) - 1)
+    xc = np.clip(x, 0, len(C0) - 1)
+    lo = np.floor(xc).astype(int)
+    hi = np.minimum(lo + 1, len(C0) - 1)
+    frac = xc - lo
+    return np.where(inside, C0[lo] * (1 - frac) + C0[hi] * frac, 0.0)
+
+
+# TABLES
+def make_midambles(rng):
+    """Eight 26-symbol training sequences: a 16-symbol core with 5-symbol cyclic extensions.
+
+    Each core is the best of many random draws by its periodic autocorrelation sidelobes.
+    """
+    words = []
+    for _ in range(8):
+        best, best_side = None, None
+        for _ in range(400):
+            core = rng.integers(0, 2, 16)
+            signs = 1 - 2 * core
+            side = max(abs(int(np.dot(signs, np.roll(signs, k)))) for k in range(1, 16))
+            if best_side is None or side < best_side:
+                best, best_side = core, side
+        bits = np.concatenate([best[11:], best, best[:5]])
+        words.append(int(sum(int(b) << k for k, b in enumerate(bits))))
+    return words
+
+
+def pinv_table(word, taps):
+    """Q1.15 pseudo-inverse, taps x (27 - taps), rounded and saturated."""
+    train = np.array([1 - 2 * ((word >> b) & 1) for b in range(26)], dtype=float)
+    n_obs = 27 - taps
+    a = np.array([[train[taps - 1 + n - k] for k in range(taps)] for n in range(n_obs)])
+    p = np.linalg.solve(a.T @ a, a.T)
+    return np.clip(np.floor(p * 32768 + 0.5), -32768, 32767).astype(np.int64)
+
+
+class Tables:
+    def __init__(self, rng):
+        self.midambles = [make_midambles(rng), make_midambles(rng)]
+        self.full = {}
+        for bank in range(2):
+            for tsc in range(8):
+                for taps in range(1, 8):
+                    self.full[(bank, tsc, taps)] = pinv_table(self.midambles[bank][tsc], taps)
+
+    def image(self, taps):
+        """The 4096-entry pseudo-inverse memory with both banks holding the tables of one L."""
+        mem = np.zeros(4096, dtype=np.int64)
+        for bank in range(2):
+            for tsc in range(8):
+                p = self.full[(bank, tsc, taps)]
+                for k in range(taps):
+                    for n in range(27 - taps):
+                        mem[(bank << 11) | (tsc << 8) | (k << 5) | n] = p[k, n]
+        return mem
+
+
+# BURST GENERATOR
+def burst_window(rng, num_ant, modulation, word, paths, snr_db, freq_hz, level, interferer=None):
+    """Window samples (antennas x 512, 12-bit I and Q) of one burst and its composite channels."""
+    train = np.array([1 - 2 * ((word >> b) & 1) for b in range(26)], dtype=float)
+    if modulation == 0:
+        symbols = (1 - 2 * rng.integers(0, 2, BURST_SYMBOLS)).astype(complex)
+    else:
+        symbols = np.exp(2j * math.pi * rng.integers(0, 8, BURST_SYMBOLS) / 8)
+    symbols[TRAIN_START : TRAIN_START + 26] = train
+    k = np.arange(BURST_SYMBOLS)
+    rotated = symbols * np.exp(1j * ROTATION[modulation] * k)
+
+    w = np.arange(BUFFER)
+    t_sym = (w - 2 * WIN_PRE) / 2.0  # burst symbol time of each window sample
+    out_i = np.zeros((num_ant, BUFFER), dtype=np.int64)
+    out_q = np.zeros((num_ant, BUFFER), dtype=np.int64)
+    for a in range(num_ant):
+        clean = np.zeros(BUFFER, dtype=complex)
+        for delay, gain in paths[a]:
+            tau = t_sym[:, None] - delay - k[None, :]
+            clean += (pulse(tau) * rotated[None, :]).sum(axis=1) * gain
+        power = np.mean(np.abs(clean[2 * WIN_PRE : 2 * (WIN_PRE + BURST_SYMBOLS)]) ** 2)
+        sig = clean * np.exp(2j * math.pi * freq_hz * t_sym / SYMBOL_RATE)
+        if interferer is not None:
+            isyms, ipaths, cir_db = interferer
+            irot = isyms * np.exp(1j * ROTATION[0] * k)
+            ic = np.zeros(BUFFER, dtype=complex)
+            for delay, gain in ipaths[a]:
+                tau = t_sym[:, None] - delay - k[None, :]
+                ic += (pulse(tau) * irot[None, :]).sum(axis=1) * gain
+            ipower = np.mean(np.abs(ic[2 * WIN_PRE : 2 * (WIN_PRE + BURST_SYMBOLS)]) ** 2)
+            if ipower > 0:
+                sig += ic * math.sqrt(power / ipower * 10 ** (-cir_db / 10))
+        noise_var = power * 10 ** (-snr_db / 10) if power > 0 else 1.0
+        sig += math.sqrt(noise_var / 2) * (rng.standard_normal(BUFFER) + 1j * rng.standard_normal(BUFFER))
+        scale = level / math.sqrt(power + noise_var)
+        out_i[a] = np.clip(np.floor(sig.real * scale + 0.5), -2048, 2047)
+        out_q[a] = np.clip(np.floor(sig.imag * scale + 0.5), -2048, 2047)
+    return out_i, out_q
+
+
+def random_paths(rng, num_ant, spread, weak_lead):
+    """Per antenna list of (delay in symbols, complex gain); antennas share the delays."""
+    count = int(rng.integers(1, 5)) if spread > 0 else 1
+    delays = np.sort(rng.uniform(0, spread, count)) if count > 1 else np.array([rng.uniform(0, 0.5)])
+    delays[0] = 0.0 if spread > 0 else delays[0]
+    powers = np.exp(-delays / max(spread, 1.0))
+    if weak_lead and count > 1:
+        powers[0] *= 0.1
+        powers[1] = max(powers[1], 1.0)
+    powers /= powers.sum()
+    paths = []
+    for _ in range(num_ant):
+        gains = np.sqrt(powers / 2) * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        paths.append(list(zip(delays, gains)))
+    return paths
+
+
+def place(paths, taps):
+    """Window sample of training symbol 0 at the first tap for the placement that captures the
+    most channel energy in L taps at T/2. Sync reports it 2 (L - 1) samples later, at symbol L - 1."""
+    base = 2 * WIN_PRE + 2 * TRAIN_START
+    best, best_energy = base, -1.0
+    for offset in range(-8, 16):
+        tau0 = offset / 2.0
+        energy = 0.0
+        for ant in paths:
+            for p in range(2):
+                tau = tau0 + p / 2.0 + np.arange(taps)
+                c = sum(gain * pulse(tau - delay) for delay, gain in ant)
+                energy += float(np.sum(np.abs(c) ** 2))
+        if energy > best_energy:
+            best, best_energy = base + offset, energy
+    return best
+
+
+# JOBS
+class Job:
+    pass
+
+
+def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
+    job = Job()
+    job.index = index
+    job.carrier = int(rng.integers(0, 35))
+    job.buffer = int(rng.integers(0, 2))
+    job.frame = int(rng.integers(0, 1 << 22))
+    job.slot = int(rng.integers(0, 8))
+    job.bank = int(rng.integers(0, 2))
+    job.num_taps = num_taps
+    job.modulation = int(rng.integers(0, 2))
+    job.tsc = int(rng.integers(0, 8))
+    job.no_burst = 0
+    job.ambiguous = 0
+    job.timing = int(rng.integers(-2000, 2000))
+    job.peak = int(rng.integers(0, 1 << 40))
+    job.region_energy = int(rng.integers(0, 1 << 40))
+    job.desc_fill = int(rng.integers(0, 1 << 62))
+    job.freq_true = None
+    taps = M.taps_used(job.num_taps)
+    word = tables.midambles[job.bank][job.tsc]
+
+    level = float(rng.uniform(200, 900))
+    snr = float(rng.uniform(0, 40))
+    spread = float(rng.choice([0.0, 1.0, 2.5, 5.0]))
+    weak = bool(rng.random() < 0.25)
+    freq = float(rng.uniform(-2000, 2000)) if freq_hz is None else freq_hz
+    interferer = None
+    if kind == "interferer":
+        isyms = (1 - 2 * rng.integers(0, 2, BURST_SYMBOLS)).astype(complex)
+        interferer = (isyms, random_paths(rng, num_ant, 1.0, False), float(rng.uniform(0, 15)))
+    if kind == "freq":
+        snr, spread, weak, level = 30.0, float(rng.choice([0.0, 1.0])), False, 600.0
+        job.modulation = int(index % 2)
+    if kind == "strong":
+        level, snr = 1900.0, 40.0
+    if kind == "weak":
+        level = float(rng.uniform(3, 20))
+    paths = random_paths(rng, num_ant, spread, weak)
+
+    if kind == "zero":
+        wi = np.zeros((num_ant, BUFFER), dtype=np.int64)
+        wq = np.zeros((num_ant, BUFFER), dtype=np.int64)
+        job.mid_start = int(rng.integers(0, BUFFER))
+    elif kind == "noise":
+        wi = np.clip(np.floor(rng.standard_normal((num_ant, BUFFER)) * 300 + 0.5), -2048, 2047).astype(np.int64)
+        wq = np.clip(np.floor(rng.standard_normal((num_ant, BUFFER)) * 300 + 0.5), -2048, 2047).astype(np.int64)
+        job.mid_start = int(rng.integers(0, BUFFER))
+    elif kind == "full":
+        wi = np.where(rng.random((num_ant, BUFFER)) < 0.5, -2048, 2047).astype(np.int64)
+        wq = np.where(rng.random((num_ant, BUFFER)) < 0.5, -2048, 2047).astype(np.int64)
+        job.mid_start = int(rng.integers(0, BUFFER))
+    else:
+        wi, wq = burst_window(rng, num_ant, job.modulation, word, paths, snr, freq, level, interferer)
+        job.mid_start = place(paths, taps)
+        if kind == "misplaced":
+            job.mid_start = (job.mid_start + int(rng.integers(-6, 7))) & M.ADDR_MASK
+    if kind == "freq":
+        job.freq_true = freq
+    if kind == "nob":
+        job.no_burst = 1
+    if kind == "amb":
+        job.ambiguous = 1
+    job.window_i, job.window_q = wi, wq
+
+    if job.no_burst:
+        job.result = M.no_burst_result()
+    else:
+        p = tables.full[(job.bank, job.tsc, taps)]
+        job.result = M.estimate(wi, wq, job.mid_start, job.modulation, job.num_taps, word,
+                                lambda k, n: p[k, n], num_ant)
+    return job
+
+
+KINDS = ["plain"] * 10 + ["interferer"] * 3 + ["misplaced", "nob", "amb", "weak", "strong"]
+
+
+def job_plan(case, num_ant, rng):
+    """Kinds (and forced frequencies) of the jobs of a case."""
+    plan = []
+    if case.startswith("freq"):
+        for rep in range(8):
+            for f in (1000.0, -1000.0, 5000.0, -5000.0):
+                plan.append(("freq", f))
+        return plan
+    if case.startswith("budget"):
+        return [(str(rng.choice(["plain", "interferer"])), None) for _ in range(40)]
+    count = 90 if num_ant == 4 else 140
+    if case.startswith("reset"):
+        count = 60
+    plan += [("zero", None), ("noise", None), ("full", None), ("nob", None), ("nob", None)]
+    for _ in range(count):
+        plan.append((str(rng.choice(KINDS)), None))
+    return plan
+
+
+def loop_expect(job, num_ant):
+    """1 if a loop estimate must be sent, 0 if not, 2 if the SNR is too close to the limit to say."""
+    r = job.result
+    if job.no_burst or job.ambiguous:
+        return 0
+    limit = 16 * LOOP_QUALITY
+    if r["snr"] >= limit + r["snr_tol"] + 0.5:
+        return 1
+    if r["snr"] < limit - r["snr_tol"] - 0.5:
+        return 0
+    return 2
+
+
+def fmt_tol(value):
+    return "%d" % (10**9 if math.isinf(value) else int(math.ceil(value)))
+
+
+def write_case(case, folder):
+    # A four-state run uses the stimulus of its two-state case.
+    case = case.split("_")[0]
+    num_ant = 1 if case.endswith("1") else 4
+    seed = {"mon4": 4101, "mon1": 4102, "freq4": 4201, "freq1": 4202, "reset4": 4301, "reset1": 4302,
+            "budget4": 4401}[case]
+    rng = np.random.default_rng(seed)
+    streams = 2 * num_ant
+
+    tables = Tables(rng)
+    plan = job_plan(case, num_ant, rng)
+    jobs = []
+    for index, (kind, freq) in enumerate(plan):
+        if case.startswith("freq"):
+            num_taps = 5
+        elif case.startswith("budget"):
+            num_taps = int(rng.choice([0, 7]))
+        else:
+            num_taps = int(rng.integers(0, 8))
+        jobs.append(make_job(rng, tables, num_ant, index, kind, freq, num_taps))
+
+    folder.mkdir(parents=True, exist_ok=True)
+    with open(folder / "meta.txt", "w") as f:
+        f.write("%d %d %d\n" % (len(jobs), num_ant, LOOP_QUALITY))
+    with open(folder / "midambles.hex", "w") as f:
+        for bank in range(2):
+            for tsc in range(8):
+                f.write("%07x\n" % tables.midambles[bank][tsc])
+    with open(folder / "pinv.hex", "w") as f:
+        for taps in range(1, 8):
+            for value in tables.image(taps):
+                f.write("%04x\n" % (int(value) & 0xFFFF))
+    with open(folder / "windows.hex", "w") as f:
+        for job in jobs:
+            for addr in range(BUFFER):
+                word = 0
+                for a in range(num_ant):
+                    iq = ((int(job.window_q[a][addr]) & 0xFFF) << 12) | (int(job.window_i[a][addr]) & 0xFFF)
+                    word |= iq << (24 * a)
+                f.write("%0*x\n" % (6 * num_ant, word))
+    with open(folder / "jobs.txt", "w") as f:
+        for job in jobs:
+            f.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+                job.index, job.carrier, job.buffer, job.frame, job.slot, job.bank, job.num_taps,
+                job.no_burst, job.ambiguous, job.modulation, job.tsc,
+                (job.mid_start + 2 * (M.taps_used(job.num_taps) - 1)) & M.ADDR_MASK, job.timing,
+                job.peak, job.region_energy, job.desc_fill))
+    with open(folder / "expect.txt", "w") as f:
+        for job in jobs:
+            r = job.result
+            truth = 0
+            truth_tol = 0
+            if job.freq_true is not None:
+                truth = int(round(job.freq_true / NCO_HZ))
+                truth_tol = int(round(freq_bound(job.freq_true) / NCO_HZ))
+            f.write("%d %d %d %s %d %s %d %s %d %d\n" % (
+                job.index, loop_expect(job, num_ant),
+                int(round(r["snr"])) if r["snr_tol"] else int(r["snr"]), fmt_tol(r["snr_tol"]),
+                int(round(r["cir"])) if r["cir_tol"] else int(r["cir"]), fmt_tol(r["cir_tol"]),
+                int(round(r["freq"])), fmt_tol(r["freq_tol"]), truth, truth_tol))
+            for s in range(M.MAX_STREAMS):
+                vals = []
+                for k in range(M.MAX_TAPS):
+                    vals += [int(r["h_i"][s, k]) if s < streams else 0, int(r["h_q"][s, k]) if s < streams else 0]
+                vals.append(int(r["noise"][s]))
+                f.write(" ".join(str(v) for v in vals) + "\n")
+            f.write(" ".join("%d %d" % c for c in r["cov"]) + "\n")
+
+    # Statistics for the log
+    if case.startswith("freq"):
+        for f in sorted({job.freq_true for job in jobs}):
+            errs = [job.result["freq"] * NCO_HZ - f for job in jobs if job.freq_true == f]
+            print("offset %+.0f Hz: model error mean %+.0f Hz, max %.0f Hz, bound %.0f Hz" % (
+                f, np.mean(errs), max(abs(e) for e in errs), freq_bound(f)))
+
+
+def freq_bound(freq_hz):
+    """Bound on the estimate's error against the true offset, for L = 5 and up to 1 symbol spread."""
+    return 0.4 * abs(freq_hz) + 150.0
+
+if __name__ == "__main__":
+    write_case(sys.argv[1], Path(sys.argv[2]))

@@ -1,0 +1,5 @@
+module tb_chanest_mon4;
+
+  tb_chanest #(.NumAnt(4)) u_tb ();
+
+endmodule

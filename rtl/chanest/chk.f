@@ -1,0 +1,1 @@
+rtl/chanest/pyr_chanest_chk.sv

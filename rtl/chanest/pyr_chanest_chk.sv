@@ -1,0 +1,272 @@
+// Checker for pyr_chanest: handshakes, job phases, loop estimates and result invariants.
+module pyr_chanest_chk
+  import pyr_pkg::*;
+  import pyr_chanest_pkg::*;
+#(
+    parameter int unsigned NumAnt = 4
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          regs_dp_clear,
+    input logic                          sync_est_job_valid,
+    input logic                          sync_est_job_ready,
+    input logic                          est_bmem_rd_valid,
+    input logic                          est_bmem_rd_ready,
+    input bmem_read_t                    est_bmem_rd_req,
+    input logic                          bmem_est_rd_valid,
+    input logic                          est_regs_pinv_rd_en,
+    input logic                          est_load_job_valid,
+    input logic                          est_load_job_ready,
+    input job_desc_t                     est_load_job_desc,
+    input sync_result_t                  est_load_job_sync,
+    input chan_result_t                  est_load_job_chan,
+    input logic                          est_nco_freq_valid,
+    input logic         [           2:0] state,
+    input logic                          fetch_start,
+    input logic                          fetch_done,
+    input logic         [ReadCountW-1:0] fetch_count,
+    input logic                          ram_wr_even,
+    input logic                          ram_wr_odd,
+    input logic                          seq_start,
+    input logic                          post_done,
+    input logic         [     TapsW-1:0] job_taps,
+    input logic                          job_no_burst,
+    input logic                          job_ambiguous,
+    input logic signed  [       DbW-1:0] quality_db,
+    input logic                          ls_write_s10,
+    input logic         [           5:2] op_valid,
+    input op_e                           op_s2,
+    input op_e                           op_s3,
+    input op_e                           op_s4,
+    input op_e                           op_s5,
+    input logic                          fetch_busy,
+    input logic                          seq_busy,
+    input logic                          post_busy,
+    input logic                          cov_overrun,
+    input logic                          post_collide
+);
+
+  localparam int unsigned NumStreams = 2 * NumAnt;
+  localparam logic [2:0] StIdle = 3'd0;
+  localparam logic [2:0] StFetch = 3'd1;
+  localparam logic [2:0] StCompute = 3'd2;
+  localparam logic [2:0] StFinish = 3'd3;
+  localparam logic [2:0] StOut = 3'd4;
+  localparam int unsigned ComputeBound = 600;  // worst case is about 430 cycles
+  localparam int unsigned CountW = 12;
+
+  // RESET AND CLEAR
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !sync_est_job_ready && !est_load_job_valid &&
+                   !est_bmem_rd_valid && !est_nco_freq_valid)
+  else $error("pyr_chanest: a port is active while in reset");
+
+  a_ready_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_dp_clear |-> !sync_est_job_ready && !est_load_job_valid && !est_bmem_rd_valid)
+  else $error("pyr_chanest: a transfer is possible during the soft reset");
+
+  // HANDSHAKES
+  a_job_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sync_est_job_valid && sync_est_job_ready |-> state == StIdle)
+  else $error("pyr_chanest: job taken while busy");
+
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   est_load_job_valid && !est_load_job_ready |=> est_load_job_valid &&
+                   $stable(
+      est_load_job_desc
+  ) && $stable(
+      est_load_job_sync
+  ) && $stable(
+      est_load_job_chan
+  ))
+  else $error("pyr_chanest: output changed while stalled");
+
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   est_bmem_rd_valid && !est_bmem_rd_ready |=> est_bmem_rd_valid && $stable(
+      est_bmem_rd_req
+  ))
+  else $error("pyr_chanest: memory request changed while stalled");
+
+  // JOB PHASES
+  a_read_in_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) est_bmem_rd_valid |-> state == StFetch)
+  else $error("pyr_chanest: memory read outside the fetch");
+
+  a_response_in_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   bmem_est_rd_valid |-> state == StFetch)
+  else $error("pyr_chanest: memory response with no read outstanding");
+
+  a_pinv_in_compute :
+  assert property (@(posedge clk) disable iff (!rst_n) est_regs_pinv_rd_en |-> state == StCompute)
+  else $error("pyr_chanest: pseudo-inverse read outside the LS pass");
+
+  // Every job writes exactly its 2N window samples into the sample RAMs.
+  logic [ReadCountW:0] writes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_q <= '0;
+    end else if (regs_dp_clear || fetch_start || (sync_est_job_valid && sync_est_job_ready)) begin
+      writes_q <= '0;
+    end else if (ram_wr_even || ram_wr_odd) begin
+      writes_q <= writes_q + 1'b1;
+    end
+  end
+
+  a_write_count :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   fetch_done |-> writes_q + 1'b1 == {1'b0, fetch_count})
+  else $error("pyr_chanest: sample count of the fetch is wrong");
+
+  a_write_limit :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   state == StFetch |-> writes_q <= {1'b0, fetch_count})
+  else $error("pyr_chanest: more samples written than read");
+
+  // The compute phases do not depend on the memory, so they have a fixed bound.
+  logic [CountW-1:0] compute_q;
+  logic              computing_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      computing_q <= 1'b0;
+      compute_q   <= '0;
+    end else if (regs_dp_clear || post_done) begin
+      computing_q <= 1'b0;
+      compute_q   <= '0;
+    end else if (seq_start) begin
+      computing_q <= 1'b1;
+      compute_q   <= '0;
+    end else if (computing_q && compute_q != '1) begin
+      compute_q <= compute_q + 1'b1;
+    end
+  end
+
+  a_compute_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) compute_q <= CountW'(ComputeBound))
+  else $error("pyr_chanest: compute phases took more than %0d cycles", ComputeBound);
+
+  // No tap is written while a later op reads the taps.
+  a_tap_hazard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ls_write_s10 |-> !(op_valid[2] && op_s2 != OP_LS) &&
+                   !(op_valid[3] && op_s3 != OP_LS) && !(op_valid[4] && op_s4 != OP_LS) &&
+                   !(op_valid[5] && op_s5 != OP_LS))
+  else $error("pyr_chanest: taps written while being read");
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state == StIdle || state == StOut |-> !fetch_busy && !seq_busy && !post_busy)
+  else $error("pyr_chanest: a part is busy between jobs");
+
+  a_cov_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !cov_overrun)
+  else $error("pyr_chanest: covariance row arrived before the last was scaled");
+
+  a_norm_collide :
+  assert property (@(posedge clk) disable iff (!rst_n) !post_collide)
+  else $error("pyr_chanest: correlation and covariance pair met at the normalizer");
+
+  // LOOP ESTIMATE
+  a_nco_once :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   est_nco_freq_valid |-> state == StOut && $past(
+      state
+  ) == StFinish)
+  else $error("pyr_chanest: loop estimate outside the end of a job");
+
+  a_nco_good :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   est_nco_freq_valid |-> !job_no_burst && !job_ambiguous &&
+                   est_load_job_chan.snr_db >= quality_db)
+  else $error("pyr_chanest: loop estimate from a burst that must not steer the loop");
+
+  // RESULT INVARIANTS
+  logic taps_clean;
+  logic diag_real;
+  logic zero_result;
+
+  always_comb begin
+    taps_clean = 1'b1;
+    diag_real  = 1'b1;
+    for (int unsigned s = 0; s < MaxStreams; s++) begin
+      for (int unsigned k = 0; k < MaxTaps; k++) begin
+        if ((s >= NumStreams || k >= job_taps) && est_load_job_chan.h[s][k] != '0) begin
+          taps_clean = 1'b0;
+        end
+      end
+      if (est_load_job_chan.covariance[cov_row_base(s)].q != '0) begin
+        diag_real = 1'b0;
+      end
+      if (s >= NumStreams && est_load_job_chan.noise[s] != '0) begin
+        taps_clean = 1'b0;
+      end
+    end
+    zero_result = (est_load_job_chan.h == '0) && (est_load_job_chan.noise == '0) &&
+        (est_load_job_chan.covariance == '0) && (est_load_job_chan.snr_db == DbFloor) &&
+        (est_load_job_chan.cir_db == DbFloor) && (est_load_job_chan.freq_error == '0);
+  end
+
+  a_taps_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) est_load_job_valid |-> taps_clean)
+  else $error("pyr_chanest: tap or noise beyond L or the streams is not zero");
+
+  a_diag_real :
+  assert property (@(posedge clk) disable iff (!rst_n) est_load_job_valid |-> diag_real)
+  else $error("pyr_chanest: covariance diagonal is not real");
+
+  a_no_burst_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   est_load_job_valid && est_load_job_sync.no_burst |-> zero_result)
+  else $error("pyr_chanest: no-burst job has a result");
+
+endmodule
+
+bind pyr_chanest pyr_chanest_chk #(
+    .NumAnt(NumAnt)
+) u_pyr_chanest_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .regs_dp_clear      (regs_dp_clear),
+    .sync_est_job_valid (sync_est_job_valid),
+    .sync_est_job_ready (sync_est_job_ready),
+    .est_bmem_rd_valid  (est_bmem_rd_valid),
+    .est_bmem_rd_ready  (est_bmem_rd_ready),
+    .est_bmem_rd_req    (est_bmem_rd_req),
+    .bmem_est_rd_valid  (bmem_est_rd_valid),
+    .est_regs_pinv_rd_en(est_regs_pinv_rd_en),
+    .est_load_job_valid (est_load_job_valid),
+    .est_load_job_ready (est_load_job_ready),
+    .est_load_job_desc  (est_load_job_desc),
+    .est_load_job_sync  (est_load_job_sync),
+    .est_load_job_chan  (est_load_job_chan),
+    .est_nco_freq_valid (est_nco_freq_valid),
+    .state              (state_q),
+    .fetch_start        (fetch_start_q),
+    .fetch_done         (fetch_done),
+    .fetch_count        (fetch_count),
+    .ram_wr_even        (ram_wr_en[0]),
+    .ram_wr_odd         (ram_wr_en[1]),
+    .seq_start          (seq_start),
+    .post_done          (post_done),
+    .job_taps           (job_taps_q),
+    .job_no_burst       (job_sync_q.no_burst),
+    .job_ambiguous      (job_sync_q.ambiguous),
+    .quality_db         (quality_db),
+    .ls_write_s10       (ls_write_s10),
+    .op_valid           (valid_q[5:2]),
+    .op_s2              (tag_q[2].op),
+    .op_s3              (tag_q[3].op),
+    .op_s4              (tag_q[4].op),
+    .op_s5              (tag_q[5].op),
+    .fetch_busy         (fetch_busy),
+    .seq_busy           (seq_busy),
+    .post_busy          (post_busy),
+    .cov_overrun        (cov_overrun),
+    .post_collide       (post_collide)
+);
