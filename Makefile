@@ -19,7 +19,10 @@ MACRO_PATTERN := fake(ram7?|regfile)_[0-9]+x[0-9]+
 export ROOT BUILD PYTHON VERILATOR SLANG SEED JOBS TEST_TIMEOUT MACRO_PATTERN
 
 # SIMULATION FLAGS
+# Splitting large generated functions keeps the C++ compile of the whole core
+# under a minute; without it one file took over ten.
 VL_TEST_FLAGS = --binary --timing --assert -O2 -j 2 \
+  --output-split 5000 --output-split-cfuncs 1000 \
   -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
   --x-assign unique --x-initial unique
 VL_RUN_FLAGS  = +verilator+rand+reset+2 +verilator+seed+$(SEED)

@@ -13,3 +13,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/*/pyr_*_pkg.sv"
 // Register words are merged and decoded field by field; reserved bits are
 // never stored, so parts of the merged words and byte-address bits go unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/*" -match "*Bits of*"
+
+// RAM checkers arm themselves at the first clock edge from a declaration initial
+// value. Checkers are simulation-only, so the initial value is intended.
+lint_off -rule PROCASSINIT -file "*rtl/common/pyr_ram_*_chk.sv"

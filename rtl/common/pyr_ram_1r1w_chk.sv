@@ -12,21 +12,27 @@ module pyr_ram_1r1w_chk #(
     input logic [AddrW-1:0] rd_addr
 );
 
+  // The RAM has no reset, so its users' enables are only meaningful from the first clock
+  // edge, when their own resets have taken effect.
+  bit armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
   // ACCESS RULES
   a_wr_addr_range :
-  assert property (@(posedge clk) wr_en |-> (32'(wr_addr) < DEPTH))
+  assert property (@(posedge clk) disable iff (!armed) wr_en |-> (32'(wr_addr) < DEPTH))
   else $error("pyr_ram_1r1w: write address %0d outside depth %0d", wr_addr, DEPTH);
 
   a_rd_addr_range :
-  assert property (@(posedge clk) rd_en |-> (32'(rd_addr) < DEPTH))
+  assert property (@(posedge clk) disable iff (!armed) rd_en |-> (32'(rd_addr) < DEPTH))
   else $error("pyr_ram_1r1w: read address %0d outside depth %0d", rd_addr, DEPTH);
 
   a_wr_known :
-  assert property (@(posedge clk) wr_en |-> !$isunknown({wr_addr, wr_data}))
+  assert property (@(posedge clk) disable iff (!armed) wr_en |-> !$isunknown({wr_addr, wr_data}))
   else $error("pyr_ram_1r1w: unknown write address or data");
 
   a_rd_known :
-  assert property (@(posedge clk) rd_en |-> !$isunknown(rd_addr))
+  assert property (@(posedge clk) disable iff (!armed) rd_en |-> !$isunknown(rd_addr))
   else $error("pyr_ram_1r1w: unknown read address");
 
 endmodule
