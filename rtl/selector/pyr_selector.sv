@@ -142,6 +142,9 @@ module pyr_selector
   logic       [StreamW-1:0] best_stream;
   logic                     energy_busy;
   logic                     log_busy;
+  logic                     copy_issue;
+  logic                     copy_issued_all;
+  logic                     copy_busy;
 
   assign job = bank_job[work_bank];
   assign num_taps = (job.desc.num_taps == '0) ? TapsW'(MaxTaps) : job.desc.num_taps;
@@ -152,21 +155,24 @@ module pyr_selector
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state         <= SEL_IDLE;
-      energy_stream <= '0;
-      energy_tap    <= '0;
-      copy_entry    <= '0;
+      state           <= SEL_IDLE;
+      energy_stream   <= '0;
+      energy_tap      <= '0;
+      copy_entry      <= '0;
+      copy_issued_all <= 1'b0;
     end else if (regs_dp_clear) begin
-      state         <= SEL_IDLE;
-      energy_stream <= '0;
-      energy_tap    <= '0;
-      copy_entry    <= '0;
+      state           <= SEL_IDLE;
+      energy_stream   <= '0;
+      energy_tap      <= '0;
+      copy_entry      <= '0;
+      copy_issued_all <= 1'b0;
     end else begin
       unique case (state)
         SEL_IDLE: begin
           energy_stream <= '0;
           energy_tap    <= '0;
           copy_entry    <= '0;
+          copy_issued_all <= 1'b0;
           if (bank_full[work_bank]) state <= job.sync.no_burst ? SEL_WAIT : SEL_ENERGY;
         end
         SEL_ENERGY: begin
@@ -184,8 +190,11 @@ module pyr_selector
           end
         end
         SEL_COPY: begin
-          copy_entry <= copy_entry + 1'b1;
-          if (copy_last) state <= SEL_HAND;
+          if (copy_issue) begin
+            copy_entry <= copy_entry + 1'b1;
+            if (copy_last) copy_issued_all <= 1'b1;
+          end
+          if (copy_issued_all && !copy_busy) state <= SEL_HAND;
         end
         SEL_HAND: if (sel_pre_job_ready) state <= SEL_IDLE;
         default:  state <= SEL_IDLE;
@@ -307,35 +316,63 @@ module pyr_selector
   end
 
   // COPY TO THE PREFILTER
-  logic               copy_valid_s1;
-  logic [ ZAddrW-1:0] copy_entry_s1;
-  logic               copy_phase;
-  logic [StreamW-1:0] copy_stream;
+  // Reads run ahead of the writes by at most two entries, held in a small queue, so a
+  // write waits whenever the prefilter shows its buffer is not free.
+  logic                 copy_valid_s1;
+  logic   [ ZAddrW-1:0] copy_entry_s1;
+  logic                 copy_phase;
+  logic   [StreamW-1:0] copy_stream;
+  logic   [        1:0] queue_count;
+  logic                 queue_push;
+  logic                 queue_pop;
+  logic                 queue_head;
+  logic   [ ZAddrW-1:0] queue_entry   [2];
+  ch_iq_t               queue_data    [2];
+  ch_iq_t               copy_data_s1;
 
   assign copy_stream = best_stream;
-  assign copy_phase  = copy_stream[0];
-  assign buf_rd_en   = state == SEL_COPY;
+  assign copy_phase = copy_stream[0];
+  assign copy_issue  = (state == SEL_COPY) && !copy_issued_all
+                    && ((queue_count + 2'(copy_valid_s1)) < 2'd2);
+  assign buf_rd_en = copy_issue;
   assign buf_rd_addr = {work_bank, copy_phase, copy_entry};
+  assign queue_push = copy_valid_s1;
+  assign queue_pop = (queue_count != '0) && sel_pre_free;
+
+  if (NumAnt > 1) begin : g_pick_antenna
+    assign copy_data_s1 = buf_rd_data[copy_stream[StreamW-1:1]];
+  end else begin : g_one_antenna
+    assign copy_data_s1 = buf_rd_data[0];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_valid_s1 <= 1'b0;
+      queue_count   <= '0;
+      queue_head    <= 1'b0;
+    end else if (regs_dp_clear) begin
+      copy_valid_s1 <= 1'b0;
+      queue_count   <= '0;
+      queue_head    <= 1'b0;
     end else begin
-      copy_valid_s1 <= buf_rd_en && !regs_dp_clear;
+      copy_valid_s1 <= copy_issue;
+      queue_count   <= queue_count + 2'(queue_push) - 2'(queue_pop);
+      if (queue_pop) queue_head <= !queue_head;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (buf_rd_en) copy_entry_s1 <= copy_entry;
+    if (copy_issue) copy_entry_s1 <= copy_entry;
+    if (queue_push) begin
+      queue_entry[queue_head^queue_count[0]] <= copy_entry_s1;
+      queue_data[queue_head^queue_count[0]]  <= copy_data_s1;
+    end
   end
 
-  assign sel_pre_wr_en   = copy_valid_s1;
-  assign sel_pre_wr_addr = copy_entry_s1;
-  if (NumAnt > 1) begin : g_pick_antenna
-    assign sel_pre_wr_data = buf_rd_data[copy_stream[StreamW-1:1]];
-  end else begin : g_one_antenna
-    assign sel_pre_wr_data = buf_rd_data[0];
-  end
+  assign copy_busy       = (queue_count != '0) || copy_valid_s1;
+  assign sel_pre_wr_en   = queue_pop;
+  assign sel_pre_wr_addr = queue_entry[queue_head];
+  assign sel_pre_wr_data = queue_data[queue_head];
 
   // The covariance and the other configuration fields serve the MON4 combiner.
   logic unused_inputs;

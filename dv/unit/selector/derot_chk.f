@@ -1,0 +1,1 @@
+rtl/sync/pyr_derotator_chk.sv
