@@ -111,14 +111,9 @@ def read_share(unit):
 
 
 def test_registered(test):
-    pattern = re.compile(r"call\s*,?\s*(vl_test|fourstate_test)\s*,\s*" + re.escape(test) + r"\s*,")
-    for folder, _, files in os.walk(os.path.join(ROOT, "dv")):
-        for name in files:
-            if name.endswith(".mk"):
-                with open(os.path.join(folder, name)) as handle:
-                    if pattern.search(handle.read()):
-                        return True
-    return False
+    listed = subprocess.run(["make", "-s", "--no-print-directory", "-C", ROOT, "list"],
+                            capture_output=True, text=True, check=False).stdout.split()
+    return test in listed
 
 
 # CANDIDATE LINES
