@@ -1,0 +1,1 @@
+dv/unit/prefilter/tb_dfe_solver.sv
