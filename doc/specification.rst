@@ -88,7 +88,7 @@ The scheduler keeps each carrier's frame model and sends a ``guard_strobe_t`` (v
 Loop estimates
 ~~~~~~~~~~~~~~
 
-The channel estimator sends ``freq_estimate_t`` to the NCO, and sync sends ``timing_estimate_t`` to the resampler, each as a one-cycle valid. Only bursts that should steer the loops send an estimate (not no-burst, not ambiguous, not low quality). The estimate of burst (f, s) is applied at the strobe that starts slot s + 2, which is the strobe ending slot s + 1. An estimate that arrives after that strobe has passed is dropped, and the unit pulses ``nco_regs_late`` or ``resamp_regs_late``.
+The channel estimator sends ``freq_estimate_t`` to the NCO, and sync sends ``timing_estimate_t`` to the resampler, each as a one-cycle valid. No-burst and ambiguous bursts send neither. A low-quality burst (SNR below ``SYNC.loop_quality``) sends no frequency estimate, but sync, which knows no SNR, still sends its timing estimate. The estimate of burst (f, s) is applied at the strobe that starts slot s + 2, which is the strobe ending slot s + 1. An estimate that arrives after that strobe has passed is dropped, and the unit pulses ``nco_regs_late`` or ``resamp_regs_late``.
 
 Burst memory reads
 ~~~~~~~~~~~~~~~~~~
@@ -160,4 +160,17 @@ Counters and interrupts are fed by one-cycle pulses: ``sched_regs_drop``, ``sche
 Units
 -----
 
-Each unit has its own section.
+Each unit has its own note in ``doc/units``, included here in the order of the data flow. The register block follows the interface document.
+
+.. include:: units/channelizer.rst
+.. include:: units/nco.rst
+.. include:: units/resampler.rst
+.. include:: units/scheduler.rst
+.. include:: units/sync.rst
+.. include:: units/chanest.rst
+.. include:: units/selector.rst
+.. include:: units/prefilter.rst
+.. include:: units/equalizer.rst
+.. include:: units/demapper.rst
+.. include:: units/stream_out.rst
+.. include:: units/common.rst
