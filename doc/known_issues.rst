@@ -1,0 +1,47 @@
+Known issues
+============
+
+This list holds every failing test, missed target, feature not yet built and weakness we know of, one line and a reason each. A test named in ``dv/known_failures.txt`` may fail without failing CI, and every such test is listed here.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - reason
+   * - ``sync_rate_single_a1``
+     - One antenna on a single path reaches 98.1 % (target 99.5 %) at Eb/N0 3 dB. Misses are wrong TSCs and fits just over half a sample. The double-precision model reaches 96 to 99.8 % on the same case, so the method itself falls short.
+   * - ``sync_rate_multi_a4``
+     - Four antennas on two-path, urban and weak-lead profiles reach 89.7 to 98.6 %. On the urban profile the broad correlation peak lets noise move the strongest lag along it.
+   * - ``sync_rate_multi_a1``
+     - One antenna on the multipath profiles reaches 70.7 to 88.6 %.
+   * - ``sync_cochannel_a4``
+     - An equal-power interferer with the same midamble is flagged ambiguous in 94 % of cases, not every case, at the reset ambiguity ratio.
+   * - ``sync_cochannel_a1``
+     - The same case with one antenna is flagged in 44 % of cases.
+
+Missed targets and weaknesses
+-----------------------------
+
+- **Detection at Eb/N0 3 dB.** The 99.5 % target is met only with four antennas on a single path, a late burst and the ±8-symbol edges (``make sync-rates``). The blind TSC and modulation decision by a 14-lag window collects data correlation under wrong hypotheses. A shorter window measured better in the reference model and is the first thing to try.
+- **No-burst decision with one antenna.** At the reset ratio 37.5 % of empty windows are reported as bursts in MON1. Four antennas gave no false alarm in 200 empty windows.
+- **Frequency estimate bias.** The two half-midamble correlations read low because the LS fit absorbs part of the rotation: mean error 50 to 150 Hz at ±1 kHz and up to 1.2 kHz at ±5 kHz. It is good enough for the ±1 kHz pull-in and coarse above about 2 kHz.
+- **Timing loop and quality.** Sync has no SNR, so the timing loop is updated by low-quality bursts, while the record's loops-updated flag follows the frequency loop's rule.
+- **Equalizer cycles on lopsided layouts.** With the training sequence at one edge of the burst a lone half takes 27 cycles a step and the burst 3,503 cycles, above the 3,000 target. Normal-burst layouts take at most 2,167.
+- **Minimum phase of the shortened channel.** The 16-tap feedforward filter leaves a root of b outside the unit circle in 7 % of channels at 20 dB and 30 % at 30 dB, in double precision as in fixed point. Energy in the first two taps still rises from 0.39 to 0.75 or more.
+- **Channel estimator C/I in MON1.** The only pair of streams is the two T/2 phases of one antenna, whose noise is correlated, so C/I reads high without an interferer.
+- **Reference model.** Only the channelizer has an integer mode, so the other units are compared at the top level with tolerances. The model's soft-bit rounding (half to even, ±32) and EVM definition differ from the demapper's.
+- **Many small memory macros.** The RAM wrapper picks the macro shape that wastes fewest bits, which gives many small macros (for example about 52 register files in the equalizer).
+- **No synchronous clear in the common FIFO.** Units that must flush on the soft reset carry their own queues.
+
+Not yet built
+-------------
+
+- **MON4.** The space-time combiner, the DMA master and ``pyr_mon4_top`` are not built, so ``pyr_rx_core`` elaborates only the MON1 configuration. The rules for them are in the specification and the interface document, and their tests are in the test plan.
+- **Combiner budget.** The prefilter's solver takes 1,120 cycles for both halves, so the combiner's estimate of about 3,500 cycles grows to about 4,100, over the 4,000-cycle stage budget. The combiner will need a faster solve or overlap.
+- **Combiner forgetting factor.** In the reference model the two-wave case at SNR 20 dB misses the 0.5 dB SINR target by 0.04 dB with the reset forgetting factor (about 0.99) and meets it with 1.0.
+- **BER targets.** Raw BER against the double-precision model and against AWGN theory with array gain has not been measured on the RTL.
+- **Coverage, formal proofs, layout.** Line and branch coverage, the SymbiYosys proofs and ``make pnr`` are not yet set up.

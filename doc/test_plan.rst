@@ -1,0 +1,91 @@
+Test plan
+=========
+
+We verify the receiver at two levels. Each unit has a self-checking testbench against an independent Python model of its own arithmetic, written from its note in ``doc/units``. The MON1 build has a top-level testbench driven by bus-functional models of the antenna stream, the register bus and the record sink, and checked against the double-precision reference model in ``dv/model``. Every test runs on fixed seeds from a random initial state with its bound checkers on, and passes only on a ``TEST PASSED`` line with a non-zero check count.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - unit
+     - tests
+     - what they cover
+   * - common
+     - ``common_<block>`` and ``common_<block>_4s`` for the RAM wrappers, reset synchronizer, FIFO, skid buffer, divider, complex multiplier, reciprocal square root, dB converter and CORDIC
+     - bit-exact or bounded results on random and edge inputs, macro tiling, resets in mid-traffic
+   * - regs
+     - ``regs_mon1``, ``regs_mon4`` and their four-state runs, ``bfm_loopback``
+     - reset values, every field, byte strobes, W1C and ``irq``, counters, commit take, bank SLVERR and idle status, DECERR, soft-reset sequence, resets in mid-access
+   * - channelizer
+     - ``channelizer_{tone,random,rate,burst,gain,reset}{4,1}`` and four-state runs
+     - bit-exact frames, alias and image rejection, ``tready`` never low at the input rate (DR-10), gain strobes and clipping (DR-4), reset with antenna alignment (DR-7)
+   * - nco
+     - ``nco_tone``, ``nco_loop``, ``nco_late``, ``nco_reset`` and one-antenna runs
+     - bit-exact derotation and phase continuity, ±1 kHz pull-in, the estimate applied at the strobe that starts slot s + 2 and a late estimate counted (DR-3)
+   * - resampler
+     - ``resampler_farrow``, ``resampler_loop``, ``resampler_ramp``, ``resampler_late``, ``resampler_reset`` and one-antenna runs
+     - bit-exact interpolation, exactly 65 outputs per 48 inputs, loop convergence and the ramp bound in the guard period (DR-3)
+   * - scheduler
+     - ``scheduler_{frame,aligned,backlog,commit,agc,mon1,reset,release_fault}``
+     - quarter-symbol slot starts, all carriers aligned without a drop (DR-9), a backlog that drops exactly what it counts, releases of no-burst jobs (DR-5), commits and ±100 quarter-symbol moves (DR-6, R2-5), strobes at quarter symbol 616 and power between strobes (R2-2, R2-6), release faults caught by the checker
+   * - sync
+     - ``sync_derot``, ``sync_exact_{a4,a1}``, ``sync_corner_{a4,a1}``, ``sync_rate_single_{a4,a1}``, ``sync_rate_multi_{a4,a1}``, ``sync_cochannel_{a4,a1}``, ``sync_reset_{a4,a1}``, ``sync_cycles_a4``
+     - bit-exact decisions, every TSC and modulation, ±8-symbol edges, a late burst with a weak leading tap (R2-4), the 99.5 % rate at Eb/N0 3 dB (DR-1), the same-midamble interferer, cycle count
+   * - chanest
+     - ``chanest_{mon4,mon1,freq4,freq1,reset4,reset1,budget4}`` and a four-state run
+     - bit-exact taps, noise and covariance, SNR and C/I within stated bounds, frequency at ±1 and ±5 kHz, cycle count against 4,000
+   * - selector
+     - ``selector_{main,latency,reset,cycles,a4,free_anytime}`` and a four-state run
+     - burst alignment and zeroing outside the guard strobes (R2-2), derotation, stream choice, release once per burst (DR-5), prefilter backpressure
+   * - prefilter
+     - ``prefilter_{solver,bursts,flow}`` and a four-state run
+     - bit-exact solver and filter, accuracy against double precision, leading-tap energy, cycle count
+   * - equalizer
+     - ``equalizer_{gmsk,8psk,stress,flow}`` and a four-state run
+     - bit-exact metrics and decisions on profiles up to 5 symbols, the path-metric bound, cycles per 8PSK burst against 3,000
+   * - demapper, stream_out
+     - ``demapper_{gmsk,8psk,flow}``, ``stream_out_flow`` and four-state runs
+     - every record byte against the model, sequence numbers, a soft reset in mid-record that still ends with ``tlast`` (DR-7)
+
+Top-level tests
+---------------
+
+``dv/top`` holds the MON1 testbench. Its tests and pass criteria are described in ``doc/test_top.rst``. They cover single GMSK and 8PSK bursts, random traffic with backpressure, empty and saturated slots (DR-4), a TSC table rewritten under traffic with a refused write, each reset alone in mid-traffic (DR-7), aligned carriers (DR-3, DR-9) and the corner cases of the requirements.
+
+Measured targets
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - measured by
+   * - timing within half a sample and modulation right on 99.5 % of bursts at Eb/N0 3 dB
+     - ``make sync-rates`` (unit), ``sync_rate_*`` in CI
+   * - equalizer at most 3,000 cycles per 8PSK burst
+     - ``equalizer_8psk``
+   * - every back-end stage at most 4,000 cycles per burst
+     - ``sync_cycles_a4``, ``chanest_budget4``, ``selector_cycles``, ``prefilter_bursts``, ``demapper_8psk``
+   * - all 280 timeslots sustained with no dropped burst
+     - ``scheduler_aligned`` (scheduler alone), top-level aligned test
+   * - raw BER within 0.3 dB of the double-precision model, combiner SINR within 0.5 dB of Wiener
+     - not yet measured at the RTL level, see the known issues
+
+Planned
+-------
+
+These are written into the plan and not yet built:
+
+- the MON4 combiner testbench on the documents' two-wave case at SNR 10 and 20 dB, with the reference channel taken from the whitened antenna channels (R2-1);
+- the DMA tests: an error response on one ring while others run, a ring filling with writes in flight, and an error or soft reset between the writes of one record, after which the unfinished slot is reused and head and overrun count are kept (DR-8, R2-3);
+- line and branch coverage, the SymbiYosys proof that every captured region is released exactly once, and the MON4 top level.
+
+Cover points
+------------
+
+The top-level and unit tests must each reach these at least once: a dropped window, a late loop estimate, a clipped window, a suppressed window, a commit taken, a bank switch with jobs in flight, an SLVERR and a DECERR response, a soft reset with a record in flight, a no-burst and an ambiguous record, both modulations and all eight TSCs.
+
+.. include:: test_plan_running.rst
