@@ -1,0 +1,440 @@
+#!/usr/bin/env python3
+
+import os
+import sys
+
+import numpy as np
+
+import sched_model as M
+
+TS_BASE = 0x0123_4567_0000_0000
+START_CYCLE = 40  # first cycle after the testbench releases rst_n
+PAD = 10  # idle cycles on each side of a register event
+
+# WORD ENTRY (256 bits)
+# [255:224] cycle, [223:218] carrier, [217] clipped, [216] take, [215] strobe,
+# [214:213] strobe kind, [212:210] slot, [209:188] frame, [187:181] gain,
+# [180] drop, [179] acquire, [178] acquire bank, [177:153] frame_now, [95:0] samples
+
+
+def pack_word(cycle, c, clipped, data, ev):
+    v = cycle << 224 | c << 218 | clipped << 217 | int(ev["take"]) << 216
+    if ev["strobe"] is not None:
+        kind, slot, frame, gain = ev["strobe"]
+        v |= 1 << 215 | kind << 213 | slot << 210 | frame << 188 | gain << 181
+    v |= int(ev["drop"]) << 180
+    if ev["acquire"] is not None:
+        v |= 1 << 179 | ev["acquire"] << 178
+    frame_now, slot_now = ev["frame_now"]
+    v |= (frame_now << 3 | slot_now) << 153
+    for a, (i, q) in enumerate(data):
+        v |= ((q & 0xFFF) << 12 | (i & 0xFFF)) << (24 * a)
+    return v
+
+
+class Case:
+    def __init__(self, name, seed, num_ant=4, quiet=30000):
+        self.name = name
+        self.quiet = quiet  # cycles from the last window close to a hold, reset or clear
+        self.rng = np.random.default_rng(seed)
+        self.num_ant = num_ant
+        self.model = M.SchedulerModel(num_ant)
+        self.cycle = START_CYCLE
+        self.words = []
+        self.events = []
+        self.hold = False
+        self.held = []
+        self.last_close = -10 * quiet
+        self.level = lambda c, frame, slot: None  # None: full-scale uniform samples
+        self.clip_rate = lambda c, frame, slot: 0.0
+        self.noburst = lambda w: (w["carrier"] * 7 + w["frame"] * 3 + w["slot"]) % 3 == 0
+        self.fault_jobs = {}
+        self.follow_takes = False
+        # With gating, a carrier sends no words while disabled, as the channelizer does.
+        self.gate_disabled = False
+        self.silent = set()
+        self.model.hw_reset()
+
+    # REGISTER AND CONTROL EVENTS
+    def _event(self, text):
+        self.cycle += PAD
+        self.events.append((self.cycle, text))
+        self.cycle += PAD
+
+    def set_global(self, **fields):
+        for k, v in fields.items():
+            setattr(self.model.g, k, v)
+        g = self.model.g
+        self._event(f"GLOBAL {g.enable} {g.table_bank} {g.taps0} {g.taps1} {g.agc_enable} "
+                    f"{g.agc_step} {g.agc_target} {g.agc_fixed_gain} {g.win_pre} {g.win_len} "
+                    f"{g.guard}")
+
+    def set_shadow(self, c, **fields):
+        s = self.model.shadow[c]
+        for k, v in fields.items():
+            setattr(s, k, v)
+        self._event(f"SHADOW {c} {s.enable} {s.bin} {s.ring} {s.kp} {s.ki} {s.nco} {s.offset} "
+                    f"{s.mask} {s.fn} {s.fload}")
+
+    def commit(self, c, **fields):
+        if fields:
+            self.set_shadow(c, **fields)
+        self.cycle += PAD
+        self.events.append((self.cycle, f"COMMIT {c}"))
+        if self.model.commit(c, self.cycle):
+            self.events.append((self.cycle, f"ITAKE {c}"))
+            self.silent.discard(c)
+        self.cycle += PAD
+
+    def set_hold(self, on):
+        if on:
+            assert self.cycle - self.last_close > self.quiet, "hold too close to a window close"
+        self.hold = on
+        self._event(f"HOLD {int(on)}")
+        if not on:
+            for b, c in self.held:
+                self.model.release(b, c)
+            self.held = []
+
+    def set_drain(self, on):
+        self.model.drain = int(on)
+        self._event(f"DRAIN {int(on)}")
+
+    def clear(self):
+        assert self.cycle - self.last_close > self.quiet, "clear too close to a window close"
+        self.cycle += PAD
+        self.events.append((self.cycle, "CLEARHI"))
+        self.events.append((self.cycle + 2, "CLEARLO"))
+        self.cycle += 2
+        self.model.clear()
+        self.held = []
+        self.silent = set()
+
+    def reset(self, length=5):
+        assert self.cycle - self.last_close > self.quiet, "reset too close to a window close"
+        self.cycle += PAD
+        self.events.append((self.cycle, "RSTLO"))
+        self.events.append((self.cycle + length, "RSTHI"))
+        self.cycle += length
+        self.model.hw_reset()
+        self.held = []
+        self.silent = set()
+
+    # WORDS
+    def _samples(self, c):
+        st = self.model.carriers[c]
+        frame, slot = st.frame_now
+        level = self.level(c, frame, slot)
+        data = []
+        for _ in range(self.num_ant):
+            if level is None:
+                i, q = self.rng.integers(-2048, 2048, size=2)
+            else:
+                i, q = np.clip(np.round(self.rng.normal(size=2) * level), -2048, 2047)
+            data.append((int(i), int(q)))
+        clipped = int(self.rng.random() < self.clip_rate(c, frame, slot))
+        return data, clipped
+
+    def word(self, c, gap=0):
+        self.cycle += gap
+        cycle = self.cycle
+        self.cycle += 1
+        data, clipped = self._samples(c)
+        entry = len(self.words)
+        ev = self.model.word(entry, cycle, c, data, clipped, TS_BASE + cycle + M.TIMESTAMP_LATENCY)
+        for b in ev["closes"]:
+            self.last_close = cycle
+            if self.hold:
+                self.held.append((b, c))
+            else:
+                self.model.release(b, c)
+        self.words.append(pack_word(cycle, c, clipped, data, ev))
+        if ev["take"] and self.gate_disabled and not self.model.active[c].enable:
+            self.silent.add(c)
+        # Words that follow a take closely were placed with the old offset in the pipeline.
+        if ev["take"] and self.follow_takes:
+            self.word(c, int(self.rng.integers(0, 5)))
+
+    def rounds(self, carriers, count, gap=(1, 5), double=0.05):
+        """count rounds of one word per carrier, in carrier order with random gaps. A carrier
+        sometimes sends its next word in the following cycle."""
+        for _ in range(count):
+            for c in carriers:
+                if c in self.silent:
+                    continue
+                self.word(c, int(self.rng.integers(gap[0], gap[1] + 1)))
+                if self.rng.random() < double and c not in self.silent:
+                    self.word(c, 0)
+
+    def position(self, c):
+        """Frame position of carrier c's next word under its active offset."""
+        st = self.model.carriers[c]
+        off = self.model.active[c].offset % M.FRAME
+        return (st.phase - off) % M.FRAME
+
+    def run_to(self, carriers, c, target, gap=(1, 5), double=0.05):
+        """Run rounds until carrier c's next word lies at frame position target (to 2 qsym)."""
+        for _ in range(3000):
+            if (target - self.position(c)) % M.FRAME < 6:
+                return
+            self.rounds(carriers, 1, gap, double)
+        raise RuntimeError("position not reached")
+
+    # OUTPUT
+    def write(self, outdir):
+        os.makedirs(outdir, exist_ok=True)
+        with open(os.path.join(outdir, "stim.hex"), "w") as f:
+            for v in self.words:
+                f.write(f"{v:064x}\n")
+        with open(os.path.join(outdir, "events.txt"), "w") as f:
+            for cycle, text in sorted(self.events, key=lambda e: e[0]):
+                f.write(f"{cycle} {text}\n")
+            f.write(f"{self.cycle + 2} END\n")
+        with open(os.path.join(outdir, "jobs.txt"), "w") as f:
+            for n, w in enumerate(self.model.jobs):
+                mode = self.fault_jobs.get(n, 0)
+                f.write(" ".join(str(x) for x in (
+                    w["carrier"], w["buffer"], w["frame"], w["slot"], w["length"], w["nominal"],
+                    w["half"], w["guard_open"], w["guard_close"], w["timestamp"], w["gain"],
+                    w["clip_count"], w["power"], w["nco"], w["bank"], w["taps"], w["ring"],
+                    w["changed"], w["first"], int(self.noburst(w)), mode)) + "\n")
+        counts = self.model.counts
+        with open(os.path.join(outdir, "counts.txt"), "w") as f:
+            f.write(f"{len(self.words)} {len(self.events)} {len(self.model.jobs)} {counts['drop']} "
+                    f"{counts['suppress']} {counts['clip']} {counts['acquire']} {counts['take']}\n")
+        print(f"{self.name}: {len(self.words)} words, {len(self.events)} events, "
+              f"{len(self.model.jobs)} jobs, counts {counts}")
+
+
+def start(case, carriers, offsets, fn_base=100, mask=0xFF):
+    case.set_global(enable=1)
+    rng = case.rng
+    for c, off in zip(carriers, offsets):
+        case.commit(c, enable=1, bin=c, ring=c % 4, nco=int(rng.integers(0, 1 << 32)),
+                    offset=off, mask=mask, fn=fn_base * c + 7, fload=1)
+
+
+WORDS_PER_FRAME = M.FRAME // 2
+
+
+# CASES
+def case_frame(outdir):
+    case = Case("frame", 11)
+    case.follow_takes = True
+    carriers = [0, 5, 11, 17, 23, 34]
+    start(case, carriers, [0, 1, 313, 2499, 4999, 1234])
+    case.rounds(carriers, int(3.3 * WORDS_PER_FRAME))
+    # New geometry and leads, a short pre-window and the other table bank
+    case.set_global(enable=0)
+    case.set_global(win_pre=7, win_len=150, guard=600, table_bank=1, taps1=4)
+    case.set_global(enable=1)
+    case.rounds(carriers, int(1.5 * WORDS_PER_FRAME))
+    case.set_global(enable=0)
+    case.set_global(win_pre=31, win_len=200, guard=624, table_bank=0, taps0=3)
+    case.set_global(enable=1)
+    case.rounds(carriers, int(1.2 * WORDS_PER_FRAME))
+    case.write(outdir)
+
+
+def every_slot(case, carriers):
+    """Every carrier has one job for each slot from its first to its last, in order."""
+    for c in carriers:
+        seq = [(w["frame"], w["slot"]) for w in case.model.jobs if w["carrier"] == c]
+        assert len(seq) > 2 * M.SLOTS, f"carrier {c}: only {len(seq)} jobs"
+        for (f0, s0), (f1, s1) in zip(seq, seq[1:]):
+            assert (f1, s1) == ((f0 + (s0 == 7)) % M.FRAME_MOD, (s0 + 1) % 8), \
+                f"carrier {c}: ({f0}, {s0}) followed by ({f1}, {s1})"
+
+
+def case_aligned(outdir):
+    case = Case("aligned", 21)
+    carriers = list(range(M.NUM_CARRIERS))
+    start(case, carriers, [0] * M.NUM_CARRIERS, fn_base=0)
+    case.rounds(carriers, int(3.1 * WORDS_PER_FRAME), gap=(1, 5), double=0.02)
+    every_slot(case, carriers)
+    assert case.model.counts["drop"] == 0
+    case.write(outdir)
+
+
+def case_backlog(outdir):
+    case = Case("backlog", 31)
+    carriers = list(range(M.NUM_CARRIERS))
+    start(case, carriers, [0] * M.NUM_CARRIERS, fn_base=0)
+    case.rounds(carriers, int(1.1 * WORDS_PER_FRAME), gap=(1, 5), double=0.02)
+    # Withhold every release for most of a frame, then return them.
+    case.run_to(carriers, 0, 4 * M.SLOT + 600, gap=(1, 5), double=0.02)
+    case.set_hold(True)
+    case.run_to(carriers, 0, 2 * M.SLOT + 400, gap=(1, 5), double=0.02)
+    case.set_hold(False)
+    case.rounds(carriers, int(1.0 * WORDS_PER_FRAME), gap=(1, 5), double=0.02)
+    case.write(outdir)
+
+
+def case_commit(outdir):
+    case = Case("commit", 41)
+    case.follow_takes = True
+    case.gate_disabled = True
+    carriers = list(range(8))
+    offsets = [0, 130, 1000, 1771, 2600, 3333, 4400, 4999]
+    start(case, carriers, offsets)
+    rs = lambda n: case.rounds(carriers, n, gap=(1, 4), double=0.08)
+    rs(int(0.7 * WORDS_PER_FRAME))
+
+    def at(c, pos):
+        case.run_to(carriers, c, pos, gap=(1, 4), double=0.08)
+
+    at(0, 2000)
+    case.commit(0, offset=100)  # later by 100
+    at(1, 1500)
+    case.commit(1, offset=30)  # earlier by 100
+    at(2, 3000)
+    case.commit(2, nco=0x12345678, ring=3, mask=0x5A)
+    at(3, 500)
+    case.commit(3, enable=0)
+    at(4, 1200)
+    case.commit(4, offset=3300)  # later by 700
+    at(5, 1000)
+    case.commit(5, offset=2633)  # earlier by 700
+    at(7, 300)
+    case.commit(7, fn=4000000, fload=1)
+    rs(int(1.2 * WORDS_PER_FRAME))
+
+    # A commit written between the slot 0 window opening and the boundary strobe waits a frame.
+    dec = (M.FRAME - M.derive(case.model.g).decision_lead) % M.FRAME
+    at(6, dec + 20)
+    case.commit(6, nco=0x0BADF00D, ring=1)
+    assert 3 in case.silent
+    at(0, 2500)
+    case.commit(3, enable=1, fn=777, fload=1)  # taken at once, the carrier being idle
+    assert 3 not in case.silent
+    at(0, 1000)
+    case.commit(0, offset=0)  # earlier by 100
+    at(1, 4000)
+    case.commit(1, offset=130, mask=0xF0)  # later by 100
+    rs(int(1.2 * WORDS_PER_FRAME))
+
+    # Random moves of +-100 and setting changes under traffic
+    for _ in range(10):
+        c = int(case.rng.integers(0, 8))
+        at(c, int(case.rng.integers(500, 3800)))
+        off = case.model.shadow[c].offset
+        move = int(case.rng.choice([-100, 100]))
+        case.commit(c, offset=(off + move) % M.FRAME, nco=int(case.rng.integers(0, 1 << 32)),
+                    ring=int(case.rng.integers(0, 4)), enable=1,
+                    mask=int(case.rng.integers(1, 256)), fload=int(case.rng.integers(0, 2)),
+                    fn=int(case.rng.integers(0, 1 << 22)))
+        rs(int(case.rng.integers(200, 600)))
+    rs(int(0.6 * WORDS_PER_FRAME))
+    case.write(outdir)
+
+
+def agc_levels(case):
+    """Per carrier and slot: empty, saturated and fixed levels, and one slot whose level
+    alternates by frame."""
+    table = {0: 1.0, 1: 4000.0, 2: 200.0, 3: 20.0, 4: 1500.0, 5: 600.0, 6: 60.0, 7: 2.0}
+
+    def level(c, frame, slot):
+        if slot == 4:
+            return 1500.0 if (frame + c) % 2 else 8.0
+        return table[(slot + c) % M.SLOTS]
+
+    def clip_rate(c, frame, slot):
+        return 0.3 if level(c, frame, slot) > 3000.0 else 0.0
+
+    case.level = level
+    case.clip_rate = clip_rate
+
+
+def case_agc(outdir, num_ant=4, name="agc", seed=51):
+    case = Case(name, seed, num_ant)
+    carriers = [2, 9, 20, 33]
+    agc_levels(case)
+    start(case, carriers, [0, 2, 5, 7])
+    rs = lambda n: case.rounds(carriers, n, gap=(1, 6), double=0.05)
+    rs(int(3.2 * WORDS_PER_FRAME))
+    # Changes of the AGC fields mid-slot, far from any window close
+    case.run_to(carriers, 2, 3 * M.SLOT + 350, gap=(1, 6), double=0.05)
+    case.set_global(agc_step=3, agc_target=40)
+    rs(int(2.1 * WORDS_PER_FRAME))
+    case.run_to(carriers, 2, 5 * M.SLOT + 350, gap=(1, 6), double=0.05)
+    case.set_global(agc_enable=0, agc_fixed_gain=45)
+    rs(int(1.1 * WORDS_PER_FRAME))
+    # A fixed gain changed between a window opening and its channelizer strobe: the window
+    # reports the gain the strobe carried.
+    dv = M.derive(case.model.g)
+    case.run_to(carriers, 2, (3 * M.SLOT - dv.pre4 + 14) % M.FRAME, gap=(1, 2), double=0.0)
+    case.set_global(agc_fixed_gain=50)
+    rs(int(0.3 * WORDS_PER_FRAME))
+    case.run_to(carriers, 2, 1 * M.SLOT + 350, gap=(1, 6), double=0.05)
+    case.set_global(agc_enable=1, agc_step=15, agc_target=0)
+    rs(int(2.1 * WORDS_PER_FRAME))
+    case.write(outdir)
+
+
+def case_mon1(outdir):
+    case = Case("mon1", 61, num_ant=1)
+    carriers = [1, 4, 13, 30]
+    agc_levels(case)
+    case.level = lambda c, frame, slot: None if slot in (0, 3, 6) else 50.0 * (slot + 1)
+    start(case, carriers, [0, 1, 2222, 4001])
+    case.rounds(carriers, int(3.2 * WORDS_PER_FRAME), gap=(1, 6), double=0.1)
+    case.write(outdir)
+
+
+def case_reset(outdir):
+    case = Case("reset", 71, quiet=6000)
+    carriers = [3, 8, 12, 19, 27, 31]
+    offsets = [0, 4, 8, 12, 16, 20]
+    start(case, carriers, offsets)
+    rs = lambda n: case.rounds(carriers, n, gap=(2, 12), double=0.05)
+    rs(int(1.3 * WORDS_PER_FRAME))
+    # rst_n with windows open, then a word in the first cycle after the release
+    case.run_to(carriers, 3, 2 * M.SLOT + 450, gap=(2, 12), double=0.05)
+    case.reset(length=5)
+    case.word(3, 0)
+    rs(50)
+    start(case, carriers, [100, 104, 108, 112, 116, 120], fn_base=10)
+    rs(int(1.4 * WORDS_PER_FRAME))
+    # Soft reset: drain, clear, then a word in the first cycle after the clear
+    case.run_to(carriers, 3, 5 * M.SLOT + 500, gap=(2, 12), double=0.05)
+    case.set_drain(True)
+    rs(30)
+    case.clear()
+    case.word(8, 0)
+    case.set_drain(False)
+    rs(int(1.3 * WORDS_PER_FRAME))
+    case.write(outdir)
+
+
+def case_release_fault(outdir):
+    case = Case("release_fault", 81, quiet=6000)
+    carriers = [0, 1]
+    start(case, carriers, [0, 0])
+    case.noburst = lambda w: False
+    case.rounds(carriers, int(2.2 * WORDS_PER_FRAME), gap=(3, 8), double=0.0)
+    # Job 2 is released twice, job 4 from both ports in one cycle, and after job 6 a free
+    # region is released and read.
+    case.fault_jobs = {2: 1, 4: 2, 6: 3}
+    case.write(outdir)
+
+
+CASES = {
+    "frame": case_frame,
+    "aligned": case_aligned,
+    "backlog": case_backlog,
+    "commit": case_commit,
+    "agc": case_agc,
+    "mon1": case_mon1,
+    "reset": case_reset,
+    "release_fault": case_release_fault,
+}
+
+
+def main():
+    if len(sys.argv) != 3 or sys.argv[1] not in CASES:
+        sys.exit(f"usage: gen_sched.py {{{'|'.join(CASES)}}} OUTDIR")
+    CASES[sys.argv[1]](sys.argv[2])
+
+
+if __name__ == "__main__":
+    main()

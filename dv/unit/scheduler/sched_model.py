@@ -1,0 +1,374 @@
+import copy
+import math
+from dataclasses import dataclass
+
+FRAME = 5000
+SLOT = 625
+SLOTS = 8
+HALF_FRAME = 2500
+LEAD_CHAN = 24
+LEAD_NCO = 16
+LEAD_RESAMP = 4
+WIN_MAX = 376
+FRAME_MOD = 1 << 22
+GAIN_MAX = 127
+NUM_CARRIERS = 35
+IQ_MAX = 2047
+
+FREE, OPEN, BUSY = 0, 1, 2
+CHAN, NCO, RESAMP = 0, 1, 2
+
+# A carrier without words for longer than this is idle; with words this recently it is not.
+IDLE_AFTER = 4096 + 8
+BUSY_WITHIN = 2048 - 8
+
+# Cycles from a word on the stream port to each effect
+TAKE_LATENCY = 6
+FRAME_NOW_LATENCY = 6
+STROBE_LATENCY = 7
+EVENT_LATENCY = 7
+TIMESTAMP_LATENCY = 8
+NCO_LATENCY = 6
+
+
+def nco_now(c, cycle):
+    """The NCO word in force that the testbench drives for carrier c in a cycle."""
+    return (c * 0x9E3779B1 + cycle * 0x01000193) & 0xFFFFFFFF
+
+
+@dataclass
+class GlobalCfg:
+    enable: int = 0
+    table_bank: int = 0
+    taps0: int = 7
+    taps1: int = 7
+    agc_enable: int = 1
+    agc_step: int = 12
+    agc_target: int = 24
+    agc_fixed_gain: int = 0
+    win_pre: int = 20
+    win_len: int = 188
+    guard: int = 616
+
+
+@dataclass
+class Settings:
+    enable: int = 0
+    bin: int = 0
+    ring: int = 0
+    kp: int = 0
+    ki: int = 0
+    nco: int = 0
+    offset: int = 0
+    mask: int = 0
+    fn: int = 0
+    fload: int = 0
+
+
+@dataclass
+class Derived:
+    pre4: int
+    lead_chan: int
+    lead_nco: int
+    lead_resamp: int
+    decision_lead: int
+    geometry: tuple  # per half_sample: (length, nominal, guard_open, guard_close)
+
+
+def derive(g):
+    guard = min(max(g.guard, LEAD_CHAN), SLOT - 1)
+    slack = SLOT - guard
+    pre4 = 4 * g.win_pre
+    lead_chan = slack + LEAD_CHAN
+    length = 2 * min(g.win_len, WIN_MAX // 2)
+    geometry = []
+    for half in (0, 1):
+        opening = pre4 - slack + half
+        guard_open = 0 if opening < 0 else opening >> 1
+        guard_open = min(guard_open, length)
+        guard_close = min((pre4 + guard + half) >> 1, length)
+        geometry.append((length, 2 * g.win_pre, guard_open, guard_close))
+    return Derived(pre4, lead_chan, slack + LEAD_NCO, slack + LEAD_RESAMP,
+                   max(pre4, lead_chan), tuple(geometry))
+
+
+def covers(point, position):
+    """A word at quarter symbol p holds quarter symbols p and p + 1."""
+    d = (point - position) % FRAME
+    return d in (0, 1), d
+
+
+def word_slot(position):
+    if position == FRAME - 1:
+        return 0
+    slot = 0
+    for s in range(1, SLOTS):
+        if position >= SLOT * s - 1:
+            slot = s
+    return slot
+
+
+# LEVEL IN DB, AS THE SPECIFICATION DEFINES IT
+DB_PER_OCTAVE = 197283  # 10*log10(2) in 2^-16 dB
+DB_BASE = [round(65536 * 10 * math.log10(1 + k / 64)) for k in range(65)]
+
+
+def level_db(x, in_frac=30, out_frac=6, width=32):
+    """10*log10(x / 2^in_frac) in 1/2^out_frac dB from the leading one, a 64-entry table
+    and linear interpolation on 16 bits; -32768 for zero."""
+    if x == 0:
+        return -32768
+    lead = x.bit_length() - 1
+    norm = (x << 22) << (width - 1 - lead)
+    mant = (norm >> (width - 1)) & ((1 << 22) - 1)
+    index = mant >> 16
+    frac = mant & 0xFFFF
+    base = DB_BASE[index]
+    step = DB_BASE[index + 1] - DB_BASE[index]
+    interp = (step * frac) >> 16
+    shift = 16 - out_frac
+    fine = (lead - in_frac) * DB_PER_OCTAVE + base + interp + (1 << (shift - 1))
+    return fine >> shift
+
+
+CODES_PER_DB_Q16 = 2041
+
+
+def agc_step(power, clips, gain, g):
+    err = -32 * g.agc_target - level_db(power)
+    delta = (err * CODES_PER_DB_Q16 + (1 << 15)) >> 16
+    step = g.agc_step
+    if clips:
+        delta = -step
+    else:
+        delta = max(-step, min(step, delta))
+    return max(0, min(GAIN_MAX, gain + delta))
+
+
+@dataclass
+class Region:
+    state: int = FREE
+    index: int = 0
+    window: dict = None
+
+
+@dataclass
+class Carrier:
+    phase: int = 0
+    decided: bool = False
+    next_slot: int = 0
+    frame_next: int = 0
+    changed: bool = False
+    frame_now: tuple = (0, 0)
+
+
+class SchedulerModel:
+    def __init__(self, num_ant=4):
+        self.num_ant = num_ant
+        self.power_shift = 8 if num_ant == 1 else 6
+        self.hw_reset()
+        self.jobs = []  # in close order
+        self.counts = dict(drop=0, suppress=0, clip=0, acquire=0, take=0)
+
+    # RESETS
+    def hw_reset(self):
+        self.g = GlobalCfg()
+        self.shadow = [Settings() for _ in range(NUM_CARRIERS)]
+        self.active = [Settings() for _ in range(NUM_CARRIERS)]
+        self.pending = [False] * NUM_CARRIERS
+        self.drain = 0
+        self._clear_datapath()
+        for c in self.carriers:
+            c.frame_next = 0
+
+    def clear(self):
+        self._clear_datapath()
+        for c, st in enumerate(self.carriers):
+            st.frame_next = self.active[c].fn
+
+    def _clear_datapath(self):
+        self.last_word = [None] * NUM_CARRIERS
+        self.carriers = [Carrier() for _ in range(NUM_CARRIERS)]
+        self.regions = [[Region() for _ in range(NUM_CARRIERS)] for _ in range(2)]
+        self.gain_table = [[0] * SLOTS for _ in range(NUM_CARRIERS)]
+
+    # REGISTER SIDE
+    def commit(self, c, cycle):
+        """Request a commit; returns True if it is taken at once (disabled, idle carrier)."""
+        self.pending[c] = True
+        if self.active[c].enable or not self._idle(c, cycle):
+            return False
+        shd = self.shadow[c]
+        st = self.carriers[c]
+        self.active[c] = copy.copy(shd)
+        self.pending[c] = False
+        st.decided = False
+        st.next_slot = 0
+        if shd.fload:
+            st.frame_next = shd.fn
+        st.changed = True
+        self.counts["take"] += 1
+        return True
+
+    def _idle(self, c, cycle):
+        last = self.last_word[c]
+        if last is None or cycle - last > IDLE_AFTER:
+            return True
+        if cycle - last < BUSY_WITHIN:
+            return False
+        raise ValueError(f"carrier {c}: commit {cycle - last} cycles after its last word")
+
+    def release(self, buffer, carrier):
+        r = self.regions[buffer][carrier]
+        assert r.state == BUSY
+        r.state = FREE
+
+    # ONE WORD
+    def word(self, entry, cycle, c, data, clipped, timestamp):
+        """Process word `entry` of carrier c; returns the events it causes."""
+        g = self.g
+        dv = derive(g)
+        st = self.carriers[c]
+        ev = dict(take=False, strobe=None, drop=False, acquire=None, closes=[])
+
+        self.last_word[c] = cycle
+        phase = st.phase
+        st.phase = (phase + 2) % FRAME
+        act = self.active[c]
+        shd = self.shadow[c]
+        off_a = act.offset - FRAME if act.offset >= FRAME else act.offset
+        off_s = shd.offset - FRAME if shd.offset >= FRAME else shd.offset
+        pos_a = (phase - off_a) % FRAME
+        pos_s = (phase - off_s) % FRAME
+        delta = (off_a - off_s) % FRAME
+        ahead = 0 < delta < HALF_FRAME
+        decision_point = (FRAME - dv.decision_lead) % FRAME
+        pend = self.pending[c]
+
+        # Commit decision
+        normal = (not st.decided) and covers(decision_point, pos_a)[0]
+        early = pend and ahead and (not st.decided) and covers(decision_point, pos_s)[0]
+        decide = normal or early
+        take = early or (normal and pend and not ahead)
+        old = act
+        if take:
+            position = pos_s
+            settings = copy.copy(shd)
+            frame_base = shd.fn if shd.fload else st.frame_next
+            self.active[c] = copy.copy(shd)
+            self.pending[c] = False
+            self.counts["take"] += 1
+            ev["take"] = True
+        else:
+            position = pos_a
+            settings = act
+            frame_base = st.frame_next
+        wrap = position in (0, FRAME - 1)
+        frame_now = frame_base if wrap else (frame_base - 1) % FRAME_MOD
+        slot_after = 0 if decide else st.next_slot
+        decided_after = st.decided or decide
+        allowed = g.enable and not self.drain
+
+        skipped = 0
+        if decide and st.next_slot != 0 and allowed and old.enable:
+            skipped = sum(1 for s in range(st.next_slot, SLOTS) if (old.mask >> s) & 1)
+
+        # Window opening
+        hit, half = covers((SLOT * slot_after - dv.pre4) % FRAME, position)
+        half = half if hit else 0
+        opening = hit and (slot_after != 0 or decided_after)
+        open_frame = frame_base if (slot_after == 0 and not wrap) else frame_now
+        geometry = dv.geometry[half]
+        due = opening and allowed and settings.enable and ((settings.mask >> slot_after) & 1) \
+            and geometry[0] != 0
+
+        # Strobe
+        strobe = None
+        for kind, lead in ((CHAN, dv.lead_chan), (NCO, dv.lead_nco), (RESAMP, dv.lead_resamp)):
+            for s in range(SLOTS):
+                if covers((SLOT * s - lead) % FRAME, position)[0] and strobe is None:
+                    frame = frame_base if (s == 0 and not wrap) else frame_now
+                    gain = self.gain_table[c][s] if g.agc_enable else g.agc_fixed_gain
+                    strobe = (kind, s, frame, gain)
+        ev["strobe"] = strobe
+
+        # Carrier state
+        st.decided = False if (opening and slot_after == 0) else decided_after
+        st.next_slot = (slot_after + 1) % SLOTS if opening else slot_after
+        st.frame_next = (frame_base + 1) % FRAME_MOD if wrap else frame_base
+        st.frame_now = (frame_now, word_slot(position))
+
+        # Regions, decided from their state before this word
+        power = sum(i * i + q * q for i, q in data[: self.num_ant])
+        suppress = skipped
+        states = [self.regions[b][c].state for b in range(2)]
+        captured = False
+        for b in range(2):
+            r = self.regions[b][c]
+            if states[b] == OPEN:
+                w = r.window
+                index = r.index
+                if w["guard_open"] <= index < w["guard_close"]:
+                    w["acc"] += power
+                    w["clips"] += clipped
+                r.index += 1
+                if index == w["length"] - 1:
+                    r.state = BUSY
+                    ev["closes"].append(b)
+            if due and (slot_after & 1) == b:
+                if states[b] == FREE:
+                    captured = True
+                    gain = self.gain_table[c][slot_after] if g.agc_enable else g.agc_fixed_gain
+                    length, nominal, guard_open, guard_close = geometry
+                    measure = guard_open <= 0 < guard_close
+                    r.window = dict(
+                        carrier=c, buffer=b, frame=open_frame, slot=slot_after, half=half,
+                        length=length, nominal=nominal, guard_open=guard_open,
+                        guard_close=guard_close, timestamp=timestamp,
+                        nco=nco_now(c, cycle + NCO_LATENCY),
+                        bank=g.table_bank, taps=g.taps1 if g.table_bank else g.taps0,
+                        ring=settings.ring, changed=int(st.changed or take), gain=gain,
+                        acc=power if measure else 0, clips=clipped if measure else 0,
+                        first=entry)
+                    r.state = OPEN
+                    r.index = 1
+                    ev["acquire"] = g.table_bank
+                    self.counts["acquire"] += 1
+                elif states[b] == BUSY:
+                    ev["drop"] = True
+                    self.counts["drop"] += 1
+                else:
+                    suppress += 1
+        # The channelizer strobe of a window's slot carries its gain, and the NCO word in force
+        # is read at the resampler strobe.
+        if strobe is not None and strobe[0] in (CHAN, RESAMP):
+            s = strobe[1]
+            r = self.regions[s & 1][c]
+            if r.window is not None and r.window["slot"] == s \
+                    and (states[s & 1] == OPEN or (captured and slot_after == s)):
+                if strobe[0] == CHAN:
+                    r.window["gain"] = strobe[3]
+                else:
+                    r.window["nco"] = nco_now(c, cycle + NCO_LATENCY)
+        st.changed = (st.changed or take) and not captured
+        self.counts["suppress"] += suppress
+
+        # Closed windows are finalized in close order, buffer A first.
+        for b in ev["closes"]:
+            self._finalize(self.regions[b][c].window)
+        ev["frame_now"] = st.frame_now
+        return ev
+
+    def _finalize(self, w):
+        count = w["guard_close"] - w["guard_open"]
+        power = 0
+        if count:
+            power = (w["acc"] << self.power_shift) // count
+            if power >= 1 << 32:
+                power = 0
+        w["power"] = power
+        w["clip_count"] = w["clips"]
+        if w["clips"]:
+            self.counts["clip"] += 1
+        self.gain_table[w["carrier"]][w["slot"]] = agc_step(power, w["clips"], w["gain"], self.g)
+        self.jobs.append(w)

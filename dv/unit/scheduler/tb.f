@@ -1,0 +1,2 @@
+dv/unit/scheduler/tb_scheduler.sv
+dv/unit/scheduler/tb_scheduler_mon1.sv

@@ -1,0 +1,19 @@
+# SCHEDULER AND BURST MEMORY
+SCHED_FLISTS := rtl/common/common.f rtl/common/sim.f rtl/common/chk.f rtl/scheduler/rtl.f \
+  rtl/scheduler/chk.f dv/unit/scheduler/tb.f
+
+LINT_UNITS += scheduler:pyr_scheduler:rtl/common/common.f,rtl/common/sim.f,rtl/scheduler/rtl.f,rtl/scheduler/chk.f
+
+scheduler-gen-%:
+	@mkdir -p $(BUILD)/tests/scheduler_$*
+	@cd $(ROOT)/dv/unit/scheduler && PYTHONDONTWRITEBYTECODE=1 $(PYTHON) gen_sched.py $* $(BUILD)/tests/scheduler_$* \
+	  > $(BUILD)/tests/scheduler_$*/gen.log
+
+$(eval $(call vl_test,scheduler_frame,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-frame))
+$(eval $(call vl_test,scheduler_aligned,tb_scheduler,$(SCHED_FLISTS),+load_prob=95 +est_prob=90 +sync_prob=90 +ready_prob=90 +pair_releases +expect_dual_release,scheduler-gen-aligned))
+$(eval $(call vl_test,scheduler_backlog,tb_scheduler,$(SCHED_FLISTS),+load_prob=95 +est_prob=90 +sync_prob=90 +ready_prob=90,scheduler-gen-backlog))
+$(eval $(call vl_test,scheduler_commit,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-commit))
+$(eval $(call vl_test,scheduler_agc,tb_scheduler,$(SCHED_FLISTS),+load_prob=80,scheduler-gen-agc))
+$(eval $(call vl_test,scheduler_mon1,tb_scheduler_mon1,$(SCHED_FLISTS),+load_prob=70 +est_prob=60 +sync_prob=60 +ready_prob=50,scheduler-gen-mon1))
+$(eval $(call vl_test,scheduler_reset,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-reset))
+$(eval $(call vl_test,scheduler_release_fault,tb_scheduler,$(SCHED_FLISTS),+load_prob=90 +sched_chk_expect_faults +expect_release_faults=3 +expect_read_faults=1,scheduler-gen-release_fault))

@@ -1,0 +1,289 @@
+// Capture windows of the burst-memory regions: opening, sample index, close and release.
+module pyr_sched_window
+  import pyr_pkg::*;
+  import pyr_sched_pkg::*;
+(
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              regs_dp_clear,
+    // EVENTS OF ONE WORD
+    input  logic                                              frame_win_valid_s6,
+    input  logic            [  CarrierW-1:0]                  frame_win_carrier_s6,
+    input  open_request_t                                     frame_win_open_s6,
+    input  strobe_event_t                                     frame_win_strobe_s6,
+    input  logic                                              frame_win_take_s6,
+    input  logic            [  CarrierW-1:0]                  frame_win_take_carrier_s6,
+    input  logic            [     SkipW-1:0]                  frame_win_skip_s6,
+    // RELEASE TOKENS
+    input  logic                                              sync_sched_release_valid,
+    input  region_t                                           sync_sched_release_region,
+    input  logic                                              load_sched_release_valid,
+    input  region_t                                           load_sched_release_region,
+    // BURST MEMORY WRITES
+    output logic            [NumBuffers-1:0]                  sched_bmem_wr_valid,
+    output logic            [  CarrierW-1:0]                  sched_bmem_wr_carrier,
+    output logic            [NumBuffers-1:0][   WinAddrW-1:0] sched_bmem_wr_addr,
+    // MEASUREMENT
+    output logic                                              win_agc_valid_s7,
+    output logic            [  CarrierW-1:0]                  win_agc_carrier_s7,
+    output logic            [NumBuffers-1:0]                  win_agc_measure_s7,
+    output logic            [NumBuffers-1:0]                  win_agc_start_s7,
+    output logic            [     SlotW-1:0]                  win_agc_slot_s7,
+    output logic            [  WinAddrW-1:0]                  win_agc_count_s7,
+    output logic                                              win_agc_gain_latch_s7,
+    output logic                                              win_agc_nco_latch_s7,
+    output logic                                              win_agc_latch_buffer_s7,
+    // WINDOW OPENING AND CLOSE
+    output logic                                              win_disp_open_s7,
+    output region_t                                           win_disp_open_region_s7,
+    output window_context_t                                   win_disp_open_context_s7,
+    output logic            [NumBuffers-1:0]                  win_disp_close_s7,
+    output logic            [  CarrierW-1:0]                  win_disp_close_carrier_s7,
+    // EVENTS
+    output logic                                              sched_regs_drop,
+    output logic                                              sched_regs_suppress,
+    output logic                                              sched_regs_bank_acquire,
+    output logic                                              sched_regs_bank_acquire_bank,
+    // REGION STATE
+    output region_state_e   [NumBuffers-1:0][NumCarriers-1:0] win_region_state
+);
+
+  localparam int unsigned DebtW = 8;
+
+  // REGION STATE
+  region_state_e                      state_q   [NumBuffers][NumCarriers];
+  logic             [   WinAddrW-1:0] index_q   [NumBuffers][NumCarriers];
+  window_geometry_t                   geometry_q[NumBuffers][NumCarriers];
+  logic             [      SlotW-1:0] slot_q    [NumBuffers][NumCarriers];
+  logic             [NumCarriers-1:0] changed_q;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        win_region_state[b][c] = state_q[b][c];
+      end
+    end
+  end
+
+  // THIS WORD
+  logic [CarrierW-1:0] carrier;
+  logic                changed;
+  logic                capture_any;
+
+  assign carrier = frame_win_carrier_s6;
+  assign changed = changed_q[carrier]
+                 || (frame_win_take_s6 && (frame_win_take_carrier_s6 == carrier));
+
+  typedef struct packed {
+    logic                open_here;
+    logic                capture;
+    logic                continuing;
+    logic                drop;
+    logic                suppress;
+    logic                write;
+    logic [WinAddrW-1:0] addr;
+    logic                measure;
+    logic                last;
+    window_geometry_t    geometry;
+    region_state_e       next_state;
+  } buffer_step_t;
+
+  buffer_step_t step[NumBuffers];
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      region_state_e state;
+      logic          valid;
+      state = state_q[b][carrier];
+      valid = frame_win_valid_s6;
+      step[b].open_here = valid && frame_win_open_s6.valid && frame_win_open_s6.due
+                        && (frame_win_open_s6.slot[0] == b[0]);
+      step[b].continuing = valid && (state == REGION_OPEN);
+      step[b].capture = step[b].open_here && (state == REGION_FREE);
+      step[b].drop = step[b].open_here && (state == REGION_BUSY);
+      step[b].suppress = step[b].open_here && (state == REGION_OPEN);
+      step[b].write = step[b].continuing || step[b].capture;
+      step[b].addr = step[b].capture ? '0 : index_q[b][carrier];
+      step[b].geometry = step[b].capture ? frame_win_open_s6.geometry : geometry_q[b][carrier];
+      step[b].measure = step[b].write && (step[b].addr >= step[b].geometry.guard_open)
+                      && (step[b].addr < step[b].geometry.guard_close);
+      step[b].last = step[b].write && (step[b].addr == step[b].geometry.length - 1'b1);
+      step[b].next_state = step[b].last ? REGION_BUSY : REGION_OPEN;
+    end
+  end
+
+  assign capture_any = step[0].capture || step[1].capture;
+
+  // REGION UPDATE
+  // The window stage only changes free or open regions and a release only a busy one, so the
+  // two never write the same region in one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned b = 0; b < NumBuffers; b++) begin
+        for (int unsigned c = 0; c < NumCarriers; c++) begin
+          state_q[b][c] <= REGION_FREE;
+          index_q[b][c] <= '0;
+        end
+      end
+    end else if (regs_dp_clear) begin
+      for (int unsigned b = 0; b < NumBuffers; b++) begin
+        for (int unsigned c = 0; c < NumCarriers; c++) begin
+          state_q[b][c] <= REGION_FREE;
+          index_q[b][c] <= '0;
+        end
+      end
+    end else begin
+      if (sync_sched_release_valid && (state_q[sync_sched_release_region.buffer]
+                                       [sync_sched_release_region.carrier] == REGION_BUSY)) begin
+        state_q[sync_sched_release_region.buffer][sync_sched_release_region.carrier] <= REGION_FREE;
+      end
+      if (load_sched_release_valid && (state_q[load_sched_release_region.buffer]
+                                       [load_sched_release_region.carrier] == REGION_BUSY)) begin
+        state_q[load_sched_release_region.buffer][load_sched_release_region.carrier] <= REGION_FREE;
+      end
+      for (int unsigned b = 0; b < NumBuffers; b++) begin
+        if (step[b].write) begin
+          state_q[b][carrier] <= step[b].next_state;
+          index_q[b][carrier] <= step[b].addr + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      if (step[b].capture) begin
+        geometry_q[b][carrier] <= frame_win_open_s6.geometry;
+        slot_q[b][carrier]     <= frame_win_open_s6.slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      changed_q <= '0;
+    end else if (regs_dp_clear) begin
+      changed_q <= '0;
+    end else begin
+      if (frame_win_take_s6) begin
+        changed_q[frame_win_take_carrier_s6] <= 1'b1;
+      end
+      if (frame_win_valid_s6) begin
+        changed_q[carrier] <= changed && !capture_any;
+      end
+    end
+  end
+
+  // LATCHES AT THE STROBES
+  // The channelizer strobe of a window's slot carries the gain in force for it, and the NCO
+  // word in force is read at the resampler strobe, after the NCO has switched.
+  logic strobe_latch;
+  logic latch_buffer;
+
+  assign latch_buffer = frame_win_strobe_s6.slot[0];
+  assign strobe_latch = frame_win_valid_s6 && frame_win_strobe_s6.valid
+                      && (((state_q[latch_buffer][carrier] == REGION_OPEN)
+                           && (slot_q[latch_buffer][carrier] == frame_win_strobe_s6.slot))
+                          || (step[latch_buffer].capture
+                              && (frame_win_open_s6.slot == frame_win_strobe_s6.slot)));
+
+  // SUPPRESSED WINDOWS
+  // Windows skipped by an early commit can come several at once; they leave one pulse a cycle.
+  logic [DebtW-1:0] debt_q;
+  logic [  DebtW:0] debt_total;
+  logic             suppress_pulse;
+
+  assign debt_total = {1'b0, debt_q} + (DebtW + 1)'(frame_win_skip_s6)
+                    + (DebtW + 1)'(step[0].suppress || step[1].suppress);
+  assign suppress_pulse = (debt_total != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      debt_q <= '0;
+    end else if (regs_dp_clear) begin
+      debt_q <= '0;
+    end else if (suppress_pulse) begin
+      debt_q <= debt_total[DebtW] ? '1 : debt_total[DebtW-1:0] - 1'b1;
+    end
+  end
+
+  logic unused_strobe;
+  assign unused_strobe = ^frame_win_strobe_s6.frame;
+
+  // S7 OUTPUTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_bmem_wr_valid          <= '0;
+      win_agc_valid_s7             <= 1'b0;
+      win_agc_measure_s7           <= '0;
+      win_agc_start_s7             <= '0;
+      win_agc_gain_latch_s7        <= 1'b0;
+      win_agc_nco_latch_s7         <= 1'b0;
+      win_disp_open_s7             <= 1'b0;
+      win_disp_close_s7            <= '0;
+      sched_regs_drop              <= 1'b0;
+      sched_regs_suppress          <= 1'b0;
+      sched_regs_bank_acquire      <= 1'b0;
+      sched_regs_bank_acquire_bank <= 1'b0;
+    end else if (regs_dp_clear) begin
+      sched_bmem_wr_valid          <= '0;
+      win_agc_valid_s7             <= 1'b0;
+      win_agc_measure_s7           <= '0;
+      win_agc_start_s7             <= '0;
+      win_agc_gain_latch_s7        <= 1'b0;
+      win_agc_nco_latch_s7         <= 1'b0;
+      win_disp_open_s7             <= 1'b0;
+      win_disp_close_s7            <= '0;
+      sched_regs_drop              <= 1'b0;
+      sched_regs_suppress          <= 1'b0;
+      sched_regs_bank_acquire      <= 1'b0;
+      sched_regs_bank_acquire_bank <= 1'b0;
+    end else begin
+      sched_bmem_wr_valid          <= {step[1].write, step[0].write};
+      win_agc_valid_s7             <= frame_win_valid_s6;
+      win_agc_measure_s7           <= {step[1].measure, step[0].measure};
+      win_agc_start_s7             <= {step[1].capture, step[0].capture};
+      win_agc_gain_latch_s7        <= strobe_latch && (frame_win_strobe_s6.kind == STROBE_CHAN);
+      win_agc_nco_latch_s7         <= strobe_latch && (frame_win_strobe_s6.kind == STROBE_RESAMP);
+      win_disp_open_s7             <= capture_any;
+      win_disp_close_s7            <= {step[1].last, step[0].last};
+      sched_regs_drop              <= step[0].drop || step[1].drop;
+      sched_regs_suppress          <= suppress_pulse;
+      sched_regs_bank_acquire      <= capture_any;
+      sched_regs_bank_acquire_bank <= capture_any && frame_win_open_s6.table_bank;
+    end
+  end
+
+  window_context_t context_next;
+
+  always_comb begin
+    context_next                  = '0;
+    context_next.frame            = frame_win_open_s6.frame;
+    context_next.slot             = frame_win_open_s6.slot;
+    context_next.half_sample      = frame_win_open_s6.half_sample;
+    context_next.geometry         = frame_win_open_s6.geometry;
+    context_next.table_bank       = frame_win_open_s6.table_bank;
+    context_next.num_taps         = frame_win_open_s6.num_taps;
+    context_next.ring             = frame_win_open_s6.ring;
+    context_next.settings_changed = changed;
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_win_valid_s6) begin
+      sched_bmem_wr_carrier <= carrier;
+      sched_bmem_wr_addr <= {step[1].addr, step[0].addr};
+      win_agc_carrier_s7 <= carrier;
+      win_agc_slot_s7 <= frame_win_open_s6.slot;
+      win_agc_count_s7          <= frame_win_open_s6.geometry.guard_close
+                                 - frame_win_open_s6.geometry.guard_open;
+      win_agc_latch_buffer_s7 <= latch_buffer;
+      win_disp_close_carrier_s7 <= carrier;
+    end
+    if (capture_any) begin
+      win_disp_open_region_s7.buffer  <= frame_win_open_s6.slot[0];
+      win_disp_open_region_s7.carrier <= carrier;
+      win_disp_open_context_s7        <= context_next;
+    end
+  end
+
+endmodule
