@@ -73,7 +73,8 @@ export VL_LINT_FLAGS SLANG_FLAGS
 # (for example nco:pyr_nco:rtl/common/common.f,rtl/nco/rtl.f,rtl/nco/chk.f).
 # elab reads the same lists less any chk.f (checkers) and sim.f (simulation
 # models), and takes every macro model found under rtl/ as a black box.
-BUILDS     := mon1:pyr_mon1_top:rtl/mon1.f mon4:pyr_mon4_top:rtl/mon4.f
+BUILDS     := mon1:pyr_mon1_top:rtl/mon1.f,rtl/mon1_chk.f,rtl/common/sim.f \
+              mon4:pyr_mon4_top:rtl/mon4.f,rtl/mon4_chk.f,rtl/common/sim.f
 LINT_UNITS :=
 TEST_TARGETS :=
 
@@ -81,7 +82,7 @@ comma := ,
 check_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(CHECK_ENTRIES))))
 check_top   = $(call check_field,$(1),2)
 check_lists = $(subst $(comma), ,$(call check_field,$(1),3))
-check_rtl_lists = $(filter-out %/chk.f chk.f %/sim.f sim.f,$(call check_lists,$(1)))
+check_rtl_lists = $(filter-out %chk.f %/sim.f sim.f,$(call check_lists,$(1)))
 
 # vl_test: name, top module, file lists, run arguments, prerequisite targets
 define vl_test
@@ -98,7 +99,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include $(wildcard dv/top/top.mk)
 
 CHECK_ENTRIES = $(LINT_UNITS) \
-  $(foreach b,$(BUILDS),$(if $(wildcard $(word 3,$(subst :, ,$(b)))),$(b)))
+  $(foreach b,$(BUILDS),$(if $(wildcard $(firstword $(subst $(comma), ,$(word 3,$(subst :, ,$(b)))))),$(b)))
 CHECK_NAMES = $(foreach e,$(CHECK_ENTRIES),$(word 1,$(subst :, ,$(e))))
 
 .PHONY: help test lint mutants ci clean list

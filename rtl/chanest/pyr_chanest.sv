@@ -366,8 +366,12 @@ module pyr_chanest
   );
 
   // MEASUREMENTS
-  logic                   post_busy;
-  logic                   post_collide;
+  logic post_busy;
+  logic post_collide;
+
+  // Status of the parts, read only by the bound checker
+  logic unused_status;
+  assign unused_status = ^{fetch_busy, seq_busy, cov_overrun, post_busy, post_collide};
   logic signed [ DbW-1:0] snr_db;
   logic signed [ DbW-1:0] cir_db;
   logic signed [NcoW-1:0] freq_error;

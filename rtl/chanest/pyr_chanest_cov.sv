@@ -104,6 +104,8 @@ module pyr_chanest_cov
   assign cov_ctl_busy = drain_q || (|valid_q);
 
   // S1 OPERANDS
+  localparam int unsigned ColW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
+
   logic        [RecipW-1:0] recip;
   logic signed [  AccW-1:0] x_re_s1;
   logic signed [  AccW-1:0] x_im_s1;
@@ -113,8 +115,8 @@ module pyr_chanest_cov
 
   always_ff @(posedge clk) begin
     if (drain_q) begin
-      x_re_s1  <= hold_re_q[drain_col_q];
-      x_im_s1  <= hold_im_q[drain_col_q];
+      x_re_s1  <= hold_re_q[drain_col_q[ColW-1:0]];
+      x_im_s1  <= hold_im_q[drain_col_q[ColW-1:0]];
       recip_s1 <= recip;
     end
   end

@@ -143,4 +143,10 @@ module pyr_chanest_fetch
 
   assign unused_valid = ^derot_valid;
 
+  // Antennas above the build's count carry zero
+  if (NumAnt < MaxAnt) begin : g_unused_antennas
+    logic unused_antennas;
+    assign unused_antennas = ^bmem_est_rd_data[MaxAnt-1:NumAnt];
+  end
+
 endmodule

@@ -228,4 +228,10 @@ module pyr_burst_memory
     $fatal(1, "pyr_burst_memory: NumAnt must be 1 or 4");
   end
 
+  // Antennas above the build's count carry zero
+  if (NumAnt < MaxAnt) begin : g_unused_antennas
+    logic unused_antennas;
+    assign unused_antennas = ^sched_bmem_wr_data[MaxAnt-1:NumAnt];
+  end
+
 endmodule
