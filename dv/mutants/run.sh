@@ -91,7 +91,8 @@ if [ -z "$rows" ]; then
   exit 1
 fi
 
-waivers=$(awk -F '\t' '!/^#/ && $1 != "id" && $9 != "" { n++ } END { print n + 0 }' "$table")
+# A row marked "eqy" in the waiver column is proved equivalent instead of waived.
+waivers=$(awk -F '\t' '!/^#/ && $1 != "id" && $9 != "" && $9 != "eqy" { n++ } END { print n + 0 }' "$table")
 if [ "$waivers" -gt 2 ]; then
   echo "mutants: $waivers waivers in the table, at most 2 are allowed"
   echo "mutants: 0 passed, 1 failed"
@@ -131,7 +132,15 @@ for id in $rows; do
   case $result in
     killed) pass=$((pass + 1)) ;;
     survived | timeout)
-      if [ -n "$waiver" ]; then
+      if [ "$waiver" = eqy ] && [ "$result" = survived ]; then
+        if "$ROOT/dv/mutants/equiv.sh" "$id" > "$out/$id/equiv.txt" 2>&1; then
+          result="survived, proved equivalent by eqy"
+          pass=$((pass + 1))
+        else
+          result="survived, equivalence not proved (see $out/$id/equiv.txt)"
+          fail=$((fail + 1))
+        fi
+      elif [ -n "$waiver" ] && [ "$waiver" != eqy ]; then
         result="$result, waived: $waiver"
         pass=$((pass + 1))
       else
