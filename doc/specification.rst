@@ -157,6 +157,15 @@ Events
 
 Counters and interrupts are fed by one-cycle pulses: ``sched_regs_drop``, ``sched_regs_clip``, ``sched_regs_suppress``, ``nco_regs_late``, ``resamp_regs_late`` and ``demap_regs_record``, and from the DMA ``dma_regs_ring_full`` and ``dma_regs_error``.
 
+MON4 combiner and DMA
+---------------------
+
+These two units are not built yet. The rules they must follow are fixed here so that the rest of the design and the tests can rely on them.
+
+- The combiner trains on a reference built from the antenna channels after whitening with the channel estimator's covariance, not from the channel of one raw antenna. A raw antenna channel carries the interferer's projection onto the training columns, which costs nearly 3 dB of SINR on the two-wave case. The reference model uses two power iterations on the whitened channel with diagonal loading of a quarter of the mean diagonal, and meets the 0.5 dB target at SNR 10 dB with the reset forgetting factor.
+- The combiner instantiates the prefilter's ``pyr_dfe_solver`` again. Its 1,120 cycles for both halves must fit the 4,000-cycle stage budget together with the recursion and the recombination.
+- The DMA master advances a ring's head, and clears its overrun count, only when the descriptor write returns OKAY. After an error response or a soft reset between the writes of one record, the next record reuses the unfinished slot and carries the count. Head, tail and overrun counts survive the soft reset.
+
 Units
 -----
 
