@@ -157,7 +157,7 @@ The antenna inputs share one handshake. A sample is taken from every antenna in 
 Register bus
 ~~~~~~~~~~~~
 
-The AXI4-Lite slave has a 16-bit byte address (``s_axil_awaddr``, ``s_axil_araddr``), 32-bit data, ``wstrb`` and ``awprot``/``arprot`` (ignored). Accesses are 32-bit words. A write with a ``wstrb`` other than all ones writes only the enabled bytes of a plain register and is refused with SLVERR on the table areas. One read and one write are served at a time each, and a read and a write can be in progress together. The responses are:
+The AXI4-Lite slave has a 16-bit byte address (``s_axil_awaddr``, ``s_axil_araddr``), 32-bit data, ``wstrb`` and ``awprot``/``arprot`` (ignored). Accesses are 32-bit words, and address bits 1:0 are ignored. A write with a ``wstrb`` other than all ones writes only the enabled bytes of a plain register and is refused with SLVERR on the table banks and the prototype filter. One read and one write are served at a time each, and a read and a write can be in progress together. The responses are:
 
 .. list-table::
    :header-rows: 1
@@ -169,7 +169,7 @@ The AXI4-Lite slave has a 16-bit byte address (``s_axil_awaddr``, ``s_axil_aradd
    * - unmapped address, read or write
      - DECERR, reads return 0, nothing changes
    * - write to a table bank that is active or in use
-     - SLVERR, nothing changes
+     - SLVERR, nothing changes (DECERR takes priority for an unmapped word)
    * - write to a read-only register or bit
      - OKAY, ignored
 
@@ -260,11 +260,11 @@ Global registers
      - RW
      - [7:0] soft-bit scale K (reset 16)
 
-RC counters saturate at 0xFFFF_FFFF and are cleared by a write of any value. A write to ``IRQ_STATUS`` clears the bits written as 1. A status bit that is set by hardware in the same cycle as software clears it stays set. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+RC counters saturate at 0xFFFF_FFFF and are cleared by a write of any value. A read does not clear them. A write to ``IRQ_STATUS`` clears the bits written as 1. A status bit that is set by hardware in the same cycle as software clears it stays set. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 
 ``SOFT_RESET`` starts the soft reset when written with 1 and reads 1 until the datapath has drained and cleared. Writing 0 has no effect. ``ENABLE`` low stops new windows from opening. Windows already open finish and their jobs run to the end.
 
-The fields of ``AGC``, ``SYNC``, ``TIMING_LOOP``, ``COMBINER`` and ``SOFT`` take effect as written. ``WINDOW`` and ``GUARD`` are sampled per window when the window opens, and must only be changed while ``ENABLE`` is low. The window must open before the guard strobe that precedes it, so ``WINDOW[4:0]`` must be at least 3 when ``GUARD`` is 616.
+The fields of ``AGC``, ``SYNC``, ``TIMING_LOOP``, ``COMBINER`` and ``SOFT`` take effect as written. ``WINDOW`` and ``GUARD`` are sampled per window when the window opens, and must only be changed while ``ENABLE`` is low. A window length above 188 is stored as 188. The window must open before the guard strobe that precedes it, so ``WINDOW[4:0]`` must be at least 3 when ``GUARD`` is 616.
 
 Ring registers (MON4)
 ~~~~~~~~~~~~~~~~~~~~~
@@ -290,7 +290,7 @@ Ring r (0 to 3) is at 0x080 + 0x20·r. In MON1 this range is unmapped.
    * - +0x08
      - ``RING_CFG``
      - RW
-     - [4:0] log2 of the slot count, 1 to 16, [31] enable
+     - [4:0] log2 of the slot count, 1 to 16 (reset 1, 0 is stored as 1 and values above 16 as 16), [31] enable
    * - +0x0C
      - ``RING_HEAD``
      - RO
@@ -302,7 +302,7 @@ Ring r (0 to 3) is at 0x080 + 0x20·r. In MON1 this range is unmapped.
    * - +0x14
      - ``RING_STATUS``
      - RW
-     - [0] stopped by an error response (write 1 to clear), [1] full (RO)
+     - [0] stopped by an error response (writing 1 clears it with a one-cycle request to the DMA), [1] full (RO)
    * - +0x18
      - ``RING_DROPS``
      - RO
@@ -332,7 +332,7 @@ Carrier c (0 to 34) is at 0x1000 + 0x40·c. The ``SET_*`` registers are the shad
    * - +0x08
      - ``SET_FRAME``
      - RW
-     - [12:0] frame offset in quarter symbols (0 to 4999), [23:16] slot mask, bit s captures slot s
+     - [12:0] frame offset in quarter symbols (0 to 4999, larger values are not supported), [23:16] slot mask, bit s captures slot s
    * - +0x0C
      - ``SET_FN``
      - RW
@@ -367,7 +367,7 @@ All per-carrier registers reset to 0, so every carrier is disabled after reset.
 Burst tables
 ~~~~~~~~~~~~
 
-Table bank b (0 or 1) is at 0x8000 + 0x4000·b. Software writes the bank that is not active, then selects it with ``CTRL.TABLE_BANK``. A window latches the active bank when it opens, and its job reads that bank until its record is done. A bank is in use while it is active or any job in flight holds it. ``STATUS`` shows it idle otherwise. A write to a bank in use returns SLVERR and changes nothing. Reads are always allowed.
+Table bank b (0 or 1) is at 0x8000 + 0x4000·b. The midamble, layout, label and tap fields reset to 0 with ``rst_n``. The pseudo-inverse is held in a RAM that is not reset, so its words are undefined until written. Signed fields read back sign-extended to 32 bits. Software writes the bank that is not active, then selects it with ``CTRL.TABLE_BANK``. A window latches the active bank when it opens, and its job reads that bank until its record is done. A bank is in use while it is active or any job in flight holds it. ``STATUS`` shows it idle otherwise. A write to a bank in use returns SLVERR and changes nothing. Reads are always allowed. The channel estimator has priority on the pseudo-inverse RAM. It reads it in runs of at most 600 cycles per burst, and a bus read of the pseudo-inverse is answered within 8 cycles after such a run ends.
 
 .. list-table::
    :header-rows: 1
@@ -390,7 +390,7 @@ Table bank b (0 or 1) is at 0x8000 + 0x4000·b. Software writes the bank that is
      - [2:0] channel taps L, 1 to 7, and 0 is taken as 7
    * - +0x2000 + 4·((8t + k)·32 + n)
      - ``PINV[t][k][n]``
-     - [15:0] pseudo-inverse entry, signed Q1.15. Tap k (0 to L − 1) of the LS estimate is the sum over n (0 to 26 − L) of ``PINV[t][k][n]`` times the derotated sample at training symbol L − 1 + n.
+     - [15:0] pseudo-inverse entry, signed Q1.15. Tap k (0 to L − 1) of the LS estimate is the sum over n (0 to 26 − L) of ``PINV[t][k][n]`` times the derotated sample at training symbol L − 1 + n. Words with k = 7 or n above 25 are unmapped.
 
 Prototype filter
 ~~~~~~~~~~~~~~~~
@@ -553,7 +553,7 @@ Resets
      - Every register at its reset value (the prototype coefficients excepted), all work discarded, all counters 0, every carrier disabled. While asserted and until the synchronized release, every VALID and READY output is low.
      - A register read in the first cycle after the synchronized release is accepted and returns the reset value. An antenna sample offered then is accepted. Nothing is output.
    * - soft reset
-     - Registers, tables, ring heads, tails and overrun counts kept. Inputs stop accepting at once. The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Then the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
+     - Registers, tables, ring heads, tails and overrun counts kept. Jobs in flight are discarded, so both table banks are idle unless active. Inputs stop accepting at once. The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Then the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
      - Register accesses are served throughout. An antenna sample offered in the first cycle after ``SOFT_RESET`` reads 0 is accepted.
 
 Where requests meet

@@ -204,7 +204,7 @@ module pyr_regs
       REGION_GLOBAL:  wr_resp = global_wr_mapped ? RespOkay : RespDecerr;
       REGION_RING:    wr_resp = ring_wr_mapped ? RespOkay : RespDecerr;
       REGION_CARRIER: wr_resp = carrier_wr_mapped ? RespOkay : RespDecerr;
-      REGION_PROTO:   wr_resp = RespOkay;
+      REGION_PROTO:   wr_resp = (w_strb_held == 4'hF) ? RespOkay : RespSlverr;
       REGION_TABLE: begin
         if (!table_probe_mapped) wr_resp = RespDecerr;
         else if (table_probe_in_use || (w_strb_held != 4'hF)) wr_resp = RespSlverr;

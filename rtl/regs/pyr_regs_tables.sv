@@ -49,8 +49,11 @@ module pyr_regs_tables
   } area_e;
 
   function automatic area_e decode(input logic [13:0] offset);
-    if (offset[13]) return AREA_PINV;
-    else if (offset[12:5] == 8'h00) return AREA_MIDAMBLE;
+    // Pseudo-inverse words exist for taps 0 to 6 and indices 0 to 25 only.
+    if (offset[13]) begin
+      return ((offset[9:7] != 3'd7) && (offset[6:2] < 5'(MidambleLen))) ? AREA_PINV : AREA_NONE;
+    end
+    if (offset[12:5] == 8'h00) return AREA_MIDAMBLE;
     else if ((offset[12:5] == 8'h02) && (offset[4:2] < 3'(LayoutFields))) return AREA_LAYOUT;
     else if (offset[12:5] == 8'h04) return AREA_LABEL;
     else if (offset[12:2] == 11'h030) return AREA_TAPS;

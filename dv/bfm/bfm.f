@@ -1,0 +1,3 @@
+dv/bfm/pyr_axil_master_bfm.sv
+dv/bfm/pyr_ant_source_bfm.sv
+dv/bfm/pyr_rec_sink_bfm.sv

@@ -1,0 +1,1 @@
+dv/bfm/tb_bfm_loopback.sv
