@@ -28,8 +28,35 @@ def round_shift(x, s):
     return x << (-s)
 
 
-def sat(x, limit):
-    return max(-limit, min(limit, x))
+# SATURATION COUNTS
+# Every saturating step counts the values it clipped, by rail, so that a test can show that its
+# stimulus reached both rails.
+SAT_STEPS = ("operand", "factor", "noise", "row", "filter", "taps", "channel", "output")
+sat_hits = {step: [0, 0] for step in SAT_STEPS}
+sat_range = {step: [0, 0] for step in SAT_STEPS}  # lowest and highest value before saturation
+
+
+def clear_sat_hits():
+    for step in SAT_STEPS:
+        sat_hits[step] = [0, 0]
+        sat_range[step] = [0, 0]
+
+
+def note_value(step, x):
+    sat_range[step][0] = min(sat_range[step][0], x)
+    sat_range[step][1] = max(sat_range[step][1], x)
+
+
+def sat(x, limit, step):
+    """Symmetric saturation to +-limit; step names the counter of clipped values."""
+    note_value(step, x)
+    if x > limit:
+        sat_hits[step][0] += 1
+        return limit
+    if x < -limit:
+        sat_hits[step][1] += 1
+        return -limit
+    return x
 
 
 def mul(a, b):
@@ -58,7 +85,7 @@ def cmap(fn, a):
 
 def rnd30(x):
     """Accumulator value (Q2.44) to an operand (Q1.30)."""
-    return cmap(lambda v: sat(round_shift(v, 14), SAT32), x)
+    return cmap(lambda v: sat(round_shift(v, 14), SAT32, "operand"), x)
 
 
 # RECIPROCAL SQUARE ROOT, BIT-ACCURATE
@@ -142,7 +169,8 @@ def solve_direction(cd, sigma2):
         invs[k] = (inv, shift)
 
         def scale(src):
-            return cmap(lambda v: sat(round_shift(v, shift), SAT32), cmul(rnd30(src), inv))
+            prod = cmul(rnd30(src), inv)
+            return cmap(lambda v: sat(round_shift(v, shift), SAT32, "factor"), prod)
 
         col = {}
         for a in range(1, t + 1):
@@ -161,7 +189,13 @@ def solve_direction(cd, sigma2):
     # noise after the prefilter, 2^24 (g0 - g0^2)
     g30 = rnd30(gsum)
     s2_out = round_shift(gsum[0] - mul(g30[0], g30[0]), 20)
-    s2_out = max(0, min(s2_out, (1 << 32) - 1))
+    note_value("noise", s2_out)
+    if s2_out > (1 << 32) - 1:
+        sat_hits["noise"][0] += 1
+        s2_out = (1 << 32) - 1
+    elif s2_out < 0:
+        sat_hits["noise"][1] += 1
+        s2_out = 0
 
     # back substitution
     ff = [None] * FF_TAPS
@@ -170,14 +204,14 @@ def solve_direction(cd, sigma2):
         acc = cmul(wvec[i], (ONE21, 0))
         for a in range(1, t + 1):
             acc = cadd(acc, cmulc(ff[i + a], lmat[(i, a)]), -1)
-        part = cmap(lambda v: sat(round_shift(v, 14), SAT32), acc)
+        part = cmap(lambda v: sat(round_shift(v, 14), SAT32, "row"), acc)
         inv, shift = invs[i]
-        ff[i] = cmap(lambda v: sat(round_shift(v, shift), SAT32), cmul(part, inv))
+        ff[i] = cmap(lambda v: sat(round_shift(v, shift), SAT32, "filter"), cmul(part, inv))
 
     # block scaling of the filter
     peak = max(max(abs(i), abs(q)) for i, q in ff)
     qshift = peak.bit_length() - 15
-    fq = [cmap(lambda v: sat(round_shift(v, qshift), SAT16), f) for f in ff]
+    fq = [cmap(lambda v: sat(round_shift(v, qshift), SAT16, "taps"), f) for f in ff]
     out_shift = e + 9 - qshift
 
     # shortened channel: the filter's own response to the channel
@@ -187,7 +221,7 @@ def solve_direction(cd, sigma2):
         for l in range(MAX_TAPS - k):
             acc = cadd(acc, (cd[l + k][0] * fq[l][0] + cd[l + k][1] * fq[l][1],
                              cd[l + k][1] * fq[l][0] - cd[l + k][0] * fq[l][1]))
-        b.append(cmap(lambda v: sat(round_shift(v, out_shift), SAT16), acc))
+        b.append(cmap(lambda v: sat(round_shift(v, out_shift), SAT16, "channel"), acc))
 
     return {
         "fq": fq, "shift": out_shift, "b": b, "sigma2": s2_out,
@@ -211,7 +245,8 @@ def fir(fq, shift, window):
     for (fi, fqv), (zi, zq) in zip(fq, window):
         re += fi * zi + fqv * zq
         im += fi * zq - fqv * zi
-    return (sat(round_shift(re, shift), SAT16), sat(round_shift(im, shift), SAT16))
+    return (sat(round_shift(re, shift), SAT16, "output"),
+            sat(round_shift(im, shift), SAT16, "output"))
 
 
 def layout_split(layout):

@@ -1,12 +1,15 @@
 module tb_prefilter;
 
   import pyr_pkg::*;
+  import pyr_pre_pkg::FfTaps;
+  import pyr_pre_pkg::ShiftW;
 
   localparam int unsigned MaxJobs = 32;
   localparam int unsigned CycleBudget = 4000;
   localparam int EventClear = 1;
   localparam int EventReset = 2;
   localparam longint TimeoutCycles = 600000;
+  localparam int unsigned SolverPerDir = 2 + 2 * FfTaps + 2 * MaxTaps;  // shift, sigma2, fq, b
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -87,6 +90,8 @@ module tb_prefilter;
   job_desc_t sent_desc[MaxJobs];
   sync_result_t sent_sync[MaxJobs];
   burst_meas_t sent_meas[MaxJobs];
+  bit check_solver = 1'b0;
+  longint exp_solver[MaxJobs][2][SolverPerDir];
 
   int checks = 0;
   int errors = 0;
@@ -94,6 +99,8 @@ module tb_prefilter;
   int no_burst_checked = 0;
   int jobs_lost = 0;
   int entries_checked = 0;
+  int solver_checked = 0;
+  int rail_steps = 0;
   int worst_cycles = 0;
   real worst_y_ratio = 0.0;
   int free_low_cycles = 0;
@@ -158,6 +165,51 @@ module tb_prefilter;
     end
     $fclose(fd);
     if (got != 1) $fatal(1, "case files end early");
+
+    // solver results of each burst, where the case gives them
+    fd = $fopen({casedir, "/solver_exp.txt"}, "r");
+    if ((fd == 0) && $test$plusargs("saturate")) $fatal(1, "no solver_exp.txt");
+    if (fd != 0) begin
+      check_solver = 1'b1;
+      for (int j = 0; j < num_jobs; j++) begin
+        int present;
+        got = $fscanf(fd, "%d", present);
+        if (present == 0) continue;
+        for (int d = 0; d < 2; d++) begin
+          for (int k = 0; k < SolverPerDir; k++) got = $fscanf(fd, "%d", exp_solver[j][d][k]);
+        end
+      end
+      $fclose(fd);
+      if (got != 1) $fatal(1, "solver_exp.txt ends early");
+    end
+    read_rails(casedir);
+  endtask
+
+  // The generator counts, from the model, how often each saturating step of the expected values
+  // clipped at either rail. Every rail that legal inputs can reach must have been hit.
+  task automatic read_rails(input string casedir);
+    int fd;
+    int got;
+    string line;
+    string step;
+    int positive;
+    int negative;
+    int need_positive;
+    int need_negative;
+    fd = $fopen({casedir, "/saturation.txt"}, "r");
+    if ((fd == 0) && $test$plusargs("saturate")) $fatal(1, "no saturation.txt");
+    if (fd == 0) return;
+    while ($fgets(line, fd) != 0) begin
+      got = $sscanf(line, "%s %d %d %d %d", step, positive, negative, need_positive, need_negative);
+      if (got != 5) continue;
+      $write("saturation %s", line);
+      rail_steps++;
+      checks += 2;
+      if ((need_positive != 0) && (positive == 0)) fail({step, ": positive rail never reached"});
+      if ((need_negative != 0) && (negative == 0)) fail({step, ": negative rail never reached"});
+    end
+    $fclose(fd);
+    if (rail_steps == 0) fail("saturation.txt holds no step");
   endtask
 
   // EVENTS
@@ -314,6 +366,47 @@ module tb_prefilter;
     eq_clear_bank();
   endtask
 
+  function automatic string solver_word_name(input int k);
+    if (k == 0) return "shift";
+    if (k == 1) return "sigma2";
+    if (k < 2 + 2 * FfTaps) return $sformatf("fq[%0d].%s", (k - 2) / 2, k[0] ? "q" : "i");
+    return $sformatf("b[%0d].%s", (k - 2 - 2 * FfTaps) / 2, k[0] ? "q" : "i");
+  endfunction
+
+  task automatic check_solver_half(input string tag, input longint want[SolverPerDir],
+                                   input ch_iq_t [FfTaps-1:0] ff,
+                                   input logic signed [ShiftW-1:0] shift,
+                                   input logic [Sigma2W-1:0] sigma2, input taps_t b);
+    longint got[SolverPerDir];
+    got[0] = longint'(shift);
+    got[1] = longint'(sigma2);
+    for (int l = 0; l < FfTaps; l++) begin
+      got[2+2*l] = longint'(ff[l].i);
+      got[3+2*l] = longint'(ff[l].q);
+    end
+    for (int k = 0; k < MaxTaps; k++) begin
+      got[2+2*FfTaps+2*k] = longint'(b[k].i);
+      got[3+2*FfTaps+2*k] = longint'(b[k].q);
+    end
+    for (int k = 0; k < SolverPerDir; k++) begin
+      checks++;
+      if (got[k] != want[k]) begin
+        fail($sformatf("%s: %s is %0d, expected %0d", tag, solver_word_name(k), got[k], want[k]));
+      end
+    end
+  endtask
+
+  // The solver holds its result until the job is handed over, so it is read there.
+  task automatic check_solver_result(input int j, input string tag);
+    checks++;
+    if (!u_dut.solve_out_valid) fail({tag, ": solver result not held at the hand-over"});
+    check_solver_half({tag, " right"}, exp_solver[j][0], u_dut.ff_right, u_dut.shift_right,
+                      u_dut.sigma2_right, u_dut.b_right);
+    check_solver_half({tag, " left"}, exp_solver[j][1], u_dut.ff_left, u_dut.shift_left,
+                      u_dut.sigma2_left, u_dut.b_left);
+    solver_checked++;
+  endtask
+
   task automatic check_job(input int j);
     real err_power;
     real dr, di;
@@ -346,8 +439,8 @@ module tb_prefilter;
              "%s: b_right[%0d] %0d %0d, expected %0d %0d",
              tag,
              k,
-             pre_eq_job_pre.b_right[k].i,
-             pre_eq_job_pre.b_right[k].q,
+             int'(pre_eq_job_pre.b_right[k].i),
+             int'(pre_eq_job_pre.b_right[k].q),
              exp_b[j][2*k],
              exp_b[j][2*k+1]
              ));
@@ -358,13 +451,14 @@ module tb_prefilter;
              "%s: b_left[%0d] %0d %0d, expected %0d %0d",
              tag,
              k,
-             pre_eq_job_pre.b_left[k].i,
-             pre_eq_job_pre.b_left[k].q,
+             int'(pre_eq_job_pre.b_left[k].i),
+             int'(pre_eq_job_pre.b_left[k].q),
              exp_b[j][2*MaxTaps+2*k],
              exp_b[j][2*MaxTaps+2*k+1]
              ));
       end
     end
+    if (check_solver) check_solver_result(j, tag);
     err_power = 0.0;
     for (int n = 0; n < exp_count[j]; n++) begin
       int e;
@@ -393,7 +487,8 @@ module tb_prefilter;
     for (int e = 0; e < ZLen; e++) begin
       if (eq_written[e] != 0) fail($sformatf("%s: entry %0d written outside the burst", tag, e));
     end
-    // y' against the double-precision filters, whole burst
+    // y' against the double-precision filters, whole burst, unless the case saturates y'
+    if (bound_y < 0.0) return;
     err_power = err_power / real'(exp_count[j]);
     checks++;
     if (err_power / (real'(exp_sigma2[j]) + 1.0) > worst_y_ratio)
@@ -509,11 +604,17 @@ module tb_prefilter;
       fail("pre_eq_job_ready never held a job back");
     if (checks == 0) fail("no checks were made");
     if ((check_cycles != 0) && (worst_cycles == 0)) fail("no cycle count was taken");
+    if (check_solver && (solver_checked + no_burst_checked != jobs_checked))
+      fail($sformatf("%0d solver results checked for %0d bursts", solver_checked,
+                     jobs_checked - no_burst_checked));
     if (errors == 0) begin
       $display(
-          "TEST PASSED %0d checks, %0d jobs (%0d no-burst), %0d lost to resets, %0d samples, worst %0d cycles, y' error %.2g of sigma'^2, %0d cycles free low, %0d held",
+          "TEST PASSED %0d checks, %0d jobs (%0d no-burst), %0d lost to resets, %0d samples, worst %0d cycles, %s, %0d cycles free low, %0d held%s",
           checks, jobs_checked, no_burst_checked, jobs_lost, entries_checked, worst_cycles,
-          worst_y_ratio, free_low_cycles, ready_low_cycles);
+          (bound_y < 0.0) ? "y' not compared with double precision" :
+          $sformatf("y' error %.2g of sigma'^2", worst_y_ratio), free_low_cycles, ready_low_cycles,
+          check_solver ? $sformatf(", %0d solver results, %0d saturating steps", solver_checked,
+                                   rail_steps) : "");
     end else begin
       $display("TEST FAILED %0d errors in %0d checks", errors, checks);
     end

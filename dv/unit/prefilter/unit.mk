@@ -13,6 +13,7 @@ prefilter-gen-%:
 $(eval $(call vl_test,prefilter_solver,tb_dfe_solver,$(PRE_FLISTS) dv/unit/prefilter/tb_solver.f,,prefilter-gen-solver))
 $(eval $(call vl_test,prefilter_bursts,tb_prefilter,$(PRE_FLISTS) dv/unit/prefilter/tb.f,,prefilter-gen-bursts))
 $(eval $(call vl_test,prefilter_flow,tb_prefilter,$(PRE_FLISTS) dv/unit/prefilter/tb.f,,prefilter-gen-flow))
+$(eval $(call vl_test,prefilter_saturate,tb_prefilter,$(PRE_FLISTS) dv/unit/prefilter/tb.f,+saturate,prefilter-gen-saturate))
 
 # The flow case again in four states, every register without reset starting at x.
 .PHONY: prefilter-gen-flow-4state
