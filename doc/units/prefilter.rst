@@ -387,7 +387,7 @@ The generator ``gen_prefilter.py`` draws channels with the profiles and SNRs abo
      - 18 bursts that take every reachable saturation to its rails. f\ :sub:`q` rounds onto ±32767 at a noise power found by search (a dominant late tap and a weak lead), b passes ±32767 in I and Q (six zeros just outside the unit circle, 51 dB), σ'\ :sup:`2` falls below zero before the clamp (one-LSB taps under σ² = 2\ :sup:`32` − 1), and full-scale bursts run through weak, full-scale, zero and late-tap channels. Every y' entry, b, σ'\ :sup:`2` and both solver halves (f\ :sub:`q`, s, σ'\ :sup:`2`, b) bit-exact. The testbench prints the model's hits per step and rail and fails on any reachable rail left unhit. The operand rounding, the factor, the back substitution, F and the upper clamp of σ'\ :sup:`2` cannot reach a rail from legal inputs.
      - pass, 7,454 checks, rails hit (high, low): f\ :sub:`q` 2, 2, b 3, 2, σ'\ :sup:`2` 0, 1, y' 703, 758
 
-Run them with ``make test-prefilter_solver`` (and ``_bursts``, ``_flow``, ``_flow_4state``). The bound checkers are on in every test. We also applied eleven one-line faults by hand (product signs, band indices, the hazard window, filter addresses, the noise floor, soft reset of the input, the lane skew, the filter's done, rounding, no-burst handling), and a test failed on each.
+Run them with ``make test-prefilter_solver`` (and ``_bursts``, ``_flow``, ``_flow_4state``, ``_saturate``). The bound checkers are on in every test. We also applied eleven one-line faults by hand (product signs, band indices, the hazard window, filter addresses, the noise floor, soft reset of the input, the lane skew, the filter's done, rounding, no-burst handling), and a test failed on each.
 
 What is not tested:
 
