@@ -50,7 +50,7 @@ A no-burst job waits for ``sel_pre_free`` and is transferred without a copy, wit
 Cycle counts
 ------------
 
-The loader takes about 365 cycles per burst when memory reads are granted at once. The selector takes L cycles per stream and two of pipeline for the energies, eight for the noise conversion and 181 for the copy, about 210 cycles in MON1. Both are far inside the 4,000-cycle stage budget.
+The loader takes about 365 cycles per burst when memory reads are granted at once. The selector takes L cycles per stream and three of pipeline for the energies, eight for the noise conversion and 181 for the copy, about 210 cycles in MON1. Both are far inside the 4,000-cycle stage budget.
 
 Testing
 -------

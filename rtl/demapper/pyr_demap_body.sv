@@ -62,16 +62,13 @@ module pyr_demap_body
       .rd_data(rd_bits)
   );
 
-  logic slot_written;
+  // Padding the flags to a power of two gives a plain multiplexer on the read address. A
+  // compare for each slot was built as a priority chain as long as the clock period.
+  logic [2**DsymW-1:0] written_padded;
+  logic                slot_written;
 
-  always_comb begin
-    slot_written = 1'b0;
-    for (int unsigned slot = 0; slot < MaxDataSymbols; slot++) begin
-      if (rd_slot_q == DsymW'(slot)) begin
-        slot_written = written_q[slot];
-      end
-    end
-  end
+  assign written_padded = (2 ** DsymW)'(written_q);
+  assign slot_written   = written_padded[rd_slot_q];
 
   // READ SEQUENCE
   // A read is issued only if the word it may complete finds the output register free: the

@@ -205,47 +205,57 @@ module pyr_selector
   assign work_done = (state == SEL_HAND) && sel_pre_job_ready;
 
   // STREAM ENERGY
-  // One tap a cycle: square at stage 1, accumulate at stage 2, compare at the last tap.
-  ch_iq_t                  tap_s0;
-  logic                    sq_valid_s1;
-  logic                    sq_last_tap_s1;
-  logic   [   StreamW-1:0] sq_stream_s1;
-  logic   [       SqW-1:0] sq_i_s1;
-  logic   [       SqW-1:0] sq_q_s1;
-  logic   [EnergyAccW-1:0] energy_acc_s2;
-  logic                    acc_last_tap_s2;
-  logic                    acc_valid_s2;
-  logic   [   StreamW-1:0] acc_stream_s2;
+  // One tap a cycle: fetch at stage 1, square at stage 2, accumulate at stage 3, compare at
+  // the last tap.
+  ch_iq_t                  tap_s1;
+  logic                    tap_valid_s1;
+  logic                    tap_last_s1;
+  logic   [   StreamW-1:0] tap_stream_s1;
+  logic                    sq_valid_s2;
+  logic                    sq_last_tap_s2;
+  logic   [   StreamW-1:0] sq_stream_s2;
+  logic   [       SqW-1:0] sq_i_s2;
+  logic   [       SqW-1:0] sq_q_s2;
+  logic   [EnergyAccW-1:0] energy_acc_s3;
+  logic                    acc_last_tap_s3;
+  logic                    acc_valid_s3;
+  logic   [   StreamW-1:0] acc_stream_s3;
   logic   [EnergyAccW-1:0] best_energy;
   logic                    best_valid;
 
-  assign tap_s0 = job.h[energy_stream][energy_tap];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_valid_s1  <= 1'b0;
-      acc_valid_s2 <= 1'b0;
+      tap_valid_s1 <= 1'b0;
+      sq_valid_s2  <= 1'b0;
+      acc_valid_s3 <= 1'b0;
     end else if (regs_dp_clear) begin
-      sq_valid_s1  <= 1'b0;
-      acc_valid_s2 <= 1'b0;
+      tap_valid_s1 <= 1'b0;
+      sq_valid_s2  <= 1'b0;
+      acc_valid_s3 <= 1'b0;
     end else begin
-      sq_valid_s1  <= energy_issue;
-      acc_valid_s2 <= sq_valid_s1;
+      tap_valid_s1 <= energy_issue;
+      sq_valid_s2  <= tap_valid_s1;
+      acc_valid_s3 <= sq_valid_s2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (energy_issue) begin
-      sq_i_s1        <= SqW'($signed(tap_s0.i) * $signed(tap_s0.i));
-      sq_q_s1        <= SqW'($signed(tap_s0.q) * $signed(tap_s0.q));
-      sq_stream_s1   <= energy_stream;
-      sq_last_tap_s1 <= energy_tap == num_taps - 1'b1;
+      tap_s1        <= job.h[energy_stream][energy_tap];
+      tap_stream_s1 <= energy_stream;
+      tap_last_s1   <= energy_tap == num_taps - 1'b1;
     end
-    if (sq_valid_s1) begin
-      energy_acc_s2   <= (acc_valid_s2 && !acc_last_tap_s2 ? energy_acc_s2 : '0)
-                       + EnergyAccW'(sq_i_s1) + EnergyAccW'(sq_q_s1);
-      acc_stream_s2 <= sq_stream_s1;
-      acc_last_tap_s2 <= sq_last_tap_s1;
+    if (tap_valid_s1) begin
+      sq_i_s2        <= SqW'($signed(tap_s1.i) * $signed(tap_s1.i));
+      sq_q_s2        <= SqW'($signed(tap_s1.q) * $signed(tap_s1.q));
+      sq_stream_s2   <= tap_stream_s1;
+      sq_last_tap_s2 <= tap_last_s1;
+    end
+    if (sq_valid_s2) begin
+      energy_acc_s3   <= (acc_valid_s3 && !acc_last_tap_s3 ? energy_acc_s3 : '0)
+                       + EnergyAccW'(sq_i_s2) + EnergyAccW'(sq_q_s2);
+      acc_stream_s3 <= sq_stream_s2;
+      acc_last_tap_s3 <= sq_last_tap_s2;
     end
   end
 
@@ -258,15 +268,15 @@ module pyr_selector
       best_valid  <= 1'b0;
       best_stream <= '0;
       best_energy <= '0;
-    end else if (acc_valid_s2 && acc_last_tap_s2
-                 && (!best_valid || (energy_acc_s2 > best_energy))) begin
+    end else if (acc_valid_s3 && acc_last_tap_s3
+                 && (!best_valid || (energy_acc_s3 > best_energy))) begin
       best_valid  <= 1'b1;
-      best_stream <= acc_stream_s2;
-      best_energy <= energy_acc_s2;
+      best_stream <= acc_stream_s3;
+      best_energy <= energy_acc_s3;
     end
   end
 
-  assign energy_busy = sq_valid_s1 || acc_valid_s2;
+  assign energy_busy = tap_valid_s1 || sq_valid_s2 || acc_valid_s3;
 
   // NOISE IN DB
   logic                  log_start;

@@ -27,7 +27,6 @@ module pyr_sync_decide
 
   localparam logic [LagW-1:0] LagLast = LagW'(NumLags - 1);
   localparam logic [PassW-1:0] PassLast = PassW'(NumPasses - 1);
-  localparam logic [3:0] RatioSteps = 4'(RatioW);
   localparam int unsigned NoBurstW = WinEnergyW + NoBurstShift;  // 44
   localparam int unsigned AmbigW = WinEnergyW + RatioW;  // 46
   localparam int unsigned FitW = LagEnergyW + 1;
@@ -72,14 +71,17 @@ module pyr_sync_decide
     end
   end
 
-  // Entry 46 - span of a 46-entry history holds the energy span lags back.
-  function automatic lag_energy_t span_back(input lag_energy_t history[NumLags],
-                                            input logic [SpanW-1:0] span);
+  // The energy that leaves a window is registered one lag ahead, as entry 47 - span before the
+  // shift and zero while the next lag is below the span, to keep the span select and compare
+  // out of the window sum's cycle. Lags come in order, and the first lag of a pass loads the
+  // sum without it. A job's span is in force for as many shifts as the lag has reached.
+  function automatic lag_energy_t span_ahead(input lag_energy_t history[NumLags],
+                                             input logic [SpanW-1:0] span);
     lag_energy_t value;
     value = '0;
     for (int unsigned m = 2; m <= MaxSpan; m += 2) begin
       if (span == SpanW'(m)) begin
-        value = history[NumLags-m];
+        value = history[NumLags+1-m];
       end
     end
     return value;
@@ -88,14 +90,15 @@ module pyr_sync_decide
   // STREAMING WINDOW SUMS
   lag_energy_t             current_q          [NumLags];
   win_energy_t             stream_sum_q;
-  lag_energy_t             stream_old;
+  logic                    stream_full;
+  lag_energy_t             stream_old_q;
   logic                    stream_win_valid_q;
   logic                    stream_first_q;
   logic                    stream_last_q;
   logic        [ LagW-1:0] stream_start_q;
   logic        [PassW-1:0] stream_pass_q;
 
-  assign stream_old = (corr_decide_lag >= LagW'(span_q)) ? span_back(current_q, span_q) : '0;
+  assign stream_full = (corr_decide_lag + 1'b1 >= LagW'(span_q));
 
   always_ff @(posedge clk) begin
     if (corr_decide_valid) begin
@@ -103,10 +106,11 @@ module pyr_sync_decide
         current_q[k] <= current_q[k+1];
       end
       current_q[NumLags-1] <= corr_decide_energy;
+      stream_old_q <= stream_full ? span_ahead(current_q, span_q) : '0;
       if (corr_decide_lag == '0) begin
         stream_sum_q <= WinEnergyW'(corr_decide_energy);
       end else begin
-        stream_sum_q <= stream_sum_q + WinEnergyW'(corr_decide_energy) - WinEnergyW'(stream_old);
+        stream_sum_q <= stream_sum_q + WinEnergyW'(corr_decide_energy) - WinEnergyW'(stream_old_q);
       end
       stream_start_q <= corr_decide_lag + 1'b1 - LagW'(span_q);
       stream_first_q <= (corr_decide_lag == LagW'(span_q) - 1'b1);
@@ -121,7 +125,7 @@ module pyr_sync_decide
     end else if (regs_dp_clear) begin
       stream_win_valid_q <= 1'b0;
     end else begin
-      stream_win_valid_q <= corr_decide_valid && (corr_decide_lag + 1'b1 >= LagW'(span_q));
+      stream_win_valid_q <= corr_decide_valid && stream_full;
     end
   end
 
@@ -191,7 +195,8 @@ module pyr_sync_decide
   // SCAN OF THE BEST PASS
   logic        [LagW-1:0] scan_lag_q;
   lag_energy_t            scan_energy;
-  lag_energy_t            scan_old;
+  logic                   scan_full;
+  lag_energy_t            scan_old_q;
   logic                   scan_inside;
   logic        [  LagW:0] scan_end;
   logic                   scan_far;
@@ -209,7 +214,7 @@ module pyr_sync_decide
 
   assign scan_step = (state_q == DC_SCAN) && (scan_lag_q <= LagLast);
   assign scan_energy = best_q[0];
-  assign scan_old = (scan_lag_q >= LagW'(span_q)) ? span_back(best_q, span_q) : '0;
+  assign scan_full = (scan_lag_q + 1'b1 >= LagW'(span_q));
   assign scan_end = {1'b0, best_start_q} + (LagW + 1)'(span_q);
   assign scan_inside = (scan_lag_q >= best_start_q) && ({1'b0, scan_lag_q} < scan_end);
   assign scan_far    = ({1'b0, scan_start_q} >= scan_end)
@@ -231,10 +236,11 @@ module pyr_sync_decide
       if (scan_lag_q == '0) begin
         scan_sum_q <= WinEnergyW'(scan_energy);
       end else begin
-        scan_sum_q <= scan_sum_q + WinEnergyW'(scan_energy) - WinEnergyW'(scan_old);
+        scan_sum_q <= scan_sum_q + WinEnergyW'(scan_energy) - WinEnergyW'(scan_old_q);
       end
       scan_start_q <= scan_lag_q + 1'b1 - LagW'(span_q);
       prev_q       <= scan_energy;
+      scan_old_q   <= scan_full ? span_ahead(best_q, span_q) : '0;
     end
   end
 
@@ -244,7 +250,7 @@ module pyr_sync_decide
     end else if (regs_dp_clear) begin
       scan_win_valid_q <= 1'b0;
     end else begin
-      scan_win_valid_q <= scan_step && (scan_lag_q + 1'b1 >= LagW'(span_q));
+      scan_win_valid_q <= scan_step && scan_full;
     end
   end
 
@@ -344,23 +350,51 @@ module pyr_sync_decide
   assign unused_div = ^{div_rem, div_quot[FitDivW-1:FracW]};
 
   // RATIO PRODUCTS
-  // Shift and add, one ratio bit per cycle, while the fit runs.
-  logic [  RatioW-1:0] noburst_bits_q;
-  logic [  RatioW-1:0] ambig_bits_q;
+  // Shift and add, one ratio bit per cycle, while the fit runs. Each sum is split in two
+  // halves with the carry taken into the upper half a cycle later, since a full-width add
+  // was built as one carry chain as long as the period. One step past the ratio bits adds
+  // the last carry.
+  localparam int unsigned NoBurstLowW = NoBurstW / 2;
+  localparam int unsigned NoBurstHighW = NoBurstW - NoBurstLowW;
+  localparam int unsigned AmbigLowW = AmbigW / 2;
+  localparam int unsigned AmbigHighW = AmbigW - AmbigLowW;
+  localparam logic [3:0] RatioLast = 4'(RatioW + 1);
+
+  logic [RatioW-1:0] noburst_bits_q;
+  logic [RatioW-1:0] ambig_bits_q;
   logic [NoBurstW-1:0] noburst_addend_q;
   logic [NoBurstW-1:0] noburst_limit_q;
-  logic [  AmbigW-1:0] ambig_addend_q;
-  logic [  AmbigW-1:0] ambig_limit_q;
-  logic [         3:0] ratio_step_q;
-  logic                ratio_done;
+  logic noburst_carry_q;
+  logic [NoBurstW-1:0] noburst_term;
+  logic [NoBurstLowW:0] noburst_low_sum;
+  logic [NoBurstHighW-1:0] noburst_high_sum;
+  logic [AmbigW-1:0] ambig_addend_q;
+  logic [AmbigW-1:0] ambig_limit_q;
+  logic ambig_carry_q;
+  logic [AmbigW-1:0] ambig_term;
+  logic [AmbigLowW:0] ambig_low_sum;
+  logic [AmbigHighW-1:0] ambig_high_sum;
+  logic [3:0] ratio_step_q;
+  logic ratio_done;
 
-  assign ratio_done = (ratio_step_q == RatioSteps);
+  assign ratio_done = (ratio_step_q == RatioLast);
+
+  assign noburst_term = noburst_bits_q[0] ? noburst_addend_q : '0;
+  assign noburst_low_sum = {1'b0, noburst_limit_q[NoBurstLowW-1:0]}
+      + {1'b0, noburst_term[NoBurstLowW-1:0]};
+  assign noburst_high_sum = noburst_limit_q[NoBurstW-1:NoBurstLowW]
+      + noburst_term[NoBurstW-1:NoBurstLowW] + NoBurstHighW'(noburst_carry_q);
+
+  assign ambig_term = ambig_bits_q[0] ? ambig_addend_q : '0;
+  assign ambig_low_sum = {1'b0, ambig_limit_q[AmbigLowW-1:0]} + {1'b0, ambig_term[AmbigLowW-1:0]};
+  assign ambig_high_sum = ambig_limit_q[AmbigW-1:AmbigLowW] + ambig_term[AmbigW-1:AmbigLowW]
+      + AmbigHighW'(ambig_carry_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ratio_step_q <= RatioSteps;
+      ratio_step_q <= RatioLast;
     end else if (regs_dp_clear) begin
-      ratio_step_q <= RatioSteps;
+      ratio_step_q <= RatioLast;
     end else if (state_q == DC_FIT) begin
       ratio_step_q <= '0;
     end else if (!ratio_done) begin
@@ -375,18 +409,18 @@ module pyr_sync_decide
       noburst_addend_q <= NoBurstW'(region_energy_q);
       ambig_addend_q   <= AmbigW'(best_sum_q);
       noburst_limit_q  <= '0;
+      noburst_carry_q  <= 1'b0;
       ambig_limit_q    <= '0;
+      ambig_carry_q    <= 1'b0;
     end else if (!ratio_done) begin
       noburst_bits_q   <= noburst_bits_q >> 1;
       ambig_bits_q     <= ambig_bits_q >> 1;
       noburst_addend_q <= noburst_addend_q << 1;
       ambig_addend_q   <= ambig_addend_q << 1;
-      if (noburst_bits_q[0]) begin
-        noburst_limit_q <= noburst_limit_q + noburst_addend_q;
-      end
-      if (ambig_bits_q[0]) begin
-        ambig_limit_q <= ambig_limit_q + ambig_addend_q;
-      end
+      noburst_limit_q  <= {noburst_high_sum, noburst_low_sum[NoBurstLowW-1:0]};
+      noburst_carry_q  <= noburst_low_sum[NoBurstLowW];
+      ambig_limit_q    <= {ambig_high_sum, ambig_low_sum[AmbigLowW-1:0]};
+      ambig_carry_q    <= ambig_low_sum[AmbigLowW];
     end
   end
 
