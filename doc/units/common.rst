@@ -42,7 +42,7 @@ RAM wrappers
 
 Every memory of the design goes through ``pyr_ram_1p`` or ``pyr_ram_1r1w``. An array of 4,096 bits or fewer is built from flops. A larger one is tiled from the ASAP7 fakeram macros (single-port) or fakeregfile macros (one read and one write port). Both wrappers instantiate the macros in simulation and in synthesis. Synthesis takes the macros as black boxes from their LEF and Liberty files, and testbenches compile our models in ``rtl/common/sim``.
 
-The wrapper picks the macro shape that wastes the fewest bits for ``DEPTH`` and ``WIDTH``, and the fewest macros when two shapes tie. Depth tiles share the low address bits, and the tile is selected by the bits above them. The read mux select is registered with the read address. Width tiles sit side by side, and the unused columns of the last one are written with zeros.
+The wrapper picks the macro shape for ``DEPTH`` and ``WIDTH`` that needs the fewest macros, among the shapes whose tiling takes at most 1.5 times the Liberty area of the smallest tiling, and the smaller area when two shapes need as many macros. Every macro takes a halo and its own pin access in placement, so a few large macros place better than many small ones of slightly less area. Depth tiles share the low address bits, and the tile is selected by the bits above them. The read mux select is registered with the read address. Width tiles sit side by side, and the unused columns of the last one are written with zeros.
 
 .. list-table::
    :header-rows: 1
@@ -55,7 +55,7 @@ The wrapper picks the macro shape that wastes the fewest bits for ``DEPTH`` and 
    * - ``pyr_ram_1r1w``
      - 0: 32x46, 1: 64x64, 2: 128x64
 
-For example the burst memory buffer (13,160 words of 96 bits) becomes 52 x 3 macros of 256x32, which waste 14,592 bits and take 54,800 µm². The 2048x39 macro named in the architecture would need 7 x 3 macros, waste 414,000 bits and take 71,100 µm². A unit that wants another shape must split its memory itself, because the wrapper has no parameter to force a shape.
+For example the burst memory buffer (13,160 words of 96 bits) becomes 7 x 3 macros of 2048x39 with 70,400 µm², in place of 52 x 3 macros of 256x32 with 53,700 µm². In MON1 the buffer holds 24-bit words and becomes 52 macros of 256x32 (17,900 µm²) rather than 206 of 64x25 (13,800 µm²), and the 4,096 x 16 pseudo-inverse table becomes 32 register files of 128x64 rather than 128 of 32x46. A unit that wants another shape must split its memory itself, because the wrapper has no parameter to force a shape.
 
 The timing views of the macros give read data after the rising edge but say nothing about the output after a write or an idle cycle, or about a read of the word being written. The wrappers therefore promise only what holds for every shape:
 
@@ -325,10 +325,10 @@ Each block has a testbench in ``dv/unit/common``. A Python generator (``gen_case
      - stimulus
      - checks and result
    * - ``common_ram_1p``
-     - flops 64x16, macros 600x40 (64x21, 10 x 2 tiles), 2048x39, 20x256 (64x256), 500x34 (256x34), every word written, then 6,000 random reads, writes and idle cycles each, first access in the first cycle
+     - flops 64x16, macros 600x40 (64x21, 10 x 2 tiles), 2048x39, 20x256 (64x28, 10 tiles), 500x34 (256x34), every word written, then 6,000 random reads, writes and idle cycles each, first access in the first cycle
      - every read against the model, macro choice against the generator's own choice, 13,441 checks
    * - ``common_ram_1r1w``
-     - flops 32x16, macros 300x32 and 100x90 (32x46), 128x64 (128x64), 192x100 (64x64), 6,000 random cycles each, a fifth of them reading the word being written
+     - flops 32x16, macros 300x32, 128x64, 192x100 and 100x90 (128x64 in 3, 1, 4 and 2 tiles), 6,000 random cycles each, a fifth of them reading the word being written
      - every read (write-first), macro choice, 18,165 checks
    * - ``common_rst_sync``
      - 2 and 3 stages, power-on, 300 random assertions and releases at random points of the cycle, including pulses that fall between two edges
@@ -360,6 +360,7 @@ We also applied 13 one-line faults by hand, one or two per block, to a copy of t
 What is not tested:
 
 - The macro models are our reading of the timing views. The real behaviour of a macro after a write or on a same-address access is unknown, which is why the wrappers do not depend on it.
+- No test configuration picks the 64x256 single-port or the 64x64 register-file shape. The 32x46 register file is run only inside the FIFO.
 - The FIFO in RAM was run at one size only. The CORDIC was simulated at two sizes, the square root and the decibel conversion at two input widths each. Other parameter sets were linted only.
 - Nothing here has a formal proof yet, and coverage has not been measured.
 
@@ -412,9 +413,9 @@ We synthesized each block alone against the slow corner at 2,778 ps. The slack i
      - 208
      - 66
      - 932
-   * - ``pyr_ram_1p``, 13,160x96 (156 macros)
-     - 2,789
-     - 6
-     - 986
+   * - ``pyr_ram_1p``, 13,160x96 (21 macros)
+     - 344
+     - 3
+     - 1,088
 
 The worst paths are the 16x16 products of the square root and the complex multiplier.

@@ -43,22 +43,55 @@ module pyr_ram_1p #(
     return (num + den - 1) / den;
   endfunction
 
-  // Least wasted bits wins, then the fewest macros.
+  // Liberty area of one macro in 0.001 um2
+  function automatic longint unsigned shape_area(input int unsigned shape);
+    case (shape)
+      0: return 56435;
+      1: return 67185;
+      2: return 75247;
+      3: return 1517411;
+      4: return 343985;
+      5: return 343985;
+      6: return 365484;
+      7: return 2751883;
+      default: return 3353857;
+    endcase
+  endfunction
+
+  function automatic longint unsigned tiling_tiles(input int unsigned shape);
+    return longint'(ceil_div(DEPTH, shape_depth(shape))) * ceil_div(WIDTH, shape_width(shape));
+  endfunction
+
+  // The fewest macros wins among tilings of at most 1.5 times the least area, then the least
+  // area. Every macro takes a halo and its own pin access in placement, so a few large macros
+  // place better than many small ones of slightly less area.
   function automatic int unsigned best_shape();
-    longint unsigned waste;
-    longint unsigned best_waste;
-    int unsigned tiles;
-    int unsigned best_tiles;
+    longint unsigned tiles;
+    longint unsigned area;
+    longint unsigned least_area;
+    longint unsigned best_area;
+    longint unsigned best_tiles;
+    logic in_limit;
+    logic fewer;
     int unsigned best;
+    least_area = '1;
+    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
+      area = tiling_tiles(shape) * shape_area(shape);
+      if (area < least_area) begin
+        least_area = area;
+      end
+    end
     best = 0;
-    best_waste = '1;
+    best_area = '1;
     best_tiles = '1;
     for (int unsigned shape = 0; shape < NumShapes; shape++) begin
-      tiles = ceil_div(DEPTH, shape_depth(shape)) * ceil_div(WIDTH, shape_width(shape));
-      waste = longint'(tiles) * shape_depth(shape) * shape_width(shape) - longint'(DEPTH) * WIDTH;
-      if (waste < best_waste || (waste == best_waste && tiles < best_tiles)) begin
+      tiles = tiling_tiles(shape);
+      area = tiles * shape_area(shape);
+      in_limit = (2 * area <= 3 * least_area);
+      fewer = (tiles < best_tiles) || (tiles == best_tiles && area < best_area);
+      if (in_limit && fewer) begin
         best = shape;
-        best_waste = waste;
+        best_area = area;
         best_tiles = tiles;
       end
     end

@@ -235,22 +235,23 @@ def gen_div(case):
 
 
 # RAMS
-RAM_1P_SHAPES = [(64, 21), (64, 25), (64, 28), (64, 256), (128, 64), (256, 32), (256, 34),
-                 (256, 256), (2048, 39)]
-RAM_1R1W_SHAPES = [(32, 46), (64, 64), (128, 64)]
+# (words, bits, Liberty area in 0.001 um2)
+RAM_1P_SHAPES = [(64, 21, 56435), (64, 25, 67185), (64, 28, 75247), (64, 256, 1517411),
+                 (128, 64, 343985), (256, 32, 343985), (256, 34, 365484), (256, 256, 2751883),
+                 (2048, 39, 3353857)]
+RAM_1R1W_SHAPES = [(32, 46, 82413), (64, 64, 229324), (128, 64, 275188)]
 
 
 def pick_shape(depth, width, shapes):
-    """Macro with the fewest wasted bits, then the fewest tiles. -1 means flops."""
+    """Fewest tiles within 1.5 times the least area, then the least area. -1 means flops."""
     if depth * width <= 4096:
         return -1
-    best = None
-    for k, (d, w) in enumerate(shapes):
+    tilings = []
+    for k, (d, w, area) in enumerate(shapes):
         tiles = -(-depth // d) * -(-width // w)
-        key = (tiles * d * w - depth * width, tiles)
-        if best is None or key < best[0]:
-            best = (key, k)
-    return best[1]
+        tilings.append((tiles, tiles * area, k))
+    least = min(area for _, area, _ in tilings)
+    return min(t for t in tilings if 2 * t[1] <= 3 * least)[2]
 
 
 def random_word(rng, width):
