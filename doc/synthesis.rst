@@ -1,0 +1,188 @@
+Synthesis of MON1
+=================
+
+The MON1 build is ``pyr_mon1_top`` from ``rtl/mon1.f``. ``make synth`` synthesizes it flat against the ASAP7 slow corner (RVT, SS) at 2,778 ps with ``syn/constraints.sdc`` and writes the netlist and reports into ``build/synth/``. The run takes about three minutes of CPU on eight threads and 2.5 GB of memory. Which tool runs the step and how it is set up is in ``tools/README.rst``.
+
+We judge timing by the verdict that synthesis gives on its estimate of the layout (wires, clock tree and port buffers), which ``make synth`` appends to ``timing_summary.txt`` and on which it fails. The worst slack in ``results.rpt`` is taken with ideal clocks and unbuffered fan-out and is not the verdict (see the ideal-clock report below).
+
+Results
+-------
+
+Both columns were measured with ``make synth`` on the same tree, before and after the RTL changes described below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - figure
+     - before
+     - after
+   * - cells
+     - 646,376
+     - 640,789
+   * - registers
+     - 148,825
+     - 148,918
+   * - area, µm²
+     - 146,377
+     - 151,142
+   * - memory macros
+     - 652
+     - 172
+   * - verdict at 2,778 ps
+     - missed by 91 ps
+     - met with 16 ps to spare
+   * - latest path
+     - ``u_demapper.u_body``, ``rd_slot_q`` to ``pending_written_q``
+     - ``u_scheduler``, ``u_window.win_agc_carrier_s7`` to ``u_agc.acc_q``
+
+Sequential cells take 45,727 µm² (30%) of the final area. The area rose by 4,765 µm² in all: the memory macros grew by 5,678 µm², and the logic shrank by 913 µm².
+
+Paths fixed in the RTL
+----------------------
+
+Each path below was the latest one of a run, or came within a few picoseconds. Every fix keeps the unit's results. The unit's tests, ``make lint-<unit>`` and ``make elab-<unit>`` were rerun after it, and synthesis after that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - unit and path
+     - slack found
+     - cause
+     - fix
+   * - demapper, ``u_body.rd_slot_q`` to ``u_body.pending_written_q``
+     - -41 ps (first run), -91 ps (the "before" run)
+     - The written flag of the slot being read was picked by one compare per slot (116), which came out as a priority chain of about 75 cells.
+     - The flags are padded to 128 and indexed by the read address, which gives a plain multiplexer.
+   * - sync, ``u_decide.ambig_limit_q`` to itself
+     - -11 ps
+     - The ambiguity limit (46 bits) and the no-burst limit (44 bits) are shift-and-add products whose adds were built as single carry chains.
+     - Each add is split in halves and the carry enters the upper half a cycle later. One more step absorbs the last carry. The limits are read after the peak-fit division, some 50 cycles later.
+   * - sync, ``u_decide.span_q`` to ``stream_sum_q`` and ``scan_sum_q``
+     - 19 ps, then -2 ps
+     - The span decode, the span compare and the select of the leaving energy sat in front of a 38-bit sum of three operands.
+     - The leaving energy is registered one lag ahead, already zero while the next lag is below the span. The sum now starts at a register.
+   * - selector, ``work_bank`` to ``sq_i_s1`` and ``sq_q_s1``
+     - 23 ps (unit built alone)
+     - The tap select (bank, stream and tap) fed the squarers with no input register.
+     - The tap is registered before the squarers. The energy pass takes one more cycle per burst.
+
+The sync, demapper and selector tests give the same results as before. The selector hands each job on one cycle later, and the top-level tests show the same mismatches as without the changes, one cycle later (``top_reset`` has one fewer, in a soft-reset check whose timing moved).
+
+Margins by unit
+---------------
+
+The flat run names only its latest path. To see the margin of every unit we ran the same synthesis once with each unit kept as its own module (no make target). The latest register-to-register path of each unit after the changes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - unit
+     - path
+     - slack, ps
+   * - sync
+     - ``u_decide.u_fit_div.den_q`` to ``rem_q`` (44-bit divider step)
+     - 28
+   * - scheduler
+     - ``u_window.win_agc_carrier_s7`` to ``u_agc.acc_q``
+     - 29
+   * - nco
+     - ``select_s1`` to ``phase_q`` (35-way read, add and write back)
+     - 43
+   * - chanest
+     - ``u_cov.recip_s1`` to ``u_cov.mid_re_s2`` (16x16 product)
+     - 74
+   * - channelizer
+     - ``u_fft.u_twiddle_1.tw_im_s1`` to ``prod_ii_s2`` (twiddle product)
+     - 76
+   * - prefilter
+     - ``u_solver.g_lane[0].u_lane.u_mac.ii_s0`` to ``ii_s1``
+     - 87
+   * - resampler
+     - ``u_hold.strobe_carrier_q2`` to ``u_hold.pend_valid_q``
+     - 240
+   * - selector
+     - ``acc_last_tap_s3`` to ``energy_acc_s3``
+     - 313
+   * - demapper
+     - ``u_meas.data_count_q`` to ``u_meas.b_low_q``
+     - 338
+   * - regs
+     - ``rd_addr_held`` to ``plain_rd_data_s1``
+     - 471
+   * - equalizer
+     - ``rd_bank_q`` to ``u_table.a_diff_q``
+     - 501
+   * - loader
+     - derotator ``sample_i_s1`` to ``i_sin_s2``
+     - 511
+
+Note that synthesis spends any slack on area, so the latest paths of a run end within a few tens of picoseconds of the period whatever their depth. It builds an add as a carry chain where that chain just fits. The latest path of the flat run therefore changes between runs, and among the paths above the channelizer's partial sums (``u_mac.prod_q_s3`` to ``part_q_s4``, 3 ps in one flat run) and the scheduler's AGC update alternate at the top. A margin of tens of picoseconds is normal here, and layouts part from the estimate by up to 3%.
+
+Scheduler paths
+---------------
+
+The scheduler was not changed. Its latest path is also the latest of the final flat run, at 16 ps: ``u_window.win_agc_carrier_s7`` selects one of 35 window accumulators, ``u_agc.acc_q`` adds the 34-bit window power to it and writes it back, all in one cycle. Decoding the carrier to a one-hot select a stage earlier, as the NCO does, would take the decode out of that cycle.
+
+Memory macros
+-------------
+
+Every memory above 4,096 bits is tiled from ASAP7 fakeram or fakeregfile macros by ``pyr_ram_1p`` and ``pyr_ram_1r1w``. The wrappers used to take the shape that wastes the fewest bits, which gave 652 macros in MON1, 412 of them 64x25 RAMs only 6 µm tall for the two burst-memory buffers. They now take the shape that needs the fewest macros among those whose tiling takes at most 1.5 times the Liberty area of the smallest tiling. Every macro takes a halo and its own pin access in placement, so we trade a little area for far fewer macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 24 24
+
+   * - memory
+     - words x bits
+     - before
+     - after
+   * - burst memory, two buffers
+     - 13,160 x 24
+     - 2 x 206 RAM 64x25
+     - 2 x 52 RAM 256x32
+   * - pseudo-inverse table (``u_regs``)
+     - 4,096 x 16
+     - 128 RF 32x46
+     - 32 RF 128x64
+   * - selector buffer
+     - 1,024 x 32
+     - 32 RF 32x46
+     - 8 RF 128x64
+   * - equalizer survivors and hypotheses
+     - 148 x 179, 148 x 160
+     - 20 + 20 RF 32x46
+     - 6 + 6 RF 128x64
+   * - prefilter and equalizer burst buffers
+     - 360 x 32 each
+     - 12 + 12 RF 32x46
+     - 3 + 3 RF 128x64
+   * - scheduler job context
+     - 70 x 133
+     - 9 RF 32x46
+     - 3 RF 128x64
+   * - sync region, solver lanes, channelizer reorder
+     - 256 x 52, 2 x 128 x 96, 128 x 48
+     - 2 + 4 + 1 RF 128x64
+     - unchanged
+   * - total
+     -
+     - 412 RAM 64x25, 233 RF 32x46, 7 RF 128x64 (652)
+     - 104 RAM 256x32, 68 RF 128x64 (172)
+
+RAM is a single-port fakeram7 macro and RF a fakeregfile macro. The macros take 48,809 µm² before and 54,487 µm² after. By the same rule the MON4 burst-memory buffers (13,160 x 96) become 21 macros of 2048x39 each, in place of 156 of 256x32. The wrapper tests pass with the generator's shape choice following the new rule.
+
+Ideal-clock report
+------------------
+
+``results.rpt`` and ``paths.rpt`` time the netlist with ideal clocks and with fan-out left unbuffered. The final run shows a worst slack of -577 ps there, on register-block counters. In the first run the worst was -855 ps in the scheduler's context RAM bypass, where one full-adder cell drove 13 loads with a 2.7 ns slew. Such paths are buffered by the estimate and by layout, and we do not use this view as a verdict.
+
+Open items
+----------
+
+- The thirteen history banks of the channelizer (64 x 32 each) stay in flops in MON1, about 26,600 registers and a tenth of the gates. Moving them into macros would need a wrapper limit below 4,096 bits.
+- The port reset reaches data pins through the assertion path of the reset synchronizer, which ready terms use. Its latest path (through the input handshake to the 64-bit input counter of the channelizer) has 40 ps.
+- ``doc/known_issues.rst`` still lists many small macros as an issue, ``doc/units/prefilter.rst`` still gives 12 register files of 32x46 for the burst buffer (now 3 of 128x64), and the flow check in ``tools/README.rst`` gives the old shape for a 4,096 x 96 RAM (now 6 macros of 2048x39).
+- No test configuration of the wrappers now picks the 64x256 RAM or the 64x64 register file.
