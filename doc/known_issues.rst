@@ -34,7 +34,10 @@ Missed targets and weaknesses
 - **Minimum phase of the shortened channel.** The 16-tap feedforward filter leaves a root of b outside the unit circle in 7 % of channels at 20 dB and 30 % at 30 dB, in double precision as in fixed point. Energy in the first two taps still rises from 0.39 to 0.75 or more.
 - **Channel estimator C/I in MON1.** The only pair of streams is the two T/2 phases of one antenna, whose noise is correlated, so C/I reads high without an interferer.
 - **Reference model.** Only the channelizer has an integer mode, so the other units are compared at the top level with tolerances. The model's soft-bit rounding (half to even, ±32) and EVM definition differ from the demapper's.
-- **Many small memory macros.** The RAM wrapper picks the macro shape that wastes fewest bits, which gives many small macros (for example about 52 register files in the equalizer).
+- **Thin timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 16 ps to spare (``make synth``). The latest path reads, adds and writes back one of the scheduler's 35 window power accumulators in one cycle. It has not been placed and routed.
+- **Reads past 35-entry tables.** Elaboration warns that several per-carrier arrays of 35 entries are indexed by a 6-bit carrier number. Carrier numbers of 35 and above are filtered at the inputs, so the reads never happen, but synthesis is free to return any value for them.
+- **Disabled carriers.** The channelizer sends no words for a disabled carrier, so the scheduler takes a pending commit for an idle carrier after 2,048 to 4,096 cycles without words. A window still open when its carrier is disabled completes across the gap when words return.
+- **Large frame moves.** A commit that moves the frame offset by more than about ±550 quarter symbols repeats or skips the strobes of the last slot of the old frame.
 - **No synchronous clear in the common FIFO.** Units that must flush on the soft reset carry their own queues.
 
 Not yet built
