@@ -97,6 +97,7 @@ endef
 -include tools/tools.mk
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include $(wildcard dv/top/top.mk)
+-include $(wildcard dv/formal/formal.mk)
 
 CHECK_ENTRIES = $(LINT_UNITS) \
   $(foreach b,$(BUILDS),$(if $(wildcard $(firstword $(subst $(comma), ,$(word 3,$(subst :, ,$(b)))))),$(b)))
