@@ -1,0 +1,235 @@
+MON1 top-level tests
+====================
+
+The top-level testbench ``tb_mon1`` (``dv/top``) drives ``pyr_mon1_top`` through its ports only: the antenna source, the AXI4-Lite master and the record sink from ``dv/bfm``. Every record that leaves the stream port is compared with the record that the reference model gives for the same window. ``gen_top.py`` builds each case on a fixed seed, runs the model (``top_model.py``, which calls ``pyrmodel.toplevel.run`` with the channelizer in its integer mode) and writes the antenna stream, the register values and the expected records into the test's folder.
+
+How a test runs
+---------------
+
+1. ``rst_n`` is asserted with the sources and the sink, and released. A register read and an antenna sample are offered in the first cycle after the release, and both must be taken within 16 cycles. The read returns the reset value of ``AGC`` (or of ``IRQ_ENABLE`` after a later reset).
+2. ``ID``, ``BUILD``, ``CTRL`` and ``STATUS`` are read. A table write to bank 0, which is active after reset, must return SLVERR. The case's tables go into bank 1 and ``CTRL.TABLE_BANK`` selects it.
+3. The prototype is written (first reset only) and read back in part. After a later ``rst_n`` it is only read back, because it survives the reset.
+4. The bus responses of the interface document are tried once: an unmapped read and write (DECERR, data 0), a write to ``ID`` (OKAY, ignored), a byte write of ``IRQ_ENABLE`` (only byte 0 changes) and a byte write to a table (SLVERR).
+5. Global registers that the case changes are written and read back, ``IRQ_ENABLE`` is set to ``DROP``, ``LATE`` and ``RECORD``, and every carrier's ``SET_*`` registers are written, read back and committed. The carriers are disabled, so the commits must be taken within 12,000 cycles, and ``ACT_*`` must then equal ``SET_*``.
+6. ``CTRL`` is written with ``ENABLE``, ``SOFT_RESET`` and the table bank. The frame models then restart from the active settings with the input count at 0, which is where the model starts. No sample may be taken until ``SOFT_RESET`` has read 0, and the input must be ready in the cycle after that read. Every carrier is then committed again with the same settings. The commit is taken at the carrier's first frame boundary, before its first window opens, so the first record is the first after a commit whether or not a soft reset counts as one.
+7. The segment's stream is fed at 225 cycles per 8 samples (12.8 MS/s). Records are checked as they arrive. When the stream has been taken, the testbench waits for every required record and 160,000 cycles more, then checks the counters, ``IRQ_STATUS``, ``irq``, ``STATUS``, ``FRAME_NOW`` and ``NCO_NOW``.
+
+A segment can instead end with ``rst_n`` or with a soft reset, while a record is on the stream. Records of the new segment are then compared with a new model run that starts from sample 0 again.
+
+A record is required when its window closed at least 256 input samples before the end of its segment. A segment that ends with a reset is cut at the first record on the stream in its last 3,000 samples, and there a record is required when its window closed at least 12,000 samples before the segment's end. Windows that close later may give a record. If they do, it is checked like any other.
+
+Record checks
+-------------
+
+Records are matched by (carrier, frame, slot). A record that the model does not have, or that arrives twice, fails the test. Within a carrier the slots must rise and ``sequence`` must count from 0. Across carriers a record must not leave after one whose window closed more than 64 input samples later.
+
+The following fields must be exact: length, version, carrier, frame, slot, num_taps, ring, sequence, soft_bits, the TSC and modulation, the flags (no burst, ambiguous, clipped, settings changed, loops updated, low quality), the reserved bytes and the padding. The loops-updated flag must also be set exactly when neither ambiguous nor low quality is. A soft byte must be a 6-bit value sign-extended to 8 bits. The measured fields are compared with tolerances:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - field
+     - tolerance
+     - reason
+   * - gain
+     - ±1 code
+     - the block's AGC step uses its own decibel table, so a measured power at a rounding edge can step one code differently
+   * - power
+     - ±0.5 dB, plus 10 log10(1 + 0.5 / P) for a slot of mean power P (in 12-bit LSB²)
+     - the same samples between the same strobes, with the block's decibel conversion. The front end's roundings add about 0.5 LSB² a sample, which matters in a weak slot. A slot below two codes of the block's mean power (8 fraction bits) may read -32768
+   * - clip_count
+     - ±(3 + model / 16)
+     - the model counts resampled samples with a clipped bank frame among their four taps. Strobe positions can differ by a sample at each end
+   * - timestamp
+     - ±96 samples, and ±40 on the step from the carrier's last record
+     - the model takes the count when the bank frame of the window's first sample is complete. The block samples it later in its pipeline, and a timing ramp can move the first sample across a bank frame (32 samples)
+   * - timing
+     - ±64 (a quarter sample) on the burst position
+     - see `Loops`_ and `Marginal decisions`_
+   * - frequency
+     - ±40 Hz on the carrier frequency at 15 dB SNR and above, doubled for every 6 dB below, not checked below 6 dB
+     - see `Loops`_. The estimate is the angle between two half-midamble correlations, and a rounding moves it in proportion to their noise amplitude. Below ``SYNC.loop_quality`` the estimate steers nothing
+   * - snr
+     - ±1 dB, plus a quarter of every dB by which the model's value exceeds 20 dB
+     - above 20 dB the block's arithmetic (12-bit samples, Q1.15 pseudo-inverse, taps with 3 fraction bits) sets the figure more than the channel does
+   * - noise
+     - the snr tolerance plus 0.5 dB
+     - the residual of one T/2 phase, from about 21 observations
+   * - cir
+     - the snr tolerance plus 1 dB
+     - the cross term of the two phases' residuals is small and shifts with every rounding of the residuals
+   * - evm
+     - ±2 dB plus the snr rule on -evm, not checked above -10 dB
+     - the demapper estimates the symbol power from the 26 training slices, the model takes it from the shortened channel, and the estimate assumes right decisions
+   * - training_errors
+     - ±(2 + model / 2), where the model's SNR is at least 6 dB
+     - each error is a marginal decision at the SNR where errors occur
+
+A slot in which the model counts clipped samples is compared in timing only, because its residual depends on how each rounding meets the clipping. The last five rows are compared against a set of model results, one for each window start and T/2 phase that the block may take, as described under `Marginal decisions`_.
+
+For MON1 we take ``noise`` as the residual power of the selected T/2 phase, relative to 12-bit full scale (2048²) and referred to the input by the gain like the power field, and ``cir`` as the mean tap energy over the magnitude of the residual covariance between the two phases. These are the definitions of the selector and the channel estimator. The model's record has the mean of both phases on the 12-bit scale and C/I equal to SNR, so ``top_model.py`` recomputes both fields from the model's own channel result.
+
+The resampler document places output sample 0 at bank position -2, and the model's own chain starts at +1. We run the model's chain from -2 and place the bursts with the same latency, so both put quarter symbol 0 at the same input sample.
+
+Loops
+-----
+
+The estimates of slot g of a carrier take effect from slot g + 2. The testbench rebuilds each carrier's loops from the block's own records, by the rules of the carrier recovery and timing recovery documents:
+
+- ``nco_freq`` must equal ``ACT_NCO`` plus the frequency loop (``R += round(e / 2^ki)``, ``F += round(e / 2^kp) + R``, a shift of 0 turning its term off) run on the block's own ``freq_error`` of every record with the loops-updated flag. This is exact.
+- The grid phase of the timing loop is the sum, over every record that is neither no-burst nor ambiguous, of ``round(timing / 2^TIMING_LOOP.shift)`` limited to what the ramp reaches between the guard point and the end of the slot (16/256 sample at the register defaults). The burst position, timing plus grid phase, must be within a quarter sample of the model's, which is its timing plus the model's exact grid phase at the middle of the midamble.
+- The carrier frequency, the rebuilt NCO word plus ``freq_error``, must be within the frequency tolerance of the model's. A wrong ``nco_freq`` field therefore fails only its own check. The model's NCO word is taken at the middle of the midamble, because the model latches it at the opening strobe, where a timing ramp can leave it one update behind the word that derotated the burst.
+
+Comparing positions and frequencies rather than the loop inputs keeps one differing estimate from failing every later record of the carrier. ``NCO_NOW`` at the end must be the rebuilt word with none, some or all of the last estimates applied.
+
+The model's loops differ from those documents in three ways: it floors the shifts, it runs the whole timing correction as a ramp however long it takes (into the next burst for a large one), and it gates the timing estimate on low quality as well. The cases therefore keep every carrier within about an eighth of a symbol of its slot start, where the two timing loops move alike. The rates case switches the timing loop off.
+
+Marginal decisions
+------------------
+
+Some model decisions are too close for a fixed-point block to be held to them. The generator marks them, and the testbench accepts either outcome:
+
+- detection, when another modulation or TSC reaches 1/1.1 of the best window metric,
+- no burst, when the best window energy is within a factor of 1.1 of either threshold, or when the two rules disagree. The sync document declares no burst when 64 W* ≤ ``noburst_ratio`` · E_R, and the model when W* ≤ ``noburst_ratio`` / 4 · E_R, sixteen times higher,
+- ambiguous, when the ratio is within a factor of 1.1 of its threshold,
+- low quality (and so loops updated), when the SNR is within 1.5 dB of ``SYNC.loop_quality``,
+- clipped, when the model counts 1 to 3 clipped samples,
+- power, when the slot's mean power is below two codes of the block's representation (8 fraction bits), where the block may read 0.
+
+When the block takes the other side of a marginal detection or no-burst decision, the rest of the record is not compared, except that a record flagged no burst must have no soft bits. The counts are printed.
+
+The window metric is flat across the starts whose window holds the whole channel, and at high SNR it often differs by less than 1% between them. The LS placement, and so the SNR, EVM, frequency estimate and decisions, depends on the start the block takes. For every start within 1/1.03 of the best, the generator runs the model's back end again from that start and writes its measurements. Where the two T/2 phases' tap energies are within 5% of each other, it also writes the measurements with the other phase selected. For each of these sets the timing may be that of any lag within 1/1.05 of the strongest lag of the window. A record must match one set in all of timing, carrier frequency, SNR, C/I, noise, EVM and training errors, and a record that matches no set fails. Up to eight sets are written per record.
+
+Bits
+----
+
+The sign of each soft byte is the block's decision, and a soft byte of 0 counts as an error. We count errors against the transmitted bits and disagreements with the model's decisions.
+
+- In a case at high SNR with no adjacent carriers, every burst that the model decodes without error must also be decoded without error by the block.
+- In every case the block's errors must not exceed 1.4 times the model's plus 16. A factor of 1.4 is about 0.3 dB on the BER slope at these error rates.
+
+Counters and status
+-------------------
+
+The counters are cleared by a write when each segment starts. After a drained segment ``DROP_COUNT``, ``LATE_COUNT`` and ``SUPPRESS_COUNT`` must read 0, ``RECORD_COUNT`` the number of records and ``CLIP_COUNT`` the number of records with the clipped flag. ``IRQ_STATUS`` must show ``RECORD`` and neither ``DROP`` nor ``LATE``, and ``irq`` must follow it and fall when it is cleared. ``STATUS`` must show the active bank in use and the other idle. ``FRAME_NOW`` must be past each carrier's last record, and ``NCO_NOW`` must be the rebuilt word with none, some or all of the last estimates applied.
+
+Tests
+-----
+
+Run ``make test-top_<name>``. The case folder is ``build/tests/top_<name>``, with ``gen.log`` from the generator and ``run.log`` from the simulator. The plusarg ``+dump`` prints every record's main fields as it arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 14 16
+
+   * - test
+     - content
+     - seeds
+     - length
+   * - ``top_directed``
+     - Four carriers (0, 7, 19, 34) on bins two apart, one all GMSK and one all 8PSK on every slot, one GMSK on even slots and one 8PSK on odd slots, Eb/N0 30 dB, one timing per carrier. Carrier 7's frame number wraps at 2^22. Carrier 19 is 600 Hz off its bin and ``SET_NCO`` removes it. Also the four-state run ``top_directed_4state``.
+     - 101, 102
+     - 0.75 frame
+   * - ``top_random``
+     - All 35 carriers on random bins (adjacent ones included), offsets 128 to 1,300 quarter symbols, random modulation, TSC and single or two-path profile on every (frame, slot), ±300 Hz with ``SET_NCO`` 0, loop gains kp 2 to 3 and ki 5 to 6, random frame numbers, Eb/N0 20 dB, output ``tready`` low half the time. The timing loop is off (shift 15), because a two-path burst can move the strongest lag by five samples from one slot to the next.
+     - 201, 202
+     - 1.2 frames
+   * - ``top_agc``
+     - Three carriers. Slot 0 and 3 empty, slot 1 at -16 dBFS in frame 0 and -4 dBFS (clipped) in frame 1, slot 2 at -10 dBFS. So an empty slot precedes a saturated one and a strong slot precedes an empty one, each with different gains.
+     - 301, 302
+     - 1.6 frames
+   * - ``top_bank``
+     - Six carriers at offsets 300 to 350. Half way through, the idle bank is loaded with the same midambles in a rotated order and selected between window openings. Writes to the old bank and the new one must return SLVERR, the old bank must become idle, and a write to it must then succeed. Records of windows opened after the switch carry the new TSC numbers.
+     - 401, 402
+     - 1.0 frame
+   * - ``top_reset``
+     - Six carriers. ``rst_n`` while a record is on the stream after 0.55 frame, then the setup again and 0.5 frame, then a soft reset while a record is on the stream, then 0.45 frame.
+     - 501, 502
+     - 1.5 frames
+   * - ``top_aligned``
+     - All 35 carriers at offset 256, all slots, random bins and bursts, Eb/N0 20 dB, output always ready. Every slot of every carrier must give a record and ``DROP_COUNT`` must stay 0.
+     - 601, 602
+     - 1.2 frames
+   * - ``top_corner``
+     - Carriers at +1 kHz and -1 kHz from their bins with ``SET_NCO`` 0, a weak-lead profile with its strongest path on the slot start, and two carriers with an equal-power interferer on the same TSC 7 symbols late on odd slots (ambiguous in the model on at least two of them).
+     - 701, 702
+     - 1.2 frames
+
+The generator refuses a case that no longer does what it is for: the directed case must have no marginal record and no model bit error, the AGC case a clipped window in frame 1 and different gains on neighbouring slots, the corner case ambiguous records and both edge carriers moved toward their offsets, and the aligned case a record for every slot.
+
+Figures
+-------
+
+Every run ends with ``FIGURE`` lines: the records checked and how many marginal decisions the block took the other way, the bits compared with the errors of the block and of the model and their disagreements, the mean soft magnitude of both, and the largest differences in timing, frequency, SNR, EVM, power and timestamp. The largest differences are taken over every record that matched, including fields that a record's SNR or clipping leaves unchecked.
+
+Statistical run
+---------------
+
+``make top-rates`` runs the ``rates`` case outside ``make test``: all 35 carriers at offset 256 on bins at least one bin apart (three exceptions), every slot of 4.3 frames, Eb/N0 3 dB for both modulations (8PSK slots 4.77 dB louder), single path, random modulation and TSC, timing uniform over ±8 symbols per burst, and ``TIMING_LOOP.shift`` 15 so that the loop leaves the timing alone. It prints the share of bursts with the right modulation and timing within half a sample of the truth, for the block and for the model, and ``TARGET`` met or missed for 99.5%. The run fails on a missed target, a dropped burst or any record check.
+
+Stimulus
+--------
+
+Carriers sit on their bins at -30 dBFS each (16-bit scale), with the case's offsets, and the noise is white over the whole 12.8 MHz band at the level that gives the case's Eb/N0 for one bit a symbol: N0 is the carrier power over Eb/N0 times the symbol rate. The prototype is the model's reference design, rounded to 18 bits. Carriers on adjacent bins interfere with each other by some 10 to 20 dB, so the cases with all 35 carriers are limited by that, not by the noise, and the zero-error rule applies only to the cases with empty bins between carriers.
+
+Results
+-------
+
+Each test was run on the MON1 top as integrated at the time of writing, with ``SEED`` 1. The figures are from those runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 12 62
+
+   * - test
+     - result
+     - simulation
+     - figures
+   * - ``top_directed``
+     - pass
+     - 115 to 135 s
+     - 14 records, no bit error in 3,248 bits, largest differences 2/256 sample, 15 Hz, 0.4 dB SNR, 0.1 dB EVM
+   * - ``top_random``
+     - pass
+     - 90 to 200 s
+     - 271 records, block 5,586 bit errors and model 4,303 in 59,856 bits (1.30 times)
+   * - ``top_agc``
+     - pass
+     - 115 to 220 s
+     - 36 records, 6 of the empty windows taken as bursts by the block (the no-burst rules disagree there)
+   * - ``top_bank``
+     - pass
+     - 130 to 175 s
+     - 42 records, one bit error in both block and model, the old bank idle 5,723 samples after the switch
+   * - ``top_reset``
+     - pass
+     - 165 to 220 s
+     - 42 records in three segments
+   * - ``top_aligned``
+     - pass
+     - 140 to 200 s
+     - 315 records, ``DROP_COUNT`` 0, block 6,694 bit errors and model 4,961 in 75,284 bits (1.35 times)
+   * - ``top_corner``
+     - pass
+     - 145 to 195 s
+     - 42 records, 2 ambiguous in the model, block 2,271 bit errors and model 1,809 (the same-TSC slots and the ±1 kHz carriers before pull-in)
+   * - ``top_directed_4state``
+     - fail
+     - about 4 min
+     - every record check passes, but bound checkers of the design fire at the first clock edge of ``rst_n``, right after its release, and at the soft reset (see below)
+
+The simulation times are with seven tests running at once on eight cores. The build takes 3 to 4 minutes with two jobs.
+
+``make top-rates`` ran 7.3 million cycles in 386 s. All 1,155 required records of 35 carriers and every slot came, with ``DROP_COUNT`` 0, so 280 slots a frame were sustained over four frames with all carriers aligned. The share of bursts with the right modulation and timing within half a sample was 0.9619 for the block and 0.9628 for the model, so the 99.5% target is missed by both at one antenna (modulation right on 1,143, TSC on 1,133, timing on 1,114 of 1,155). The block had 53,742 bit errors in 265,872 bits and the model 43,076 (1.25 times). Three records failed their checks, all on slot 7: two with a power 0.5 and 0.6 dB above the model's, one with the low-quality flag set where the model has it clear.
+
+Known problems
+--------------
+
+- In the four-state run with the design started from random two-state values, about twenty bound checkers report a valid or ready high in reset at the first clock edge, and the AXI4-Lite master reports a response valid in reset there too. A flop behind the reset synchronizer whose synchronized reset starts low sees no falling edge, so it is cleared only by that first edge. ``pyr_prefilter_chk`` and ``pyr_equalizer_chk`` also report "free does not match the bank state" in the first cycles after the release of ``rst_n`` and at the soft reset.
+- The model differs from the unit documents where noted above: the resampler's output position, both loops, the MON1 noise and C/I fields, the no-burst threshold and the cycle at which the NCO word is latched. The glue follows the documents. The model's ``stream`` command also sets the noise 33 dB too low (it subtracts the bandwidth ratio where it should add it), which is why the glue computes the noise level itself.
+
+Simulation speed
+----------------
+
+Verilator runs the MON1 top at 11,800 cycles a second with an idle datapath and 8,000 to 17,000 cycles a second in the tests, so a TDMA frame (1.66 million cycles) takes two to three minutes. The scheduler's AGC, window and frame blocks and the memory models take about 40% of that time. We size every CI test at 1.6 frames or less, and start each case with a commit of disabled carriers, which is taken within a few thousand cycles, so no frame is spent before the first window.

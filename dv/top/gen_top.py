@@ -1,0 +1,276 @@
+#!/usr/bin/env python3
+"""Write the stimulus, register values and expected records of one MON1 top-level case.
+
+usage: gen_top.py CASE OUTDIR
+"""
+
+import sys
+
+import numpy as np
+
+import top_model as M
+from pyrmodel import params as P
+from pyrmodel import stimulus
+from pyrmodel.tables import Tables
+
+GMSK = stimulus.GMSK
+PSK8 = stimulus.PSK8
+NCO_MASK = (1 << P.NCO_BITS) - 1
+
+# Bins 0 and 32 hold DC and the band edge, so no carrier uses them.
+USABLE_BINS = [b for b in range(P.NUM_BINS) if b not in (0, P.NUM_BINS // 2)]
+
+
+# Loop gains as the carrier recovery document recommends them
+def spec(number, bin_index, offset, slots, freq_hz=0.0, nco_hz=0.0, frame_number=0, mask=0xFF, kp=2, ki=5):
+    plan = stimulus.CarrierPlan(bin_index, offset, freq_hz, slots)
+    config = P.CarrierConfig(
+        enable=True, bin=bin_index, ring=number % P.MAX_ANT, loop_kp_shift=kp, loop_ki_shift=ki,
+        nco_freq=P.hz_to_nco(nco_hz) & NCO_MASK, frame_offset=offset, slot_mask=mask, frame_number=frame_number,
+    )
+    return M.CarrierSpec(plan, config)
+
+
+def table_of(specs):
+    out = [None] * P.NUM_CARRIERS
+    for number, s in specs:
+        out[number] = s
+    return out
+
+
+# The resampler moves a carrier's sampling phase by at most 16/256 sample a slot
+# at the register defaults, so the cases keep each carrier within about an
+# eighth of a symbol of its slot start, where that loop and the model's agree.
+def random_slots(rng, frames, level=-30.0, profiles=("single",), timing=0.0, psk_boost=0.0, delay=0.0):
+    """A random burst on every (frame, slot), timing within +-timing of a common delay."""
+    slots = {}
+    for f in range(frames):
+        for s in range(P.SLOTS_PER_FRAME):
+            mod = GMSK if rng.integers(2) == 0 else PSK8
+            slots[(f, s)] = stimulus.SlotPlan(
+                mod, int(rng.integers(P.NUM_TSC)), level + (psk_boost if mod == PSK8 else 0.0),
+                str(rng.choice(profiles)), "static", timing=delay + float(rng.uniform(-timing, timing)),
+            )
+    return slots
+
+
+def sparse_bins(rng, count):
+    """Bins with at least one empty bin between carriers."""
+    odd = [b for b in USABLE_BINS if b % 2 == 1]
+    return [int(b) for b in rng.permutation(odd)[:count]]
+
+
+# INTENT CHECKS
+def no_marginal(k, res, counts):
+    return counts["loose"] == 0, f"{counts['loose']} marginal records"
+
+
+def model_clean(k, res, counts):
+    return counts["model_errors"] == 0, f"the model has {counts['model_errors']} bit errors"
+
+
+def every_slot(k, res, counts):
+    seen = {}
+    for job in res.jobs:
+        seen.setdefault(job.carrier, []).append(job.slot.g)
+    for c, gs in seen.items():
+        if gs != list(range(gs[0], gs[0] + len(gs))):
+            return False, f"carrier {c} misses a slot"
+    return len(seen) == P.NUM_CARRIERS, f"{len(seen)} carriers have records"
+
+
+# CASES
+def case_directed():
+    rng = np.random.default_rng(101)
+    bins = sparse_bins(rng, 4)
+    plans = []
+    for k, (number, mod, mask) in enumerate(((0, GMSK, 0xFF), (7, PSK8, 0xFF), (19, GMSK, 0x55), (34, PSK8, 0xAA))):
+        # One timing per carrier, as from one transmitter, so the timing loop settles.
+        delay = (0.1, -0.12, 0.05, 0.12)[k]
+        slots = {s: stimulus.SlotPlan(mod, (s + 3 * k) % P.NUM_TSC, -30.0, "single", "static",
+                                      timing=delay + float(rng.uniform(-0.04, 0.04)))
+                 for s in range(P.SLOTS_PER_FRAME)}
+        freq = 600.0 if number == 19 else 0.0
+        frame_number = {0: 100, 7: (1 << 22) - 1, 19: 12345, 34: 2000000}[number]
+        plans.append((number, spec(number, bins[k], (150, 400, 700, 950)[k], slots, freq_hz=freq, nco_hz=freq,
+                                   frame_number=frame_number, mask=mask)))
+    return M.Case("directed", 102, table_of(plans), [M.Segment(0.75)], ebn0=30.0,
+                  intent=[no_marginal, model_clean])
+
+
+def case_random():
+    rng = np.random.default_rng(201)
+    bins = [int(b) for b in rng.permutation(USABLE_BINS)[: P.NUM_CARRIERS]]
+    plans = []
+    for c in range(P.NUM_CARRIERS):
+        slots = random_slots(rng, 3, profiles=("single", "two_path"), timing=0.05,
+                             delay=float(rng.uniform(-0.12, 0.12)))
+        plans.append((c, spec(c, bins[c], int(rng.integers(128, 1300)), slots,
+                              freq_hz=float(rng.uniform(-300.0, 300.0)), frame_number=int(rng.integers(1 << 22)),
+                              kp=int(rng.integers(2, 4)), ki=int(rng.integers(5, 7)))))
+    # The two-path bursts can move the strongest lag by five samples from slot to
+    # slot, which the model's timing loop follows with long ramps, so the timing
+    # loop is left out here (shift 15) and the other cases cover it.
+    glob = P.GlobalConfig(timing_gain_shift=15)
+    return M.Case("random", 202, table_of(plans), [M.Segment(1.2)], ebn0=20.0, glob=glob, sink_ready_low=50,
+                  zero_errors=False)
+
+
+def case_agc():
+    """Empty slot before a saturated one, and a strong slot before an empty one."""
+    rng = np.random.default_rng(301)
+    bins = sparse_bins(rng, 3)
+    plans = []
+    for k, number in enumerate((4, 15, 27)):
+        slots = {}
+        for f in range(3):
+            for s in range(P.SLOTS_PER_FRAME):
+                mod = PSK8 if (s + k) % 2 else GMSK
+                level = -30.0
+                empty = s in (0, 3)
+                if s == 1:
+                    level = -16.0 if f == 0 else -4.0
+                if s == 2:
+                    level = -10.0
+                slots[(f, s)] = stimulus.SlotPlan(mod, (s + k) % P.NUM_TSC, level, "single", "static", empty=empty)
+        plans.append((number, spec(number, bins[k], (150, 180, 230)[k], slots, frame_number=50 * number)))
+
+    def saturated(k, res, counts):
+        ok = False
+        for job in res.jobs:
+            if job.slot.frame == 1 and job.slot.slot == 1:
+                ok = ok or job.desc.window_clips > 0
+        return ok, "no clipped window in slot 1 of frame 1"
+
+    def gains_differ(k, res, counts):
+        gain = {(j.carrier, j.slot.frame, j.slot.slot): j.desc.gain for j in res.jobs}
+        for number in (4, 15, 27):
+            a = gain.get((number, 1, 0))
+            b = gain.get((number, 1, 1))
+            c = gain.get((number, 1, 2))
+            d = gain.get((number, 1, 3))
+            if None in (a, b, c, d) or a == b or c == d:
+                return False, f"carrier {number}: gains {a} {b} {c} {d} in frame 1 do not step at the slots"
+        return True, ""
+
+    return M.Case("agc", 302, table_of(plans), [M.Segment(1.6)], ebn0=30.0, intent=[saturated, gains_differ])
+
+
+def case_bank():
+    rng = np.random.default_rng(401)
+    first = Tables()
+    perm = np.roll(np.arange(P.NUM_TSC), 3)
+    second = Tables(midambles=first.midambles[perm])
+    tsc_map = [int(np.nonzero(perm == t)[0][0]) for t in range(P.NUM_TSC)]
+    bins = sparse_bins(rng, 6)
+    plans = []
+    for k in range(6):
+        number = 5 * k + 2
+        slots = random_slots(rng, 2, timing=0.05)
+        plans.append((number, spec(number, bins[k], 300 + 10 * k, slots, frame_number=7 * number)))
+
+    def both_sides(k, res, counts):
+        return len(res.jobs) > 30, f"{len(res.jobs)} records"
+
+    return M.Case("bank", 402, table_of(plans), [M.Segment(1.0, events=[(0.45, "bank")])], ebn0=25.0,
+                  tables=[first, second], tsc_map=tsc_map, sink_ready_low=20, intent=[both_sides])
+
+
+def case_reset():
+    rng = np.random.default_rng(501)
+    bins = sparse_bins(rng, 6)
+    plans = []
+    for k in range(6):
+        number = (3, 8, 12, 21, 26, 33)[k]
+        slots = random_slots(rng, 2, timing=0.05)
+        plans.append((number, spec(number, bins[k], int(rng.integers(128, 700)), slots,
+                                   frame_number=1000 + number)))
+    segments = [M.Segment(0.55, "rst"), M.Segment(0.5, "soft"), M.Segment(0.45)]
+    return M.Case("reset", 502, table_of(plans), segments, ebn0=25.0, sink_ready_low=30)
+
+
+def case_aligned():
+    rng = np.random.default_rng(601)
+    bins = [int(b) for b in rng.permutation(USABLE_BINS)[: P.NUM_CARRIERS]]
+    plans = []
+    for c in range(P.NUM_CARRIERS):
+        plans.append((c, spec(c, bins[c], 256, random_slots(rng, 3, timing=0.05), frame_number=c)))
+    return M.Case("aligned", 602, table_of(plans), [M.Segment(1.2)], ebn0=20.0, zero_errors=False,
+                  intent=[every_slot])
+
+
+def case_corner():
+    """Frequency offsets at the pull-in edge, a weak leading tap and a same-TSC interferer."""
+    rng = np.random.default_rng(701)
+    bins = sparse_bins(rng, 5)
+    plans = []
+    edge = {3: 1000.0, 11: -1000.0}
+    same = (28, 31)
+    for k, number in enumerate((3, 11, 20, 28, 31)):
+        slots = {}
+        for s in range(P.SLOTS_PER_FRAME):
+            mod = GMSK if s % 2 == 0 else PSK8
+            tsc = (2 * s + k) % P.NUM_TSC
+            if number == 20:
+                # The strongest path of the profile lands on the slot start.
+                lead = -stimulus.strongest_delay(stimulus.draw_paths(stimulus.PROFILES["weak_lead"], None, "static"), 1)
+                slots[s] = stimulus.SlotPlan(mod, tsc, -30.0, "weak_lead", "static", timing=lead)
+            elif number in same and s % 2:
+                inter = ({"cir_db": 0.0, "tsc": tsc, "timing": 7.0, "modulation": mod},)
+                slots[s] = stimulus.SlotPlan(mod, tsc, -30.0, "single", "static", interferers=inter)
+            else:
+                slots[s] = stimulus.SlotPlan(mod, tsc, -30.0, "single", "static")
+        plans.append((number, spec(number, bins[k], (150, 300, 450, 600, 750)[k], slots,
+                                   freq_hz=edge.get(number, 0.0), frame_number=3 * number)))
+
+    # An equal-power interferer on the same TSC is flagged on about 40 % of bursts
+    # with one antenna, so the case only needs some of them.
+    def ambiguous(k, res, counts):
+        flags = [j.result.record.ambiguous for j in res.jobs if j.carrier in same and j.slot.slot % 2]
+        return sum(flags) >= 2, f"same-TSC slots ambiguous: {flags}"
+
+    def pulled_in(k, res, counts):
+        for number, hz in edge.items():
+            words = [j.result.record.nco_freq for j in res.jobs if j.carrier == number]
+            if len(words) < 6 or abs(P.nco_to_hz(words[-1]) - hz) > 0.5 * abs(hz):
+                return False, f"carrier {number} has not moved toward {hz} Hz: {words}"
+        return True, ""
+
+    return M.Case("corner", 702, table_of(plans), [M.Segment(1.2)], ebn0=25.0, intent=[ambiguous, pulled_in])
+
+
+def case_rates():
+    """Timing and modulation at Eb/N0 3 dB, every slot of all 35 carriers."""
+    rng = np.random.default_rng(801)
+    odd = [b for b in USABLE_BINS if b % 2 == 1]
+    bins = [int(b) for b in rng.permutation(odd + [10, 22, 44])[: P.NUM_CARRIERS]]
+    plans = []
+    for c in range(P.NUM_CARRIERS):
+        # 8PSK slots are 4.77 dB louder, so that every burst has the same Eb/N0.
+        slots = random_slots(rng, 6, timing=8.0, psk_boost=10.0 * np.log10(3.0))
+        plans.append((c, spec(c, bins[c], 256, slots, frame_number=c)))
+    glob = P.GlobalConfig(timing_gain_shift=15)
+    return M.Case("rates", 802, table_of(plans), [M.Segment(4.3)], ebn0=3.0, glob=glob, zero_errors=False,
+                  rates=True, intent=[every_slot])
+
+
+CASES = {
+    "directed": case_directed,
+    "random": case_random,
+    "agc": case_agc,
+    "bank": case_bank,
+    "reset": case_reset,
+    "aligned": case_aligned,
+    "corner": case_corner,
+    "rates": case_rates,
+}
+
+
+def main():
+    if len(sys.argv) != 3 or sys.argv[1] not in CASES:
+        sys.exit(f"usage: gen_top.py {{{'|'.join(CASES)}}} OUTDIR")
+    M.generate(CASES[sys.argv[1]](), sys.argv[2])
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,22 @@
+# MON1 TOP LEVEL
+TOP_FLISTS := rtl/mon1.f rtl/mon1_chk.f rtl/common/sim.f dv/top/tb.f
+TOP_GEN := cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) gen_top.py
+TOP_RUNARGS := +verilator+error+limit+1000
+TOP_TESTS := directed random agc bank reset aligned corner
+TOP_RATES_TIMEOUT ?= 5400
+
+# top-gen-NAME writes the case into build/tests/top_NAME; the case is NAME up to
+# its first underscore, so top_directed_4state gets the directed case.
+top-gen-%:
+	@mkdir -p $(BUILD)/tests/top_$*
+	@$(TOP_GEN) $(firstword $(subst _, ,$*)) $(BUILD)/tests/top_$* > $(BUILD)/tests/top_$*/gen.log
+
+$(foreach t,$(TOP_TESTS),$(eval $(call vl_test,top_$(t),tb_mon1,$(TOP_FLISTS),$(TOP_RUNARGS),top-gen-$(t))))
+$(eval $(call fourstate_test,top_directed_4state,tb_mon1,$(TOP_FLISTS),,top-gen-directed_4state,pyr_mon1_top))
+
+# Statistical run outside make test: detection at Eb/N0 3 dB and all 280 slots
+.PHONY: top-rates
+top-rates: top-gen-rates
+	@TEST_TIMEOUT=$(TOP_RATES_TIMEOUT) $(ROOT)/dv/scripts/run_test.sh top_rates tb_mon1 "$(TOP_FLISTS)" "$(TOP_RUNARGS)" || true
+	@grep -E '^(FIGURE|TARGET)' $(BUILD)/tests/top_rates/run.log || true
+	@grep -q '^TEST PASSED' $(BUILD)/tests/top_rates/run.log

@@ -1,0 +1,533 @@
+"""Model runs of the top-level tests and the files the MON1 testbench reads."""
+
+import dataclasses
+import math
+import os
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from pyrmodel import channelizer, combiner, hexio, receiver, stimulus, sync, timing, toplevel
+from pyrmodel import params as P
+from pyrmodel.tables import Tables
+
+# The model sees this many samples past the end of the stream the block gets, so
+# it knows every window that the block can close.
+TAIL_SAMPLES = 4096
+
+# A window whose last sample arrives this many input samples before the end of
+# a drained segment must give a record. Three bank frames cover the resampler's
+# look-ahead, the rest the pipeline.
+END_MARGIN = 256
+
+# Before a reset cut, a record is required only if its window closed this long
+# before the end of the segment's stream (about 340,000 cycles at the nominal rate).
+# The testbench cuts within the last 3,000 samples, so every required window closed
+# more than a slot of back-end work for every carrier before the cut.
+CUT_MARGIN = 12000
+
+# Sync decisions whose runner-up comes this close are marginal, so the block may
+# take either side without being wrong. The window start needs less, because
+# candidate starts of one hypothesis share most of their lags.
+DETECT_MARGIN = 1.1
+START_MARGIN = 1.03
+PEAK_MARGIN = 1.05
+SELECT_MARGIN = 1.05
+MAX_ALTERNATIVES = 8
+THRESHOLD_MARGIN = 1.1
+QUALITY_MARGIN_DB = 1.5
+CLIP_MARGIN = 3
+
+# Loose-check bits of an expected record
+LOOSE_DETECT = 1
+LOOSE_NOBURST = 2
+LOOSE_AMBIGUOUS = 4
+LOOSE_QUALITY = 8
+LOOSE_CLIP = 16
+LOOSE_POWER = 32
+
+# The window power travels as mean |x|^2 on the 12-bit scale with 8 fraction bits,
+# so a slot below one code reads as power 0 (-32768 in the record).
+POWER_FRACTION = 1 << 8
+
+# Positions in an "R" line, counted with the leading "R"
+FIELD_TSC = 8
+FIELD_LOOSE = 23
+FIELD_TRUTH = 24
+
+FULL_SCALE_DB = 10.0 * math.log10(float(1 << (2 * (P.IQ_BITS - 1))))
+
+CODE_SUM = 1 << 22
+
+
+# MODEL WITH WINDOW TRACES
+# The resampler document places the output made at position P of bank frame k at
+# k - 2 + P/1040, so output sample 0 lies at bank position -2. The model's own
+# chain starts at +1, three bank frames later, so we run it from -2 and place the
+# bursts with the same front-end latency.
+RESAMPLER_START = -2.0
+
+
+class TracingChain(toplevel.CarrierChain):
+    """Carrier chain that also notes where each window lies on the input stream."""
+
+    START = RESAMPLER_START
+
+    def capture(self, st):
+        samples, desc = super().capture(st)
+        pos = self.positions
+        desc.close_sample = P.FRAME_ADVANCE * (int(math.floor(pos[st.last_sample])) + 2) + P.FRAME_ADVANCE - 1
+        desc.open_sample = P.FRAME_ADVANCE * (int(math.floor(pos[st.first_sample])) + 2) + P.FRAME_ADVANCE - 1
+        # Grid phase of the timing loop at the middle of the midamble, where sync
+        # measures the burst.
+        centre = st.first_sample + st.nominal + 2 * (self.tables.training_start + P.MIDAMBLE_LEN // 2)
+        centre = min(centre, st.last_sample)
+        desc.grid_phase = ((pos[centre] - self.START) / timing.STEP - centre) * P.TIME_FRAC
+        desc.g = st.g
+
+        # The word in force for the burst is the one at the midamble. The model
+        # takes it at the opening strobe, where a timing ramp can leave it one
+        # update behind the word that derotated the burst.
+        desc.nco_freq = self._word_of(int(math.floor(pos[centre])) - 1)
+
+        # Clipped samples at the window rate: a resampled sample is clipped when
+        # any of its four bank frames is.
+        lo = max(st.guard_open, 0)
+        hi = min(st.guard_close, st.length)
+        count = 0
+        for k in range(lo, hi):
+            base = int(math.floor(pos[st.first_sample + k]))
+            if np.any(self.clipped[max(base - 1, 0) : base + 3]):
+                count += 1
+        desc.window_clips = count
+        return samples, desc
+
+
+def run_model(words, carriers, cfg, tables, codes):
+    saved = toplevel.CarrierChain
+    toplevel.CarrierChain = TracingChain
+    try:
+        return toplevel.run(words, carriers, cfg, tables, prototype=codes, integer_bank=True)
+    finally:
+        toplevel.CarrierChain = saved
+
+
+# CASE DESCRIPTION
+@dataclass
+class CarrierSpec:
+    plan: stimulus.CarrierPlan
+    config: P.CarrierConfig
+
+
+@dataclass
+class Segment:
+    frames: float  # stream length in TDMA frames
+    end: str = "end"  # "end": drain, "rst": rst_n cut, "soft": soft reset cut
+    events: list = field(default_factory=list)  # (frame position, kind)
+
+
+@dataclass
+class Case:
+    name: str
+    seed: int
+    carriers: list  # CarrierSpec per carrier number, or None
+    segments: list
+    ebn0: float = 25.0
+    level: float = -30.0  # noise reference level, dB full scale of 16 bits
+    glob: P.GlobalConfig = field(default_factory=P.GlobalConfig)
+    tables: list = None  # table images, first loaded before the run
+    tsc_map: list = None  # TSC of the second table for each TSC of the first
+    cadence: tuple = (225, 8)
+    preroll_cadence: tuple = (225, 8)
+    sink_ready_low: int = 0  # percent
+    zero_errors: bool = True  # a burst the model decodes perfectly must be perfect
+    drop_free: bool = True
+    rates: bool = False
+    intent: list = field(default_factory=list)  # checks on the model run: f(segment, result, counts)
+
+
+def samples_for(frames):
+    return int(round(frames * P.QSYM_PER_FRAME / 4.0 * P.SYMBOL_TIME * P.INPUT_RATE))
+
+
+def noise_dbfs(case):
+    """Noise power over the whole input band for the case's Eb/N0 at its reference
+    level (one bit a symbol): N0 = P / (Eb/N0 * symbol rate), spread over 12.8 MHz."""
+    return case.level - case.ebn0 + 10.0 * math.log10(P.INPUT_RATE / float(P.SYMBOL_RATE))
+
+
+# REGISTER VALUES
+def set_ctrl(cc):
+    return (int(cc.enable) | (cc.bin & 0x3F) << 8 | (cc.ring & 3) << 16 | (cc.loop_kp_shift & 15) << 20
+            | (cc.loop_ki_shift & 15) << 24)
+
+
+def set_frame(cc):
+    return (cc.frame_offset & 0x1FFF) | (cc.slot_mask & 0xFF) << 16
+
+
+def global_writes(glob):
+    """Global registers that differ from their reset values."""
+    reset = P.GlobalConfig()
+    out = []
+    agc = (glob.agc_target_code & 0xFF) | (glob.agc_step & 15) << 8 | int(glob.agc_enable) << 12 \
+        | (glob.agc_fixed_gain & 0x7F) << 16
+    regs = [
+        (0x040, agc, (reset.agc_target_code, reset.agc_step, reset.agc_enable, reset.agc_fixed_gain),
+         (glob.agc_target_code, glob.agc_step, glob.agc_enable, glob.agc_fixed_gain)),
+        (0x044, (glob.win_pre & 31) | (glob.win_len & 0xFF) << 8, (reset.win_pre, reset.win_len),
+         (glob.win_pre, glob.win_len)),
+        (0x048, glob.guard_point & 0x3FF, reset.guard_point, glob.guard_point),
+        (0x04C, (glob.noburst_ratio & 0xFF) | (glob.ambiguity_ratio & 0xFF) << 8 | (glob.loop_quality & 0xFF) << 16,
+         (reset.noburst_ratio, reset.ambiguity_ratio, reset.loop_quality),
+         (glob.noburst_ratio, glob.ambiguity_ratio, glob.loop_quality)),
+        (0x050, (glob.timing_gain_shift & 15) | (glob.timing_ramp_max & 0xFF) << 8,
+         (reset.timing_gain_shift, reset.timing_ramp_max), (glob.timing_gain_shift, glob.timing_ramp_max)),
+        (0x058, glob.soft_scale & 0xFF, reset.soft_scale, glob.soft_scale),
+    ]
+    for offset, value, old, new in regs:
+        if old != new:
+            out.append((offset, value))
+    return out
+
+
+# MARGINS
+def loose_bits(res, cfg, window_clips):
+    """Checks the block may fail on this record without being wrong."""
+    s = res.sync
+    bits = 0
+    metric = s.window_metric
+    best = metric.max()
+    m = 0 if s.modulation == stimulus.GMSK else 1
+    other = metric.copy()
+    other[m, s.tsc, :] = -1.0
+    runner = other.max()
+    if runner > 0.0 and best < DETECT_MARGIN * runner:
+        bits |= LOOSE_DETECT
+    # The sync document's rule is 64 W* <= ratio E_R, and the model's is W* <=
+    # ratio / 4 E_R. Where the two disagree, or either is close, the block may
+    # take either side.
+    doc_limit = cfg.glob.noburst_ratio / 64.0 * s.region_energy
+    model_limit = cfg.glob.noburst_ratio / 4.0 * s.region_energy
+    near = any(limit > 0.0 and limit / THRESHOLD_MARGIN < best < limit * THRESHOLD_MARGIN
+               for limit in (doc_limit, model_limit))
+    if near or (best <= doc_limit) != s.no_burst:
+        bits |= LOOSE_NOBURST
+    span = 2 * res.record.num_taps
+    row = metric[m, s.tsc]
+    far = np.abs(np.arange(len(row)) - s.start) >= span
+    if np.any(far) and best > 0.0:
+        ratio = float(row[far].max()) / float(best)
+        edge = cfg.glob.ambiguity_ratio / 256.0
+        if edge / THRESHOLD_MARGIN < ratio < edge * THRESHOLD_MARGIN:
+            bits |= LOOSE_AMBIGUOUS
+    if res.chan is not None and abs(res.chan.snr_db - cfg.glob.loop_quality / 4.0) < QUALITY_MARGIN_DB:
+        bits |= LOOSE_QUALITY
+    if 0 < window_clips <= CLIP_MARGIN:
+        bits |= LOOSE_CLIP
+    if power_code(res) < 2.0:
+        bits |= LOOSE_POWER
+    return bits
+
+
+def power_tolerance(res):
+    """0.5 dB, plus what the block's roundings (about 1/2 LSB^2 a sample over the
+    front end) add to a weak slot, in 1/64 dB."""
+    mean = max(power_code(res) / POWER_FRACTION, 1e-3)
+    return int(math.ceil((0.5 + 10.0 * math.log10(1.0 + 0.5 / mean)) * P.DB_FRAC))
+
+
+def power_code(res):
+    rec = res.record
+    power12 = rec.power / float(P.DB_FRAC) + rec.gain * P.GAIN_STEP_DB
+    return 10.0 ** ((power12 + FULL_SCALE_DB) / 10.0) * POWER_FRACTION
+
+
+def refined_timing(energy, peak, half_sample, cfg):
+    delta = 0.0
+    if 0 < peak < len(energy) - 1:
+        den = energy[peak - 1] - 2.0 * energy[peak] + energy[peak + 1]
+        if den < 0.0:
+            delta = min(max(0.5 * (energy[peak - 1] - energy[peak + 1]) / den, -0.5), 0.5)
+    value = peak + delta - cfg.lag_nominal - 0.5 * half_sample
+    return value, int(np.clip(np.round(value * P.TIME_FRAC), -(1 << 15), (1 << 15) - 1))
+
+
+def db_code(value_db):
+    return int(np.clip(np.round(value_db * P.DB_FRAC), -(1 << 15), (1 << 15) - 1))
+
+
+def measurements(res, truth):
+    """Fields that depend on the window start: timing, snr, cir, noise, evm,
+    training errors, frequency estimate and the model's bit errors (-1 without truth).
+
+    MON1 takes the noise of the selected T/2 phase (the selector's residual),
+    referred to the input like the power field, and C/I against the residual
+    covariance of the two phases, as the selector and the channel estimator define
+    them. The model's record has the mean of both phases on the 12-bit scale and
+    C/I equal to SNR.
+    """
+    rec = res.record
+    noise = db_code(10.0 * math.log10(max(res.comb.sigma2, 1e-30)) - FULL_SCALE_DB - rec.gain * P.GAIN_STEP_DB)
+    cross = abs(res.chan.covariance[0, 1])
+    cir = db_code(10.0 * math.log10(max(res.chan.signal, 1e-30) / max(cross, 1e-30)))
+    errors = -1
+    if truth is not None and not truth.plan.empty and len(rec.hard_bits) == len(truth.burst.bits):
+        errors = int(np.sum(np.asarray(rec.hard_bits) != np.asarray(truth.burst.bits)))
+    return [rec.timing, rec.snr, cir, noise, rec.evm, min(rec.training_errors, 255), rec.freq_error, errors]
+
+
+def timing_range(sres, start, half_sample, num_taps, cfg):
+    """Timings of every lag in the window that comes within PEAK_MARGIN of its strongest."""
+    m = 0 if sres.modulation == stimulus.GMSK else 1
+    energy = sres.lag_energy[m, sres.tsc]
+    span = 2 * num_taps
+    window = energy[start : start + span]
+    codes = []
+    for k, value in enumerate(window):
+        if value * PEAK_MARGIN >= window.max():
+            codes.append(refined_timing(energy, start + k, half_sample, cfg)[1])
+    return min(codes), max(codes)
+
+
+def alternative_sets(job, truth, tables, cfg):
+    """Measurement sets the block may give: the model's own, every other window start
+    within START_MARGIN of the best (the metric is flat across the starts that hold the
+    whole channel), and for each the other T/2 phase when the two phases' tap energies
+    are within SELECT_MARGIN. Each set is [timing low, timing high] and the fields of
+    measurements() after its timing."""
+    res = job.result
+    s = res.sync
+    m = 0 if s.modulation == stimulus.GMSK else 1
+    row = s.window_metric[m, s.tsc]
+    energy = s.lag_energy[m, s.tsc]
+    span = 2 * tables.num_taps
+    best = row[s.start]
+    r0 = sync.region_start(job.desc.nominal, tables, cfg)
+    syncs = [s]
+    for start in np.argsort(-row):
+        start = int(start)
+        if start == s.start or row[start] * START_MARGIN < best:
+            continue
+        peak = int(start + np.argmax(energy[start : start + span]))
+        value, code = refined_timing(energy, peak, job.desc.half_sample, cfg)
+        syncs.append(dataclasses.replace(s, start=start, peak_lag=peak, timing=value, timing_code=code,
+                                         mid_start=r0 + start + 2 * (tables.num_taps - 1 - P.REF_OFFSET)))
+
+    sets = []
+    seen = set()
+    saved_sync = sync.synchronize
+    saved_select = combiner.select
+    try:
+        for sres in syncs:
+            lo, hi = timing_range(sres, sres.start, job.desc.half_sample, tables.num_taps, cfg)
+            for flip in (False, True):
+                if sres is s and not flip:
+                    result = res
+                else:
+                    sync.synchronize = lambda window, tab, conf, sres=sres: sres
+                    combiner.select = _flipped_select if flip else saved_select
+                    result = receiver.process(job.samples, job.desc, tables, cfg)
+                    combiner.select = saved_select
+                if flip:
+                    taps = np.sum(np.abs(result.chan.h[:2]) ** 2, axis=1)
+                    if max(taps) > SELECT_MARGIN * min(taps):
+                        continue
+                fields = [lo, hi] + measurements(result, truth)[1:]
+                if tuple(fields) not in seen:
+                    seen.add(tuple(fields))
+                    sets.append(fields)
+                if len(sets) >= MAX_ALTERNATIVES:
+                    return sets
+    finally:
+        sync.synchronize = saved_sync
+        combiner.select = saved_select
+    return sets
+
+
+def _flipped_select(samples, sres, chan, tables, cfg):
+    """The selector with the weaker T/2 phase."""
+    energy = np.sum(np.abs(chan.h[:2]) ** 2, axis=1)
+    stream = 1 - int(np.argmax(energy))
+    z = combiner.derotate(samples, sres.modulation)
+    x = combiner.symbol_streams(z[:1], sres.mid_start, tables, combiner.burst_symbols(tables))
+    return combiner.CombResult(z=x[stream].copy(), c=chan.h[stream].copy(), sigma2=float(chan.noise[stream]),
+                               stream=stream)
+
+
+# RECORD LINES
+def bit_string(bits):
+    return "".join("1" if b else "0" for b in bits) if len(bits) else "-"
+
+
+def record_lines(job, required, truth, tables, cfg):
+    rec = job.result.record
+    desc = job.desc
+    res = job.result
+    flags = rec.flags & ~(1 << 2)
+    if desc.window_clips:
+        flags |= 1 << 2
+    sets = [[rec.timing, rec.timing, rec.snr, rec.cir, 0, rec.evm, 0, rec.freq_error, -1]]
+    if res.chan is not None:
+        sets = alternative_sets(job, truth, tables, cfg)
+    truth_fields = [0, 0, 0, 0]
+    truth_bits = "-"
+    if truth is not None and not truth.plan.empty:
+        delay = stimulus.strongest_delay(truth.emitters[0].paths, 1) if truth.emitters else 0.0
+        code = int(round(2.0 * (truth.plan.timing + delay) * P.TIME_FRAC))
+        truth_fields = [1, int(truth.burst.modulation != stimulus.GMSK), truth.burst.tsc, code]
+        truth_bits = bit_string(truth.burst.bits)
+    head = [
+        int(required), rec.carrier, rec.frame, rec.slot, desc.g, rec.length, rec.num_taps, rec.tsc,
+        int(rec.modulation != stimulus.GMSK), rec.ring, flags, rec.gain, desc.window_clips, rec.sequence,
+        rec.timestamp, rec.nco_freq & 0xFFFFFFFF, int(round(desc.grid_phase)), rec.timing, rec.power,
+        power_tolerance(res), len(rec.soft),
+        desc.close_sample, loose_bits(res, cfg, desc.window_clips),
+    ] + truth_fields + [len(sets)]
+    for fields in sets:
+        head += fields
+    soft = " ".join(str(int(v)) for v in rec.soft) if len(rec.soft) else "-"
+    hard = bit_string(rec.hard_bits) if len(rec.soft) else "-"
+    return ["R " + " ".join(str(int(v)) for v in head), soft, hard, truth_bits]
+
+
+def check_phase_rule(jobs, shift):
+    """The testbench rebuilds the grid phase from the reported timings, so the rule
+    it uses must give the model's own phase."""
+    updates = {}
+    worst = 0.0
+    for job in sorted(jobs, key=lambda j: (j.carrier, j.desc.g)):
+        rec = job.result.record
+        done = updates.setdefault(job.carrier, [])
+        phase = sum(v for g, v in done if g <= job.desc.g - 2)
+        worst = max(worst, abs(phase - job.desc.grid_phase))
+        if rec.loops_updated:
+            done.append((job.desc.g, int(rec.timing) >> shift))
+    return worst
+
+
+# CASE FILES
+def write_tables(path, tables):
+    with open(path, "w") as f:
+        for offset, value in tables.register_image():
+            f.write(f"{offset:04x} {value & 0xFFFFFFFF:08x}\n")
+
+
+def remap_tsc(lines, mapping):
+    fields = lines[0].split()
+    fields[FIELD_TSC] = str(mapping[int(fields[FIELD_TSC])])
+    if fields[FIELD_TRUTH] == "1":
+        fields[FIELD_TRUTH + 2] = str(mapping[int(fields[FIELD_TRUTH + 2])])
+    return [" ".join(fields)] + lines[1:]
+
+
+def quiet_point(opens, sample, reach=7400):
+    """Middle of the widest gap between window openings within a slot of the sample."""
+    best = None
+    for a, b in zip(opens, opens[1:]):
+        middle = (a + b) // 2
+        if abs(middle - sample) > reach:
+            continue
+        if best is None or b - a > best[0]:
+            best = (b - a, middle)
+    return sample if best is None else best[1]
+
+
+def generate(case, outdir):
+    os.makedirs(outdir, exist_ok=True)
+    rng = np.random.default_rng(case.seed)
+    tables = case.tables or [Tables()]
+    cfg = P.ReceiverConfig(antennas=1, combiner="select", glob=case.glob)
+    codes = channelizer.prototype_codes(channelizer.design_prototype())
+
+    for k, tab in enumerate(tables):
+        write_tables(os.path.join(outdir, f"tables{k}.txt"), tab)
+    hexio.write_words(os.path.join(outdir, "proto.hex"), [hexio.twos(v, P.PROTO_BITS) for v in codes], P.PROTO_BITS)
+    with open(os.path.join(outdir, "globals.txt"), "w") as f:
+        for offset, value in global_writes(case.glob):
+            f.write(f"{offset:04x} {value:08x}\n")
+    configs = [spec.config if spec else None for spec in case.carriers]
+    with open(os.path.join(outdir, "carriers.txt"), "w") as f:
+        for c, cc in enumerate(configs):
+            if cc is None:
+                continue
+            assert cc.frame_offset >= 128, "frame offsets below 128 meet the first frame after a reset"
+            fn = (cc.frame_number & 0x3FFFFF) | 1 << 31
+            f.write(f"{c} {set_ctrl(cc):08x} {cc.nco_freq & 0xFFFFFFFF:08x} {set_frame(cc):08x} {fn:08x}\n")
+
+    plan = [f"cadence {case.cadence[0]} {case.cadence[1]}",
+            f"preroll_cadence {case.preroll_cadence[0]} {case.preroll_cadence[1]}",
+            f"sink_ready_low {case.sink_ready_low}",
+            f"zero_errors {int(case.zero_errors)}",
+            f"drop_free {int(case.drop_free)}",
+            f"rates {int(case.rates)}",
+            f"tables {len(tables)}",
+            f"segments {len(case.segments)}"]
+    summary = []
+    plans = [spec.plan if spec else None for spec in case.carriers]
+    for k, seg in enumerate(case.segments):
+        fed = samples_for(seg.frames)
+        x, truths = stimulus.wideband_streams(plans, fed + TAIL_SAMPLES, rng, 1,
+                                              toplevel.frontend_latency(RESAMPLER_START),
+                                              noise_dbfs(case), tables=tables[0])
+        i_words, q_words, input_clips = stimulus.to_input_words(x)
+        res = run_model(i_words + 1j * q_words, configs, cfg, tables[0], codes)
+        with open(os.path.join(outdir, f"seg{k}_ant0.hex"), "w") as f:
+            for i, q in zip(i_words[0][:fed], q_words[0][:fed]):
+                f.write(f"{hexio.pack_iq(i, q, P.IN_IQ_BITS):08x}\n")
+
+        truth_of = {(t.carrier, t.frame, t.slot): t for t in truths}
+        margin = END_MARGIN if seg.end == "end" else CUT_MARGIN
+        switch = None
+        events = []
+        opens = sorted(job.desc.open_sample for job in res.jobs)
+        for pos, kind in seg.events:
+            sample = quiet_point(opens, samples_for(pos))
+            events.append(f"event {k} {sample} {kind}")
+            if kind == "bank":
+                switch = sample
+        lines = []
+        counts = dict(required=0, optional=0, no_burst=0, ambiguous=0, clipped=0, loose=0, model_errors=0, bits=0)
+        for job in res.jobs:
+            close = job.desc.close_sample
+            if close >= fed:
+                continue
+            required = close + margin <= fed
+            truth = truth_of.get((job.carrier, job.slot.frame, job.slot.slot))
+            rec_lines = record_lines(job, required, truth, tables[0], cfg)
+            if switch is not None and job.desc.open_sample > switch:
+                rec_lines = remap_tsc(rec_lines, case.tsc_map)
+            lines += rec_lines
+            rec = job.result.record
+            counts["required" if required else "optional"] += 1
+            counts["no_burst"] += int(rec.no_burst)
+            counts["ambiguous"] += int(rec.ambiguous)
+            counts["clipped"] += int(job.desc.window_clips > 0)
+            counts["loose"] += int(rec_lines[0].split()[FIELD_LOOSE] != "0")
+            if truth is not None and not truth.plan.empty and len(rec.soft) == len(truth.burst.bits):
+                counts["model_errors"] += int(np.sum(np.asarray(rec.hard_bits) != np.asarray(truth.burst.bits)))
+                counts["bits"] += len(rec.soft)
+        with open(os.path.join(outdir, f"seg{k}_expected.txt"), "w") as f:
+            f.write("\n".join(lines) + ("\n" if lines else ""))
+        plan.append(f"segment {k} {fed} {seg.end} {counts['required'] + counts['optional']}")
+        plan += events
+        summary.append(f"segment {k}: {fed} samples, end {seg.end}, {counts['required']} required and "
+                       f"{counts['optional']} optional records, {counts['no_burst']} no-burst, "
+                       f"{counts['ambiguous']} ambiguous, {counts['clipped']} clipped, {counts['loose']} marginal, "
+                       f"model {counts['model_errors']} bit errors in {counts['bits']}, "
+                       f"{input_clips} clipped input samples")
+        worst = check_phase_rule(res.jobs, case.glob.timing_gain_shift)
+        if worst > 4.0:
+            raise SystemExit(f"{case.name}: segment {k}: grid phase rule off by {worst:.1f}/256 sample")
+        _check_intent(case, k, res, counts)
+    with open(os.path.join(outdir, "plan.txt"), "w") as f:
+        f.write("\n".join(plan) + "\n")
+    print(f"{case.name}: " + "; ".join(summary))
+
+
+def _check_intent(case, k, res, counts):
+    """A case that no longer exercises what it is for fails at generation."""
+    for check in case.intent:
+        ok, text = check(k, res, counts)
+        if not ok:
+            raise SystemExit(f"{case.name}: segment {k}: {text}")
