@@ -559,7 +559,7 @@ Resets
 Where requests meet
 -------------------
 
-- **Commit at the frame boundary.** The commit is decided once, when the slot 0 window of the next frame opens (or, for a slot 0 that is masked or disabled, at the time it would open). A ``COMMIT`` written after that point waits for the next frame. The window of the last slot of the old frame keeps the old set, and the front-end settings switch at the guard strobe before the boundary.
+- **Commit at the frame boundary.** The commit is decided once, when the slot 0 window of the next frame opens (or, for a slot 0 that is masked, at the time it would open). A ``COMMIT`` written after that point waits for the next frame. A disabled carrier sends no samples to the scheduler, so its commit is taken between 2,048 and 4,096 cycles after its last sample. The window of the last slot of the old frame keeps the old set, and the front-end settings switch at the guard strobe before the boundary.
 - **Bank switch with jobs in flight.** Windows opened before the switch keep the old bank until their records are done. The old bank stays in use, and a write to it returns SLVERR, until the last of those records is done.
 - **Write and read of one field in the same cycle.** The read returns the value before the write.
 - **Hardware set and software clear of one status bit in the same cycle.** The bit stays set.

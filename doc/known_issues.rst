@@ -22,10 +22,14 @@ Failing tests
      - An equal-power interferer with the same midamble is flagged ambiguous in 94 % of cases, not every case, at the reset ambiguity ratio.
    * - ``sync_cochannel_a1``
      - The same case with one antenna is flagged in 44 % of cases.
+   * - ``top_directed_4state``
+     - In the four-state run from random start values, flops behind the reset synchronizer see no falling reset edge when the synchronized reset starts low, so about 19 bound checkers report a valid or ready high at the first clock edge. The prefilter's and the equalizer's checkers also report that ``free`` does not match the bank state after the release and after the soft reset's clear. Every record check of the run passes. The Verilator runs of the same case pass.
 
 Missed targets and weaknesses
 -----------------------------
 
+- **Detection at the top level.** ``make top-rates`` (35 carriers aligned, every slot over 4.3 frames, Eb/N0 3 dB) measures 96.19 % of bursts with the right modulation and timing within half a sample, against 96.28 % for the double-precision model and the 99.5 % target. All 280 slots a frame were sustained for four frames with no dropped burst. Three of its 1,155 records differ from the model on slot 7 (power by 0.5 to 0.6 dB, one low-quality flag), which points at a difference at the frame-boundary strobe that is not yet found.
+- **Raw bit errors at the top level.** On random traffic the block makes 1.30 times the model's bit errors (``top_random``) and 1.35 times on aligned carriers (``top_aligned``), against a test limit of 1.4. The BER target of 0.3 dB from the double-precision model has not been measured.
 - **Detection at Eb/N0 3 dB.** The 99.5 % target is met only with four antennas on a single path, a late burst and the ±8-symbol edges (``make sync-rates``). The blind TSC and modulation decision by a 14-lag window collects data correlation under wrong hypotheses. A shorter window measured better in the reference model and is the first thing to try.
 - **No-burst decision with one antenna.** At the reset ratio 37.5 % of empty windows are reported as bursts in MON1. Four antennas gave no false alarm in 200 empty windows.
 - **Frequency estimate bias.** The two half-midamble correlations read low because the LS fit absorbs part of the rotation: mean error 50 to 150 Hz at ±1 kHz and up to 1.2 kHz at ±5 kHz. It is good enough for the ±1 kHz pull-in and coarse above about 2 kHz.
@@ -33,7 +37,8 @@ Missed targets and weaknesses
 - **Equalizer cycles on lopsided layouts.** With the training sequence at one edge of the burst a lone half takes 27 cycles a step and the burst 3,503 cycles, above the 3,000 target. Normal-burst layouts take at most 2,167.
 - **Minimum phase of the shortened channel.** The 16-tap feedforward filter leaves a root of b outside the unit circle in 7 % of channels at 20 dB and 30 % at 30 dB, in double precision as in fixed point. Energy in the first two taps still rises from 0.39 to 0.75 or more.
 - **Channel estimator C/I in MON1.** The only pair of streams is the two T/2 phases of one antenna, whose noise is correlated, so C/I reads high without an interferer.
-- **Reference model.** Only the channelizer has an integer mode, so the other units are compared at the top level with tolerances. The model's soft-bit rounding (half to even, ±32) and EVM definition differ from the demapper's.
+- **Reference model.** Only the channelizer has an integer mode, so the other units are compared at the top level with tolerances. The model differs from the unit documents in several places, and the top-level glue follows the unit documents: the resampler's start position, the timing loop's rounding, limit and gating, the frequency loop's rounding, MON1 noise and C/I, the no-burst threshold (the model's rule is 16 times the sync unit's), the soft-bit rounding and the EVM definition. The model's ``stream`` command also sets the noise 33 dB too low. These are to be brought into line with the specification.
+- **Settings-changed flag after a soft reset.** The block reports 0 on the first record after a soft reset without a new commit, while the model reports 1. The specification does not decide it yet, and the top-level tests commit again after every soft reset.
 - **Thin timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 16 ps to spare (``make synth``). The latest path reads, adds and writes back one of the scheduler's 35 window power accumulators in one cycle. It has not been placed and routed.
 - **Reads past 35-entry tables.** Elaboration warns that several per-carrier arrays of 35 entries are indexed by a 6-bit carrier number. Carrier numbers of 35 and above are filtered at the inputs, so the reads never happen, but synthesis is free to return any value for them.
 - **Disabled carriers.** The channelizer sends no words for a disabled carrier, so the scheduler takes a pending commit for an idle carrier after 2,048 to 4,096 cycles without words. A window still open when its carrier is disabled completes across the gap when words return.
