@@ -48,8 +48,12 @@ Figures below were measured by the make target named with them. The full list of
 | same, 1 antenna, single path | 98.6 % (missed) | 99.5 % | `make sync-rates` |
 | same, multipath profiles | 70.7 to 98.6 % (missed) | 99.5 % | `make sync-rates` |
 | all 35 carriers aligned, every slot captured | 0 drops over 3 frames (scheduler alone) | no drop | `make test-scheduler_aligned` |
+| MON1 top level, 35 carriers aligned at Eb/N0 3 dB: timing and modulation right | 96.19 % (model 96.28 %, missed) | 99.5 % | `make top-rates` |
+| MON1 top level, 280 slots a frame sustained | 4 frames, no dropped burst | no drop | `make top-rates` |
+| MON1 raw bit errors against the double-precision model, random traffic | 1.30 times the model's count | within 0.3 dB | `make test-top_random` |
+| MON1 synthesis at the slow corner, 2,778 ps | met by 16 ps on the layout estimate, 640,789 cells, 172 macros | met | `make synth` |
 
-BER against the double-precision model, combiner SINR and layout have not been measured yet.
+BER in dB against the model, combiner SINR and layout have not been measured yet.
 
 ## Layout of the repository
 
