@@ -31,7 +31,7 @@ Every check starts from the Makefile at the repository root and writes only belo
      - synthesis of ``SYNTH_TOP`` from ``SYNTH_FLIST`` (MON1 by default) at the slow corner and 360 MHz
      - ``build/synth/``
 
-CI runs ``.ci/run``. It installs its Debian packages, checks that every tool it needs is present, runs ``make ci`` on all cores and ends with one line ``N passed, N failed``, the sum over all four stages. It fails if any stage fails. Each stage prints its own count first.
+CI runs ``.ci/run``. It installs its Debian packages, checks that every tool it needs is present, runs ``make ci`` on all cores and ends with one line ``N passed, N failed``, the sum over all four stages. It fails if any stage fails. Each stage prints its own count first. Tests named in ``dv/known_failures.txt`` are counted apart as known failures and do not fail the run, and every one of them is listed in the known issues.
 
 Designs under lint and elab
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
