@@ -322,4 +322,4 @@ The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words,
    * - ``scheduler_release_fault``
      - A job released twice, a job released by both ports in one cycle, a free region released and read: the checker counts exactly 3 release faults and 1 read fault.
 
-Run ``make test-scheduler_<name>``. Each test takes about one minute, most of it the build. We have not tested: carrier numbers above 34 on the stream (they are dropped at the input), ``WINDOW`` or ``GUARD`` changed while ``ENABLE`` is high, the shadow offset rewritten while ``COMMIT`` is pending, offsets from 5000 to 8191, frame moves of more than 2,500 quarter symbols, or the real word rate. Poppy and formal runs of the checkers have not been made.
+Run ``make test-scheduler_<name>``. Each test takes about one minute, most of it the build. We have not tested: carrier numbers above 34 on the stream (they are dropped at the input), ``WINDOW`` or ``GUARD`` changed while ``ENABLE`` is high, the shadow offset rewritten while ``COMMIT`` is pending, offsets from 5000 to 8191, frame moves of more than 2,500 quarter symbols, or the real word rate. Four-state simulation and formal runs of the checkers have not been made for this unit alone.
