@@ -53,4 +53,4 @@ Not yet built
 - **Combiner forgetting factor.** In the reference model the two-wave case at SNR 20 dB misses the 0.5 dB SINR target by 0.04 dB with the reset forgetting factor (about 0.99) and meets it with 1.0.
 - **BER targets.** Raw BER against the double-precision model and against AWGN theory with array gain has not been measured on the RTL.
 - **Coverage and layout.** Line and branch coverage and ``make pnr`` are not set up. The SymbiYosys proof of the region rules runs with ``make formal`` and is not yet part of CI, and its sample-index property did not finish in ten minutes.
-- **CI time.** ``.ci/run`` took about 14 minutes on eight cores, over the ten-minute aim. Most of it is the Verilator builds of the unit and top-level tests and of the mutant copies.
+- **CI time.** ``.ci/run`` took 11 to 14 minutes on eight cores, over the ten-minute aim. Most of it is the Verilator builds of the unit and top-level tests and of the mutant copies.
