@@ -17,8 +17,11 @@ record() {
 if ! (cd "$ROOT" && $VERILATOR $VL_TEST_FLAGS --top-module "$top" -Mdir "$dir/obj" -o "V$top" "${fargs[@]}") \
      > "$dir/build.log" 2>&1; then
   record FAIL build "build, see $dir/build.log"
+  rm -rf "$dir/obj"
   exit 1
 fi
+# Keep only the executable: the object files of a hundred builds fill the disk.
+find "$dir/obj" -mindepth 1 ! -name "V$top" -exec rm -rf {} +
 (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "./obj/V$top" $VL_RUN_FLAGS +casedir="$dir" $runargs) > "$dir/run.log" 2>&1
 status=$?
 if [ $status -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -q '%Error' "$dir/run.log"; then
