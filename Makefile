@@ -95,8 +95,8 @@ endef
 # Team tool steps (elab, synth, the second simulator) come first, so that the
 # unit and top-level makefiles can use their functions.
 -include tools/tools.mk
-include $(sort $(wildcard dv/unit/*/unit.mk))
--include $(wildcard dv/top/top.mk)
+include $(sort $(wildcard dv/unit/*/*.mk))
+-include $(wildcard dv/top/top.mk dv/top/mon4.mk)
 -include $(wildcard dv/formal/formal.mk)
 
 CHECK_ENTRIES = $(LINT_UNITS) \
