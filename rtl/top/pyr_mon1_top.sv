@@ -46,6 +46,26 @@ module pyr_mon1_top
       .rst_n      (core_rst_n)
   );
 
+  // The core's DMA port is idle in this build.
+  logic [3:0] dma_awid;
+  logic [63:0] dma_awaddr;
+  logic [7:0] dma_awlen;
+  logic [2:0] dma_awsize;
+  logic [1:0] dma_awburst;
+  logic [3:0] dma_awcache;
+  logic [2:0] dma_awprot;
+  logic dma_awvalid;
+  logic [127:0] dma_wdata;
+  logic [15:0] dma_wstrb;
+  logic dma_wlast;
+  logic dma_wvalid;
+  logic dma_bready;
+  logic unused_dma;
+
+  assign unused_dma = ^{dma_awid, dma_awaddr, dma_awlen, dma_awsize, dma_awburst, dma_awcache,
+                        dma_awprot, dma_awvalid, dma_wdata, dma_wstrb, dma_wlast, dma_wvalid,
+                        dma_bready};
+
   // CORE
   in_iq_t [0:0] ant_data;
 
@@ -85,7 +105,25 @@ module pyr_mon1_top
       .m_axis_rec_tready(m_axis_rec_tready),
       .m_axis_rec_tdata (m_axis_rec_tdata),
       .m_axis_rec_tkeep (m_axis_rec_tkeep),
-      .m_axis_rec_tlast (m_axis_rec_tlast)
+      .m_axis_rec_tlast (m_axis_rec_tlast),
+      .m_axi_awid       (dma_awid),
+      .m_axi_awaddr     (dma_awaddr),
+      .m_axi_awlen      (dma_awlen),
+      .m_axi_awsize     (dma_awsize),
+      .m_axi_awburst    (dma_awburst),
+      .m_axi_awcache    (dma_awcache),
+      .m_axi_awprot     (dma_awprot),
+      .m_axi_awvalid    (dma_awvalid),
+      .m_axi_awready    (1'b0),
+      .m_axi_wdata      (dma_wdata),
+      .m_axi_wstrb      (dma_wstrb),
+      .m_axi_wlast      (dma_wlast),
+      .m_axi_wvalid     (dma_wvalid),
+      .m_axi_wready     (1'b0),
+      .m_axi_bid        ('0),
+      .m_axi_bresp      ('0),
+      .m_axi_bvalid     (1'b0),
+      .m_axi_bready     (dma_bready)
   );
 
 endmodule

@@ -33,18 +33,35 @@ module pyr_rx_core
     input  logic                s_axil_rready,
     output logic   [      31:0] s_axil_rdata,
     output logic   [       1:0] s_axil_rresp,
-    // RECORD STREAM
+    // RECORD STREAM (MON1)
     output logic                m_axis_rec_tvalid,
     input  logic                m_axis_rec_tready,
     output logic   [      63:0] m_axis_rec_tdata,
     output logic   [       7:0] m_axis_rec_tkeep,
-    output logic                m_axis_rec_tlast
+    output logic                m_axis_rec_tlast,
+    // RECORD DMA (MON4)
+    output logic   [       3:0] m_axi_awid,
+    output logic   [      63:0] m_axi_awaddr,
+    output logic   [       7:0] m_axi_awlen,
+    output logic   [       2:0] m_axi_awsize,
+    output logic   [       1:0] m_axi_awburst,
+    output logic   [       3:0] m_axi_awcache,
+    output logic   [       2:0] m_axi_awprot,
+    output logic                m_axi_awvalid,
+    input  logic                m_axi_awready,
+    output logic   [     127:0] m_axi_wdata,
+    output logic   [      15:0] m_axi_wstrb,
+    output logic                m_axi_wlast,
+    output logic                m_axi_wvalid,
+    input  logic                m_axi_wready,
+    input  logic   [       3:0] m_axi_bid,
+    input  logic   [       1:0] m_axi_bresp,
+    input  logic                m_axi_bvalid,
+    output logic                m_axi_bready
 );
 
-  // The combiner and the DMA master are not part of this core yet, so only the MON1
-  // configuration elaborates.
-  if (HasCombiner || HasDma || (NumAnt != 1)) begin : g_unsupported
-    $fatal(1, "pyr_rx_core: only NumAnt = 1 without combiner and DMA is built");
+  if ((NumAnt != 1) && (NumAnt != 4)) begin : g_bad_antennas
+    $fatal(1, "pyr_rx_core: NumAnt must be 1 or 4");
   end
 
   // REGISTERS
@@ -183,6 +200,13 @@ module pyr_rx_core
   logic                                                 demap_regs_bank_release_bank;
   logic                                                 out_regs_idle;
 
+  logic             [   NumRings-1:0][            16:0] dma_regs_ring_head;
+  logic             [   NumRings-1:0]                   dma_regs_ring_stopped;
+  logic             [   NumRings-1:0]                   dma_regs_ring_full_now;
+  logic             [   NumRings-1:0][            31:0] dma_regs_ring_drops;
+  logic                                                 dma_regs_ring_full;
+  logic                                                 dma_regs_error;
+
   // REGISTER BLOCK
   logic             [   NumRings-1:0][            63:0] regs_dma_ring_base;
   logic             [   NumRings-1:0][             4:0] regs_dma_ring_log2;
@@ -246,26 +270,21 @@ module pyr_rx_core
       .nco_regs_late               (nco_regs_late),
       .resamp_regs_late            (resamp_regs_late),
       .demap_regs_record           (demap_regs_record),
-      .dma_regs_ring_full          (1'b0),
-      .dma_regs_error              (1'b0),
+      .dma_regs_ring_full          (dma_regs_ring_full),
+      .dma_regs_error              (dma_regs_error),
       .regs_dma_ring_base          (regs_dma_ring_base),
       .regs_dma_ring_log2          (regs_dma_ring_log2),
       .regs_dma_ring_enable        (regs_dma_ring_enable),
       .regs_dma_ring_tail          (regs_dma_ring_tail),
       .regs_dma_ring_clear_error   (regs_dma_ring_clear_error),
-      .dma_regs_ring_head          ('0),
-      .dma_regs_ring_stopped       ('0),
-      .dma_regs_ring_full_now      ('0),
-      .dma_regs_ring_drops         ('0),
+      .dma_regs_ring_head          (dma_regs_ring_head),
+      .dma_regs_ring_stopped       (dma_regs_ring_stopped),
+      .dma_regs_ring_full_now      (dma_regs_ring_full_now),
+      .dma_regs_ring_drops         (dma_regs_ring_drops),
       .regs_dp_drain               (regs_dp_drain),
       .regs_dp_clear               (regs_dp_clear),
       .out_regs_idle               (out_regs_idle)
   );
-
-  // The ring registers have no DMA master to serve in this build.
-  logic unused_rings;
-  assign unused_rings = ^{regs_dma_ring_base, regs_dma_ring_log2, regs_dma_ring_enable,
-                          regs_dma_ring_tail, regs_dma_ring_clear_error};
 
   // CHANNELIZER
   pyr_channelizer #(
@@ -474,34 +493,67 @@ module pyr_rx_core
       .load_buf_job_chan        (load_buf_job_chan)
   );
 
-  // SELECTOR
-  pyr_selector #(
-      .NumAnt(NumAnt)
-  ) u_selector (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .regs_dp_clear     (regs_dp_clear),
-      .regs_sel_cfg      (regs_cfg),
-      .buf_load_free     (buf_load_free),
-      .load_buf_wr_en    (load_buf_wr_en),
-      .load_buf_wr_addr  (load_buf_wr_addr),
-      .load_buf_wr_data  (load_buf_wr_data),
-      .load_buf_job_valid(load_buf_job_valid),
-      .buf_load_job_ready(buf_load_job_ready),
-      .load_buf_job_desc (load_buf_job_desc),
-      .load_buf_job_sync (load_buf_job_sync),
-      .load_buf_job_chan (load_buf_job_chan),
-      .sel_pre_free      (sel_pre_free),
-      .sel_pre_wr_en     (sel_pre_wr_en),
-      .sel_pre_wr_addr   (sel_pre_wr_addr),
-      .sel_pre_wr_data   (sel_pre_wr_data),
-      .sel_pre_job_valid (sel_pre_job_valid),
-      .sel_pre_job_ready (sel_pre_job_ready),
-      .sel_pre_job_desc  (sel_pre_job_desc),
-      .sel_pre_job_sync  (sel_pre_job_sync),
-      .sel_pre_job_meas  (sel_pre_job_meas),
-      .sel_pre_job_comb  (sel_pre_job_comb)
-  );
+  // COMBINER OR SELECTOR
+  // The sel_pre_* nets carry the combiner's output in MON4.
+  if (HasCombiner) begin : g_combiner
+    pyr_combiner #(
+        .NumAnt(NumAnt)
+    ) u_combiner (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .regs_dp_clear      (regs_dp_clear),
+        .regs_comb_cfg      (regs_cfg),
+        .regs_comb_layout   (regs_layout),
+        .regs_comb_midambles(regs_midambles),
+        .buf_load_free      (buf_load_free),
+        .load_buf_wr_en     (load_buf_wr_en),
+        .load_buf_wr_addr   (load_buf_wr_addr),
+        .load_buf_wr_data   (load_buf_wr_data),
+        .load_buf_job_valid (load_buf_job_valid),
+        .buf_load_job_ready (buf_load_job_ready),
+        .load_buf_job_desc  (load_buf_job_desc),
+        .load_buf_job_sync  (load_buf_job_sync),
+        .load_buf_job_chan  (load_buf_job_chan),
+        .comb_pre_free      (sel_pre_free),
+        .comb_pre_wr_en     (sel_pre_wr_en),
+        .comb_pre_wr_addr   (sel_pre_wr_addr),
+        .comb_pre_wr_data   (sel_pre_wr_data),
+        .comb_pre_job_valid (sel_pre_job_valid),
+        .comb_pre_job_ready (sel_pre_job_ready),
+        .comb_pre_job_desc  (sel_pre_job_desc),
+        .comb_pre_job_sync  (sel_pre_job_sync),
+        .comb_pre_job_meas  (sel_pre_job_meas),
+        .comb_pre_job_comb  (sel_pre_job_comb)
+    );
+  end else begin : g_selector
+    pyr_selector #(
+        .NumAnt(NumAnt)
+    ) u_selector (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .regs_dp_clear     (regs_dp_clear),
+        .regs_sel_cfg      (regs_cfg),
+        .buf_load_free     (buf_load_free),
+        .load_buf_wr_en    (load_buf_wr_en),
+        .load_buf_wr_addr  (load_buf_wr_addr),
+        .load_buf_wr_data  (load_buf_wr_data),
+        .load_buf_job_valid(load_buf_job_valid),
+        .buf_load_job_ready(buf_load_job_ready),
+        .load_buf_job_desc (load_buf_job_desc),
+        .load_buf_job_sync (load_buf_job_sync),
+        .load_buf_job_chan (load_buf_job_chan),
+        .sel_pre_free      (sel_pre_free),
+        .sel_pre_wr_en     (sel_pre_wr_en),
+        .sel_pre_wr_addr   (sel_pre_wr_addr),
+        .sel_pre_wr_data   (sel_pre_wr_data),
+        .sel_pre_job_valid (sel_pre_job_valid),
+        .sel_pre_job_ready (sel_pre_job_ready),
+        .sel_pre_job_desc  (sel_pre_job_desc),
+        .sel_pre_job_sync  (sel_pre_job_sync),
+        .sel_pre_job_meas  (sel_pre_job_meas),
+        .sel_pre_job_comb  (sel_pre_job_comb)
+    );
+  end
 
   // PREFILTER
   pyr_prefilter u_prefilter (
@@ -587,21 +639,98 @@ module pyr_rx_core
       .demap_regs_bank_release_bank(demap_regs_bank_release_bank)
   );
 
-  // RECORD STREAM
-  pyr_stream_out u_stream_out (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .regs_dp_drain      (regs_dp_drain),
-      .regs_dp_clear      (regs_dp_clear),
-      .out_regs_idle      (out_regs_idle),
-      .demap_out_rec_valid(demap_out_rec_valid),
-      .demap_out_rec_ready(demap_out_rec_ready),
-      .demap_out_rec_word (demap_out_rec_word),
-      .m_axis_rec_tvalid  (m_axis_rec_tvalid),
-      .m_axis_rec_tready  (m_axis_rec_tready),
-      .m_axis_rec_tdata   (m_axis_rec_tdata),
-      .m_axis_rec_tkeep   (m_axis_rec_tkeep),
-      .m_axis_rec_tlast   (m_axis_rec_tlast)
-  );
+  // RECORD OUTPUT
+  if (HasDma) begin : g_dma
+    pyr_dma u_dma (
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .regs_dp_drain            (regs_dp_drain),
+        .regs_dp_clear            (regs_dp_clear),
+        .dma_regs_idle            (out_regs_idle),
+        .demap_dma_rec_valid      (demap_out_rec_valid),
+        .dma_demap_rec_ready      (demap_out_rec_ready),
+        .demap_dma_rec_word       (demap_out_rec_word),
+        .regs_dma_ring_base       (regs_dma_ring_base),
+        .regs_dma_ring_log2       (regs_dma_ring_log2),
+        .regs_dma_ring_enable     (regs_dma_ring_enable),
+        .regs_dma_ring_tail       (regs_dma_ring_tail),
+        .regs_dma_ring_clear_error(regs_dma_ring_clear_error),
+        .dma_regs_ring_head       (dma_regs_ring_head),
+        .dma_regs_ring_stopped    (dma_regs_ring_stopped),
+        .dma_regs_ring_full_now   (dma_regs_ring_full_now),
+        .dma_regs_ring_drops      (dma_regs_ring_drops),
+        .dma_regs_ring_full       (dma_regs_ring_full),
+        .dma_regs_error           (dma_regs_error),
+        .m_axi_awid               (m_axi_awid),
+        .m_axi_awaddr             (m_axi_awaddr),
+        .m_axi_awlen              (m_axi_awlen),
+        .m_axi_awsize             (m_axi_awsize),
+        .m_axi_awburst            (m_axi_awburst),
+        .m_axi_awcache            (m_axi_awcache),
+        .m_axi_awprot             (m_axi_awprot),
+        .m_axi_awvalid            (m_axi_awvalid),
+        .m_axi_awready            (m_axi_awready),
+        .m_axi_wdata              (m_axi_wdata),
+        .m_axi_wstrb              (m_axi_wstrb),
+        .m_axi_wlast              (m_axi_wlast),
+        .m_axi_wvalid             (m_axi_wvalid),
+        .m_axi_wready             (m_axi_wready),
+        .m_axi_bid                (m_axi_bid),
+        .m_axi_bresp              (m_axi_bresp),
+        .m_axi_bvalid             (m_axi_bvalid),
+        .m_axi_bready             (m_axi_bready)
+    );
+
+    assign m_axis_rec_tvalid = 1'b0;
+    assign m_axis_rec_tdata  = '0;
+    assign m_axis_rec_tkeep  = '0;
+    assign m_axis_rec_tlast  = 1'b0;
+
+    logic unused_stream;
+    assign unused_stream = m_axis_rec_tready;
+  end else begin : g_stream
+    pyr_stream_out u_stream_out (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .regs_dp_drain      (regs_dp_drain),
+        .regs_dp_clear      (regs_dp_clear),
+        .out_regs_idle      (out_regs_idle),
+        .demap_out_rec_valid(demap_out_rec_valid),
+        .demap_out_rec_ready(demap_out_rec_ready),
+        .demap_out_rec_word (demap_out_rec_word),
+        .m_axis_rec_tvalid  (m_axis_rec_tvalid),
+        .m_axis_rec_tready  (m_axis_rec_tready),
+        .m_axis_rec_tdata   (m_axis_rec_tdata),
+        .m_axis_rec_tkeep   (m_axis_rec_tkeep),
+        .m_axis_rec_tlast   (m_axis_rec_tlast)
+    );
+
+    assign m_axi_awid             = '0;
+    assign m_axi_awaddr           = '0;
+    assign m_axi_awlen            = '0;
+    assign m_axi_awsize           = '0;
+    assign m_axi_awburst          = '0;
+    assign m_axi_awcache          = '0;
+    assign m_axi_awprot           = '0;
+    assign m_axi_awvalid          = 1'b0;
+    assign m_axi_wdata            = '0;
+    assign m_axi_wstrb            = '0;
+    assign m_axi_wlast            = 1'b0;
+    assign m_axi_wvalid           = 1'b0;
+    assign m_axi_bready           = 1'b0;
+
+    // The ring registers have no DMA master to serve in this build.
+    assign dma_regs_ring_head     = '0;
+    assign dma_regs_ring_stopped  = '0;
+    assign dma_regs_ring_full_now = '0;
+    assign dma_regs_ring_drops    = '0;
+    assign dma_regs_ring_full     = 1'b0;
+    assign dma_regs_error         = 1'b0;
+
+    logic unused_dma;
+    assign unused_dma = ^{m_axi_awready, m_axi_wready, m_axi_bid, m_axi_bresp, m_axi_bvalid,
+                          regs_dma_ring_base, regs_dma_ring_log2, regs_dma_ring_enable,
+                          regs_dma_ring_tail, regs_dma_ring_clear_error};
+  end
 
 endmodule
