@@ -14,15 +14,32 @@ record() {
   echo "$2" > "$dir/outcome"
   printf '%-28s %s\n' "$name" "$1${3:+ ($3)}"
 }
-if ! (cd "$ROOT" && $VERILATOR $VL_TEST_FLAGS --top-module "$top" -Mdir "$dir/obj" -o "V$top" "${fargs[@]}") \
-     > "$dir/build.log" 2>&1; then
+# Tests with the same testbench, file lists and sources share one executable.
+# The key covers every source file, so an edit anywhere rebuilds.
+key=$( { printf '%s\n' "$top" "$flists" "$VERILATOR" "$VL_TEST_FLAGS"
+         (cd "$ROOT" && find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.v' \
+            -o -name '*.f' -o -name '*.vlt' \) | sort | xargs cat); } | md5sum | cut -c1-16)
+exe_dir=$BUILD/exe/$top-$key
+mkdir -p "$exe_dir"
+(
+  flock 9
+  [ -x "$exe_dir/V$top" ] && exit 0
+  rm -rf "$exe_dir/obj"
+  (cd "$ROOT" && $VERILATOR $VL_TEST_FLAGS --top-module "$top" -Mdir "$exe_dir/obj" -o "V$top" "${fargs[@]}") \
+    > "$exe_dir/build.log" 2>&1
+  status=$?
+  [ $status -eq 0 ] && mv "$exe_dir/obj/V$top" "$exe_dir/V$top"
+  # Keep only the executable: the object files of a hundred builds fill the disk.
+  rm -rf "$exe_dir/obj"
+  exit $status
+) 9> "$exe_dir/lock"
+build_status=$?
+cp "$exe_dir/build.log" "$dir/build.log" 2> /dev/null
+if [ $build_status -ne 0 ] || [ ! -x "$exe_dir/V$top" ]; then
   record FAIL build "build, see $dir/build.log"
-  rm -rf "$dir/obj"
   exit 1
 fi
-# Keep only the executable: the object files of a hundred builds fill the disk.
-find "$dir/obj" -mindepth 1 ! -name "V$top" -exec rm -rf {} +
-(cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "./obj/V$top" $VL_RUN_FLAGS +casedir="$dir" $runargs) > "$dir/run.log" 2>&1
+(cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "$exe_dir/V$top" $VL_RUN_FLAGS +casedir="$dir" $runargs) > "$dir/run.log" 2>&1
 status=$?
 if [ $status -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -q '%Error' "$dir/run.log"; then
   record PASS pass "$(grep -m1 '^TEST PASSED' "$dir/run.log" | cut -c13-)"
