@@ -22,8 +22,6 @@ Failing tests
      - An equal-power interferer with the same midamble is flagged ambiguous in 94 % of cases, not every case, at the reset ambiguity ratio.
    * - ``sync_cochannel_a1``
      - The same case with one antenna is flagged in 44 % of cases.
-   * - ``top_directed_4state``
-     - In the four-state run from random start values, flops behind the reset synchronizer see no falling reset edge when the synchronized reset starts low, so about 19 bound checkers report a valid or ready high at the first clock edge. The prefilter's and the equalizer's checkers also report that ``free`` does not match the bank state after the release and after the soft reset's clear. Every record check of the run passes. The Verilator runs of the same case pass.
 
 Missed targets and weaknesses
 -----------------------------

@@ -78,7 +78,9 @@ module pyr_fifo_chk #(
   else $error("pyr_fifo: valid while empty");
 
   a_ready_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (32'(count) < DEPTH))
+  // The reset is sampled here as well, because the edge that ends it sees the disable
+  // off while the sampled ready is still low.
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (rst_n && (32'(count) < DEPTH)))
   else $error("pyr_fifo: ready does not match the fill count");
 
   if (UseFlops) begin : g_flop_valid

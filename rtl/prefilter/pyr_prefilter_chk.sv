@@ -130,7 +130,10 @@ module pyr_prefilter_chk
   else $error("pyr_prefilter: released a bank that was not full");
 
   a_free_matches_bank :
-  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) sel_pre_free == !full_q[wr_bank_q])
+  // The reset and the clear are sampled here as well: at the edge that ends them the
+  // disable is already off while the sampled free still shows them.
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   sel_pre_free == (rst_n && !regs_dp_clear && !full_q[wr_bank_q]))
   else $error("pyr_prefilter: free does not match the bank state");
 
   // OUTPUT RULES
