@@ -215,9 +215,9 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
      - 145 to 195 s
      - 42 records, 2 ambiguous in the model, block 2,271 bit errors and model 1,809 (the same-TSC slots and the ±1 kHz carriers before pull-in)
    * - ``top_directed_4state``
-     - fail
+     - pass
      - about 4 min
-     - every record check passes, but bound checkers of the design fire at the first clock edge of ``rst_n``, right after its release, and at the soft reset (see below)
+     - 14 records, 2,577 checks
 
 The simulation times are with seven tests running at once on eight cores. The build takes 3 to 4 minutes with two jobs.
 
@@ -226,7 +226,7 @@ The simulation times are with seven tests running at once on eight cores. The bu
 Known problems
 --------------
 
-- In the four-state run with the design started from random two-state values, about twenty bound checkers report a valid or ready high in reset at the first clock edge, and the AXI4-Lite master reports a response valid in reset there too. A flop behind the reset synchronizer whose synchronized reset starts low sees no falling edge, so it is cleared only by that first edge. ``pyr_prefilter_chk`` and ``pyr_equalizer_chk`` also report "free does not match the bank state" in the first cycles after the release of ``rst_n`` and at the soft reset.
+- A flop with an asynchronous reset is cleared in simulation only by a falling reset edge. The synchronized reset can start low from a random two-state value and give none, so the testbench holds ``core_rst_n`` high until ``rst_n`` falls at 1 ns. Without it about twenty bound checkers fire at the first clock edge in the four-state run.
 - The model differs from the unit documents where noted above: the resampler's output position, both loops, the MON1 noise and C/I fields, the no-burst threshold and the cycle at which the NCO word is latched. The glue follows the documents. The model's ``stream`` command also sets the noise 33 dB too low (it subtracts the bandwidth ratio where it should add it), which is why the glue computes the noise level itself.
 
 Simulation speed
