@@ -182,4 +182,5 @@ Each unit has its own note in ``doc/units``, included here in the order of the d
 .. include:: units/equalizer.rst
 .. include:: units/demapper.rst
 .. include:: units/stream_out.rst
+.. include:: units/dma.rst
 .. include:: units/common.rst

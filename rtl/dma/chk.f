@@ -1,0 +1,1 @@
+rtl/dma/pyr_dma_chk.sv
