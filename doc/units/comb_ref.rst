@@ -1,0 +1,210 @@
+Combiner reference channel
+==========================
+
+The reference channel is the channel the MON4 combiner trains its weights to. We whiten the eight stream channels with the channel estimator's residual covariance, run two power iterations toward their dominant direction, turn the result so that its largest tap is real and positive, and scale it to the energy of the strongest raw stream. A raw antenna channel would carry the interferer's projection onto the training columns, which costs nearly 3 dB of SINR on the two-wave case.
+
+The unit is ``pyr_comb_ref`` in ``rtl/combiner``. It takes one job at a time from the combiner stage and holds the result until the stage takes it. It contains:
+
+- ``pyr_comb_ref_pkg``, the formats, op codes and the shift-and-round function,
+- ``pyr_comb_ref_seq``, the program and the issue of lane terms,
+- ``pyr_comb_ref_lane``, four lanes, each a ``pyr_cmult`` (18 x 16 bits) with an accumulator,
+- ``pyr_comb_ref`` itself, with the work store, the operand and result paths, the selections and one ``pyr_rsqrt`` (36-bit input).
+
+Every square root and reciprocal goes through ``pyr_rsqrt``. There is no divider.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - clock, asynchronous reset (active low)
+   * - ``clear``
+     - in
+     - 1
+     - synchronous clear of all control state (the soft reset)
+   * - ``in_valid`` / ``in_ready``
+     - in / out
+     - 1
+     - job transfer, ``in_ready`` is low while a job is in flight or its result waits
+   * - ``in_chan``
+     - in
+     - ``chan_result_t``
+     - taps ``h`` and ``covariance`` are used, the rest is ignored
+   * - ``in_num_taps``
+     - in
+     - ``TapsW``
+     - L, where 0 counts as 7; taps L and above are taken as zero
+   * - ``out_valid`` / ``out_ready``
+     - out / in
+     - 1
+     - result transfer, the result is held while ``out_ready`` is low
+   * - ``out_h_ref``
+     - out
+     - ``taps_t``
+     - reference channel, format and scale of ``chan_result_t.h``, taps L and above zero
+   * - ``out_stream``
+     - out
+     - 3
+     - strongest whitened stream, for ``comb_result_t.stream``
+
+Algorithm
+---------
+
+The unit computes what the reference model's ``reference_channel(h, cov, "power")`` computes, with h the 8 x L taps and cov the Hermitian matrix built from the upper triangle (the lower triangle is the conjugate, the diagonal is its real part and negative diagonal entries count as 0).
+
+1. E\ :sub:`s` = Σ\ :sub:`k` \|h\ :sub:`s,k`\ \|\ :sup:`2` for every stream, and E\ :sub:`raw` = max E\ :sub:`s`.
+2. A = cov + (tr(cov) / 32) I, which is the model's loading of a quarter of the mean diagonal.
+3. The lower Cholesky factor C of A, and hw = C\ :sup:`−1` h by forward substitution. Both come from one left-looking factorization of the 15 x 8 matrix that stacks A and h\ :sup:`H`, so the tap rows end up holding conj(hw).
+4. The start stream w\ :sub:`s` is the first s with the largest Σ\ :sub:`k` \|hw\ :sub:`s,k`\ \|\ :sup:`2`. It is ``out_stream``.
+5. Two power iterations from ref = hw\ :sub:`w`: v = hw · ref\ :sup:`H`, ref ← conj(v)\ :sup:`T` · hw. Between the steps each vector is only brought to a block exponent, since the end result is normalized anyway.
+6. k\ :sub:`max` is the first tap with the largest \|ref\ :sub:`k`\ \|, and the output is ref · conj(ref\ :sub:`kmax`) / \|ref\ :sub:`kmax`\ \| · sqrt(E\ :sub:`raw`) / \|ref\|.
+
+The whitening needs only relative scale, so A and h each get their own block exponent first. Neither changes the result.
+
+Number formats
+--------------
+
+Every quantity is an integer. Complex values are rounded and saturated part by part. ``round(x, s)`` is floor((x + 2\ :sup:`s−1`) / 2\ :sup:`s`) for s > 0 and x · 2\ :sup:`−s` otherwise, and ``sat(x, w)`` limits x to ±(2\ :sup:`w−1` − 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - quantity
+     - format
+     - definition
+   * - work entries
+     - 18 bits, 16 fraction bits
+     - the factor C, the scaled-but-unpivoted column s, conj(hw), the final vectors
+   * - broadcast operand b
+     - 16 bits
+     - sat(round(x, 2), 16) of a work entry (14 fraction bits), a block-scaled vector or a mantissa
+   * - T
+     - 18 bits
+     - Σ\ :sub:`i` cov\ :sub:`ii`, lt its leading-one position
+   * - Ã\ :sub:`ij`
+     - work
+     - sat(round(cov\ :sub:`ij`, lt − 15), 18), so tr(Ã) lies in [2\ :sup:`17`, 2\ :sup:`18`) of 2\ :sup:`18`
+   * - load
+     - work
+     - round(T, lt − 10), in [1/64, 1/32), added to every diagonal; 1/2 with zero diagonal and zero Ã
+   * - h̃
+     - work
+     - sat(round(conj(h), lh − 11), 18) with lh the leading one of the OR of all tap parts (ones' complement of negatives), so the largest part lies in [2\ :sup:`11`, 2\ :sup:`12`] and \|hw\| stays below 2
+   * - products
+     - 35 bits
+     - a (18 bits) times conj(b) (16 bits), exact
+   * - accumulator
+     - 40 bits
+     - exact sum of up to eight products and the start value
+   * - pivot d\ :sub:`j`
+     - work
+     - round(acc, 14), raised to 2\ :sup:`9` (1/128) if below; rsqrt gives r = m · 2\ :sup:`8−e` with m the mantissa rounded to Q0.15
+   * - C\ :sub:`ij`, conj(hw)
+     - work
+     - sat(round(s\ :sub:`ij` · m, 7 + e), 18)
+   * - E\ :sub:`s`
+     - 36 bits
+     - Σ (4h) · h in raw units, exact; whitened energies likewise from the work entries
+   * - v, ref during the iterations
+     - 40 bits
+     - exact sums; used as b after sat(round(x, lead − 14), 16), lead the leading one of the vector
+   * - Y
+     - work
+     - final ref, sat(round(x, lead − 15), 18), so its largest part lies in [1/2, 1)
+
+The last steps use the tap energies P\ :sub:`k` of Y and N = Σ P\ :sub:`k`. With E\ :sub:`raw` = eM · 2\ :sup:`el − 14` (eM 15 bits) and the rsqrt mantissas mE, mN, mP and exponents eE, eN, eP of E\ :sub:`raw`, N and P\ :sub:`kmax`, we form Q = round(eM · mE, 13), YQ = round(Y\ :sub:`kmax` · b(Q), 15), T\ :sub:`k` = round(Y\ :sub:`k` · conj(b(YQ)), 15), then round(T · mN, 15) and the output round(· mP, eN + eP + eE − el), saturated to 16 bits and conjugated.
+
+A pivot below the floor can only come from an indefinite covariance (an entry saturated in the estimator), because the loading keeps every pivot of a definite one at or above 1/64. The floor then keeps the unit running and the result is not defined by the model.
+
+Sequence and cycle count
+------------------------
+
+The sequencer steps through a fixed program of ops. A lane op issues one term per cycle to all four lanes, one row per lane, with a common b operand. Its rows go in batches of four, and every term of a batch is issued before the next batch. A term's result is in the work store six cycles after its issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - op
+     - rows x terms
+     - work
+   * - RAWE
+     - 8 x L
+     - raw energies, before the first column overwrites the raw taps of stream 0
+   * - CHOL j
+     - (8 − j + L) x (j + 1)
+     - init term (A\ :sub:`ij` or conj(h), normalized), then − Σ\ :sub:`m<j` X\ :sub:`im` conj(C\ :sub:`jm`); row j is the pivot and goes to the rsqrt
+   * - SCALE j
+     - (7 − j + L) x 1
+     - column j times the pivot's rsqrt
+   * - WE, SELW
+     - 8 x L
+     - whitened energies and the start stream
+   * - P1, P2
+     - 8 x L, L x 8
+     - the two halves of a power iteration, each followed by a block exponent step
+   * - COPY, NORM, SELY
+     - L x 1
+     - Y into the work store, its tap energies, k\ :sub:`max`, N and their rsqrt
+   * - EQ, YQ, OUT1, MULN, MULP
+     - 1 or L x 1
+     - the output scale and rotation
+
+An op waits for the lanes to drain only where it reads results of the op before it early. CHOL j + 1 and WE start as soon as their first read of the previous op's results falls six cycles after that op began. SELRAW and the rsqrt of E\ :sub:`raw` fall into the wait for the first pivot. A selection takes two cycles for the pairwise and final compares.
+
+We measured 393 cycles from the transfer in to ``out_valid`` for L = 7, the most over every test, which is within the budget of about 400. The Cholesky part takes about 205 cycles, and 8 x 12 of them are the rsqrt latency of the pivots, which no amount of lanes removes. Shorter L needs fewer cycles.
+
+Accuracy
+--------
+
+Against the model in double precision on the same quantized inputs, the largest tap error over all tests was 0.056 % of \|h\ :sub:`ref`\ \| (for \|h\ :sub:`ref`\ \| above 200 LSB, less the half LSB of output rounding). The testbench allows 0.4 % of \|h\ :sub:`ref`\ \| plus 1 LSB per tap.
+
+The stream choice and k\ :sub:`max` depend on comparisons. Where two whitened streams or two taps are within 1 % of each other, the generator writes the model's result for each close choice and the testbench accepts any of them with its stream.
+
+Special cases
+-------------
+
+- All-zero taps give all-zero output and stream 0, with any covariance.
+- A zero covariance diagonal makes A = I/2, so the whitening is the identity, as in the model.
+- An indefinite covariance still gives a result within the cycle budget (see the pivot floor), but it is not checked against the model.
+
+Resets
+------
+
+``rst_n`` and ``clear`` return the job control, the sequencer, the lane valids, the rsqrt tags and the selection steps to idle. While either is asserted, ``in_ready`` and ``out_valid`` are low, and a job offered in the first cycle after the release is taken. The result of an aborted job is never delivered. The rsqrt and the multipliers keep no state that the clear would have to reach, because only our own tag and valid pipes decide what is taken from them.
+
+Verification
+------------
+
+The testbench ``tb_comb_ref`` drives jobs with random gaps (the first in the first cycle after reset), takes results with a random ``out_ready`` and compares them with the expected values from ``gen_comb_ref.py``. The generator takes channel estimates from the model's estimator on windows from the model's generator, four antennas with white noise, and quantizes them to the ``chan_result_t`` formats at a covariance level drawn over the estimator's range. The expected result is the model's ``reference_channel`` on the quantized values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - test
+     - what it covers
+   * - ``comb_ref_main``
+     - 108 jobs: the two-wave case (desired at 0°, equal-power interferer at −40°, SNR 10 and 20 dB, L = 5 and 7), multipath profiles (two paths, urban6, weak lead) with no, equal, 10 dB stronger and 10 dB weaker interferers at SNR 5 to 30 dB and L = 1 to 7, zero taps, zero covariance, zero L code, full-scale and very weak taps, a single tap of −32768, a saturated covariance; output ready 60 %
+   * - ``comb_ref_reset``
+     - 68 jobs with 10 soft resets and 10 resets at random points of a job, output ready 50 %
+   * - ``comb_ref_cycles``
+     - 20 back-to-back jobs with the output always ready, every job within 400 cycles
+
+Every test checks the taps above L, the stream, the held output while stalled and one job at a time. The checker ``pyr_comb_ref_chk`` asserts the handshakes, that no job runs longer than 450 cycles, that taps above L are zero, and that no term reads a work entry that an earlier term has still to write. We checked that the hazard assertion and the testbench both fail when the chained start is made three cycles early.
+
+Not covered:
+
+- ``NumAnt`` = 1. The unit always works on eight streams, which is the MON4 build.
+- Results on indefinite covariances, where the model has none.
+- Timing. The unit has not been through synthesis yet. The work store reads are 108-to-1 multiplexers in front of the multiplier input registers, and the rounding shifter sits between the accumulator and the result register.

@@ -1,0 +1,1 @@
+dv/unit/comb_ref/tb_comb_ref.sv
