@@ -126,10 +126,10 @@ class ReceiverConfig:
     # "raw" (strongest raw stream) or "eigen" (dominant whitened direction, exact).
     comb_reference: str = "power"
     # Extra delay of the decision-directed update beyond the prefilter span.
-    comb_update_delay: int = 0
+    comb_update_delay: int = 2
     # Decision-directed phase on or off (off trains on the midamble only).
     comb_decision_directed: bool = True
-    rls_delta: float = 1e-2  # initial inverse factor is I / sqrt(delta) times the input scale
+    rls_delta: float = 2.0**-7  # initial inverse factor is I / sqrt(delta) times the input scale
     lag_nominal: int = 18  # sync lag of a zero-delay path
     extra_lags: int = 13  # lags past the 33 window starts (2L - 1 for L = 7)
 

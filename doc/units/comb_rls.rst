@@ -1,0 +1,225 @@
+Combiner recursion
+==================
+
+``pyr_comb_rls`` in ``rtl/combiner`` is the inverse QR-RLS engine that the MON4 combiner stage drives once per burst. It keeps the lower-triangular factor L of the inverse correlation matrix (P = L L\ :sup:`H`) and the eight weights, and performs one update per input vector x with reference d, exactly as the reference model's ``InverseQrRls.update``. The factor lives in flops (36 complex entries).
+
+The unit contains:
+
+- ``pyr_comb_rls``, the update pipeline, the init sequence and the weights,
+- ``pyr_comb_rls_rsqrt``, a four-stage reciprocal square root (table seed and one Newton step),
+- ``pyr_comb_rls_mul``, a two-stage signed multiplier that splits operands wider than 18 bits into 16-bit pieces,
+- ``pyr_comb_rls_chk``, the bound checker.
+
+Method
+------
+
+We use the prefix-sum form of the Givens rotations. With b = x\ :sup:`H` L, the sums H\ :sub:`j` = λ + Σ\ :sub:`k≥j` \|b\ :sub:`k`\|² and T\ :sub:`j` = Σ\ :sub:`k≥j` conj(b\ :sub:`k`) L\ :sub:`k` (columns L\ :sub:`k`), and r\ :sub:`j` = H\ :sub:`j`\ :sup:`−1/2`, the model's rotations from the last column down telescope to
+
+- c\ :sub:`j` = r\ :sub:`j` √(H\ :sub:`j+1`/λ), s\ :sub:`j` = r\ :sub:`j` b\ :sub:`j` / √λ, ℓ\ :sub:`j+1` = r\ :sub:`j+1` T\ :sub:`j+1` (ℓ\ :sub:`8` = 0, H\ :sub:`8` = λ),
+- new column L'\ :sub:`j` = c\ :sub:`j` L\ :sub:`j` − s\ :sub:`j` ℓ\ :sub:`j+1`,
+- gain k = ℓ\ :sub:`0` r\ :sub:`0` = P x / (λ + x\ :sup:`H` P x), conversion factor γ = λ / H\ :sub:`0`,
+- a priori error e = d − w\ :sup:`H` x and w' = w + k conj(e).
+
+This is the model's recursion rewritten, not an approximation. γ lies in (0, 1] because H\ :sub:`0` ≥ λ. The diagonal of L'\ :sub:`j` is c\ :sub:`j` L\ :sub:`jj`, real and positive, because ℓ\ :sub:`j+1` is zero in row j. There is one reciprocal square root per column and no divider or CORDIC.
+
+Columns are processed one per cycle from column 7 down to 0 through a 24-stage pipeline, so the prefix sums are accumulators and column j only needs r\ :sub:`j+1`, ℓ\ :sub:`j+1` and √(H\ :sub:`j+1`/λ) of the column one cycle ahead. The next update may start once column 7 has been written back. Column j of the next update reads the factor exactly when column j of the current one has been written, so updates overlap by 11 cycles.
+
+Interface
+---------
+
+.. list-table:: pyr_comb_rls
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - clock, asynchronous reset (active low)
+   * - ``clear``
+     - in
+     - 1
+     - synchronous clear of the control state (soft reset)
+   * - ``init_valid`` / ``init_ready``
+     - in / out
+     - 1
+     - starts a burst, accepted only when no update is in flight
+   * - ``init_lambda``
+     - in
+     - ``LambdaW``
+     - λ in Q0.16, 0 means 1.0, held for the burst
+   * - ``init_power``
+     - in
+     - ``Sigma2W``
+     - mean \|x\|² of the training inputs in ``ch_iq_t`` LSB², unsigned
+   * - ``upd_valid`` / ``upd_ready``
+     - in / out
+     - 1
+     - one update, ready only after an init
+   * - ``upd_x``, ``upd_d``
+     - in
+     - ``comb_vec_t``, ``ch_iq_t``
+     - input vector (element 2a + p) and reference, same scale
+   * - ``upd_done``
+     - out
+     - 1
+     - one-cycle pulse, the update's weights are in ``rls_weights``
+   * - ``rls_weights``
+     - out
+     - ``weights_t``
+     - weights, Q4.16, held between updates, zero after an init
+   * - ``rls_error``
+     - out
+     - ``ch_iq_t``
+     - a priori error of the last update, rounded and saturated, held
+   * - ``rls_gamma_ok``, ``rls_diag_ok``
+     - out
+     - 1, 1
+     - γ of the last update in (0, 1], and every diagonal entry of the factor real and positive
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20
+
+   * - figure
+     - cycles
+   * - accept to next accept, upd_valid held
+     - 19
+   * - accept to ``upd_done``
+     - 30
+   * - init accept to ``upd_ready`` (and ``init_ready``)
+     - 8
+
+An init that is waiting takes priority over updates and ends the burst. ``upd_ready`` is low during the init and for 18 cycles after each accepted update. ``init_ready`` is low while any update is in flight, so a new burst can start in the cycle after the last ``upd_done``. ``clear`` and ``rst_n`` drop any update in flight without a ``upd_done``, and a new init is needed afterwards. Updates sent before any init are never accepted.
+
+For the decision-directed phase the stage needs the weights of update n before it can form the reference of update n + 1, so its loop is the 30 cycles to ``upd_done`` plus its own slicer latency, unless it uses the delayed update.
+
+Number formats
+--------------
+
+The init computes rsqrt(2·``init_power``) = y·2\ :sup:`−E`. E is the block exponent of the burst, so x / 2\ :sup:`E` has a power in [0.5, 2), and the initial factor is 16·y on the diagonal (between 8 and 16), which equals (δ·power)\ :sup:`−1/2` in those units with δ = 2\ :sup:`−7`. All quantities below are in these normalized units. Rounding is to nearest (half up) everywhere and every narrowing saturates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - quantity
+     - format
+     - notes
+   * - L, ℓ\ :sub:`j`, gain
+     - Q6.18 signed
+     - ℓ is bounded by the row norms of L
+   * - b = (x / 2\ :sup:`E`)\ :sup:`H` L
+     - Q8.16 signed
+     - full-precision sum, then shifted by E + 2
+   * - H\ :sub:`j`
+     - Q18.16 unsigned
+     - saturates at 2\ :sup:`18`
+   * - T\ :sub:`j`
+     - Q16.18 signed
+     -
+   * - r\ :sub:`j`
+     - y Q0.17 with exponent k
+     - r = y·2\ :sup:`8−k`, k = ⌊lead/2⌋ of H as a Q.16 integer
+   * - c\ :sub:`j`, s\ :sub:`j` (with λ\ :sup:`−1/2`)
+     - Q2.16 signed
+     -
+   * - λ\ :sup:`−1/2`
+     - Q1.16 unsigned
+     - from rsqrt(λ) at init
+   * - normalized error e / 2\ :sup:`E`
+     - Q6.18 signed
+     - e itself is kept with 24 fraction bits
+   * - weights inside
+     - Q4.24 signed
+     - rounded to Q4.16 for ``rls_weights``
+
+The reciprocal square root normalizes its input to u in [1, 4) (Q2.16, truncated), looks up y\ :sub:`0` and y\ :sub:`0`\ :sup:`3` (Q0.18) in a 512-entry table indexed by the exponent parity and eight bits after the leading one, and returns y = 1.5·y\ :sub:`0` − u·y\ :sub:`0`\ :sup:`3`/2 in Q0.17, at most 1 − 2\ :sup:`−17`. Its relative error is below 1.7·10\ :sup:`−5`. ``gen_rsqrt_table.py`` in the unit's test folder prints the table.
+
+We chose the widths with a floating-point model of the pipeline that rounds at every register, on the model's two-wave sequences. The a priori error fraction and T limit the accuracy most (12 fraction bits in the error gave 10\ :sup:`−3` relative weight error). With the widths above the weights stay within about 10\ :sup:`−4` of the double-precision model over 142 updates for λ = 1, 0.99 and 0.9.
+
+Limits
+------
+
+- λ must be above 0.25. Smaller values overflow λ\ :sup:`−1/2` and the rotation factors.
+- A direction that the inputs never excite grows by λ\ :sup:`−1/2` per update and saturates the factor at 32 after enough updates with a small λ. The model has no such limit.
+- Elements of x / 2\ :sup:`E` above about 8 in magnitude saturate b in the first update. This needs a single input far above the training power.
+- ``init_power`` of 0 is taken as 1.
+
+Multipliers
+-----------
+
+Every multiplier has registered operands and a registered result. Operands of up to 18 bits are one piece, and wider ones are split into 16-bit pieces whose products are summed in a second stage. The scalar products (λ\ :sup:`−1/2` scaling, Newton step, c, s and √(H/λ)) are single 18-bit products in one stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - product
+     - real products
+     - 18-bit pieces
+   * - conj(x) L, one column
+     - 32
+     - 64
+   * - conj(b) L and \|b\|², one column
+     - 34
+     - 136
+   * - r T, one column
+     - 16
+     - 32
+   * - c L − s ℓ, one column
+     - 48
+     - 96
+   * - scalars and Newton step
+     - 8
+     - 8
+   * - gain r\ :sub:`0` ℓ\ :sub:`0`
+     - 16
+     - 32
+   * - a priori error w\ :sup:`H` x
+     - 32
+     - 64
+   * - weight step k conj(e)
+     - 32
+     - 128
+
+The column datapath is busy 8 cycles in 19. The gain, error and weight products run once per update, and could share one row per cycle at the cost of 7 cycles of ``upd_done`` latency.
+
+Verification
+------------
+
+The unit test ``dv/unit/comb_rls`` drives the engine from files that ``gen_comb_rls.py`` writes at test time. The expected weights and errors come from the reference model's double-precision ``InverseQrRls``, run on the same integers with δ = 2\ :sup:`−7` and the given power. After every ``upd_done`` the testbench checks
+
+- each weight within 4 LSB + 2·10\ :sup:`−3`·max\|w\| of the model (``rls_weights``, Q4.16),
+- the error within 1 LSB + Σ\|x\ :sub:`i`\|·(4 LSB + 2·10\ :sup:`−3`·max\|w\ :sub:`prev`\|) of the model, saturated to 16 bits,
+- ``rls_gamma_ok`` and ``rls_diag_ok``.
+
+Every update is sent back to back, after a random gap or after the previous ``upd_done``, and the testbench fails a gap above ``UpdateCycles`` when the request was held. The checker asserts the handshakes, the budget, the ``upd_done`` latency, the status bits on every update and stable weights between updates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - test
+     - content
+     - result
+   * - ``comb_rls_twowave``
+     - six bursts of 142 updates from the model's two-wave case at SNR 10, 20 and 30 dB, λ of 1.0, 0.99 and 0.875, rms 24, 1500 and 11000 LSB
+     - pass, 852 updates, worst weight error 0.28 of tolerance
+   * - ``comb_rls_multipath``
+     - six bursts from the urban6 profile with and without an interferer, GMSK and 8PSK, through the model's receiver
+     - pass, 852 updates, 0.21 of tolerance
+   * - ``comb_rls_random``
+     - nine bursts of 20 to 150 random vectors with unequal stream gains
+     - pass, 712 updates, 0.20 of tolerance
+   * - ``comb_rls_events``
+     - clear and reset a few cycles after an update in mid-burst, then a new init, init in the first cycle after reset
+     - pass, 328 updates, no ``upd_done`` after the events
+
+We did not test λ at or below 0.25, inputs that saturate b or the factor, a burst of more than 150 updates, or the four-state simulator.

@@ -1,0 +1,1 @@
+dv/unit/comb_rls/tb_comb_rls.sv

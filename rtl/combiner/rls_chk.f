@@ -1,0 +1,1 @@
+rtl/combiner/pyr_comb_rls_chk.sv
