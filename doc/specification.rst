@@ -178,6 +178,9 @@ Each unit has its own note in ``doc/units``, included here in the order of the d
 .. include:: units/sync.rst
 .. include:: units/chanest.rst
 .. include:: units/selector.rst
+.. include:: units/combiner.rst
+.. include:: units/comb_rls.rst
+.. include:: units/comb_ref.rst
 .. include:: units/prefilter.rst
 .. include:: units/equalizer.rst
 .. include:: units/demapper.rst

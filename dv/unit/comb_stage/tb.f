@@ -1,0 +1,1 @@
+dv/unit/comb_stage/tb_comb_stage.sv

@@ -1,0 +1,1 @@
+rtl/sync/pyr_sync_pkg.sv

@@ -1,0 +1,2 @@
++define+COMB_STANDIN
+dv/unit/combiner/comb_standin.sv
