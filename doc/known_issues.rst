@@ -22,10 +22,8 @@ Failing tests
      - An equal-power interferer with the same midamble is flagged ambiguous in 94 % of cases, not every case, at the reset ambiguity ratio.
    * - ``sync_cochannel_a1``
      - The same case with one antenna is flagged in 44 % of cases.
-   * - ``comb_stage``
-     - The combiner takes 4,066 cycles per burst back to back with L = 3 (budget 4,000), because training has 27 − L updates at 19 cycles each. With L = 6 and 7 it takes 3,987 and 3,983.
    * - ``combiner_flow``
-     - The first job through an empty combiner takes 4,630 cycles from transfer to output, which the test holds to the 4,000-cycle budget. Jobs behind it take 3,986 each, since the next job's reference and power and the last job's recombination overlap.
+     - The first job through an empty combiner takes 4,466 cycles from transfer to output, which the test holds to the 4,000-cycle budget. Jobs behind it take at most 3,892 (``comb_stage``, worst with L = 3), since the next job's reference and power and the last job's recombination overlap.
    * - ``combiner_two_wave``
      - On the two-wave case with λ = 1.0 two of the four cells (GMSK at SNR 20 dB, 8PSK at SNR 10 dB) are 0.52 dB from the Wiener SINR, against 0.5 dB. The block equals the double-precision model to 0.01 dB in every cell, so the method misses, not the fixed point.
 

@@ -6,8 +6,8 @@ Combiner recursion
 The unit contains:
 
 - ``pyr_comb_rls``, the update pipeline, the init sequence and the weights,
-- ``pyr_comb_rls_rsqrt``, a four-stage reciprocal square root (table seed and one Newton step),
-- ``pyr_comb_rls_mul``, a two-stage signed multiplier that splits operands wider than 18 bits into 16-bit pieces,
+- ``pyr_comb_rls_rsqrt``, a three-stage reciprocal square root (table seed and one Newton step),
+- ``pyr_comb_rls_mul``, a two-stage signed sum of one or two products that splits operands wider than 18 bits into 16-bit pieces,
 - ``pyr_comb_rls_chk``, the bound checker.
 
 Method
@@ -22,7 +22,38 @@ We use the prefix-sum form of the Givens rotations. With b = x\ :sup:`H` L, the 
 
 This is the model's recursion rewritten, not an approximation. γ lies in (0, 1] because H\ :sub:`0` ≥ λ. The diagonal of L'\ :sub:`j` is c\ :sub:`j` L\ :sub:`jj`, real and positive, because ℓ\ :sub:`j+1` is zero in row j. There is one reciprocal square root per column and no divider or CORDIC.
 
-Columns are processed one per cycle from column 7 down to 0 through a 24-stage pipeline, so the prefix sums are accumulators and column j only needs r\ :sub:`j+1`, ℓ\ :sub:`j+1` and √(H\ :sub:`j+1`/λ) of the column one cycle ahead. The next update may start once column 7 has been written back. Column j of the next update reads the factor exactly when column j of the current one has been written, so updates overlap by 11 cycles.
+Columns are processed one per cycle from column 7 down to 0 through a 21-stage pipeline, so the prefix sums are accumulators and column j only needs r\ :sub:`j+1`, ℓ\ :sub:`j+1` and √(H\ :sub:`j+1`/λ) of the column one cycle ahead.
+
+The update interval is set by the loop through the factor. Column j of the next update reads column j in stage 0 and needs the value that the current update writes back in stage 17, so the interval is 17 cycles. The loop holds these stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - stage
+     - work
+   * - 0
+     - column read, or the rotation's result when the same column is written in this cycle
+   * - 1-2
+     - x\ :sub:`i` L\ :sub:`ij` partial products, then the two products of each row summed
+   * - 3-4
+     - pairs of rows, then the column sum
+   * - 5
+     - b\ :sub:`j` rounded and shifted by E + 2
+   * - 6-8
+     - \|b\|² and conj(b) L, piece sums, rounding
+   * - 9
+     - prefix sums H\ :sub:`j`, T\ :sub:`j`
+   * - 10-12
+     - reciprocal square root (leading one, normalization and seed in one stage, Newton product, Newton step)
+   * - 13-14
+     - c and s, lead products y T, c rounded and shifted
+   * - 15
+     - lead vector ℓ\ :sub:`j` handed to the next column, rotation partial products
+   * - 16-17
+     - rotation sum, write back
+
+Against the first version (19 cycles) we took two stages out of the loop. The write back is forwarded into the stage-0 read register, and the normalization and table seed of the reciprocal square root share one stage. We also moved the sum of each row's two products into the multiplier's second stage, so the pair stage adds two operands instead of four. The gain, the error and the weight step are off the loop and overlap the next update.
 
 Interface
 ---------
@@ -70,7 +101,7 @@ Interface
    * - ``rls_weights``
      - out
      - ``weights_t``
-     - weights, Q4.16, held between updates, zero after an init
+     - weights, Q4.16, held between updates, zero after an init, rounded from the accumulator without an output register
    * - ``rls_error``
      - out
      - ``ch_iq_t``
@@ -89,16 +120,16 @@ Timing
 
    * - figure
      - cycles
-   * - accept to next accept, upd_valid held
-     - 19
+   * - accept to next accept, upd_valid held (``UpdateCycles``)
+     - 17
    * - accept to ``upd_done``
-     - 30
+     - 28
    * - init accept to ``upd_ready`` (and ``init_ready``)
-     - 8
+     - 7
 
-An init that is waiting takes priority over updates and ends the burst. ``upd_ready`` is low during the init and for 18 cycles after each accepted update. ``init_ready`` is low while any update is in flight, so a new burst can start in the cycle after the last ``upd_done``. ``clear`` and ``rst_n`` drop any update in flight without a ``upd_done``, and a new init is needed afterwards. Updates sent before any init are never accepted.
+An init that is waiting takes priority over updates and ends the burst. ``upd_ready`` is low during the init and for 16 cycles after each accepted update. ``init_ready`` is low while any update is in flight, so a new burst can start in the cycle after the last ``upd_done``. ``clear`` and ``rst_n`` drop any update in flight without a ``upd_done``, and a new init is needed afterwards. Updates sent before any init are never accepted.
 
-For the decision-directed phase the stage needs the weights of update n before it can form the reference of update n + 1, so its loop is the 30 cycles to ``upd_done`` plus its own slicer latency, unless it uses the delayed update.
+For the decision-directed phase the stage needs the weights of update n before it can form the reference of update n + 1, so its loop is the 28 cycles to ``upd_done`` plus its own slicer latency, unless it uses the delayed update. With the stage's delay D = 2 and its 23-cycle chain, three updates span 28 + 23 = 51 cycles against 3 x 17 = 51.
 
 Number formats
 --------------
@@ -189,7 +220,37 @@ Every multiplier has registered operands and a registered result. Operands of up
      - 32
      - 128
 
-The column datapath is busy 8 cycles in 19. The gain, error and weight products run once per update, and could share one row per cycle at the cost of 7 cycles of ``upd_done`` latency.
+The column datapath is busy 8 cycles in 17. The gain, error and weight products run once per update, and could share one row per cycle at the cost of 7 cycles of ``upd_done`` latency.
+
+Synthesis
+---------
+
+We synthesized ``pyr_comb_rls`` alone at 360 MHz against the slow ASAP7 corner (``make synth SYNTH_TOP=pyr_comb_rls``, see ``tools/``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - 19-cycle version
+     - 17-cycle version
+   * - cells
+     - 327,202
+     - 321,389
+   * - registers
+     - 35,093
+     - 33,503
+   * - area (µm²)
+     - 45,830
+     - 44,988
+   * - slack, layout estimate
+     - −20 ps
+     - +86 ps
+   * - worst slack, ideal clock before repair
+     - −141 ps
+     - −113 ps
+
+The adders come out as carry chains, so the width of a sum sets a stage's delay more than the number of its operands. The layout estimate's latest path runs from the rotation factor s into the rotation's partial products, which fan out to 32 multipliers. The ideal-clock report also lists the error's pair sums and the column sum, both four-operand sums of about 44 bits.
 
 Verification
 ------------
@@ -200,7 +261,7 @@ The unit test ``dv/unit/comb_rls`` drives the engine from files that ``gen_comb_
 - the error within 1 LSB + Σ\|x\ :sub:`i`\|·(4 LSB + 2·10\ :sup:`−3`·max\|w\ :sub:`prev`\|) of the model, saturated to 16 bits,
 - ``rls_gamma_ok`` and ``rls_diag_ok``.
 
-Every update is sent back to back, after a random gap or after the previous ``upd_done``, and the testbench fails a gap above ``UpdateCycles`` when the request was held. The checker asserts the handshakes, the budget, the ``upd_done`` latency, the status bits on every update and stable weights between updates.
+Every update is sent back to back, after a random gap or after the previous ``upd_done``, and the testbench fails a gap above ``UpdateCycles`` (17) when the request was held. The checker asserts the handshakes, the budget, the ``upd_done`` latency, the status bits on every update and stable weights between updates.
 
 .. list-table::
    :header-rows: 1
@@ -211,7 +272,7 @@ Every update is sent back to back, after a random gap or after the previous ``up
      - result
    * - ``comb_rls_twowave``
      - six bursts of 142 updates from the model's two-wave case at SNR 10, 20 and 30 dB, λ of 1.0, 0.99 and 0.875, rms 24, 1500 and 11000 LSB
-     - pass, 852 updates, worst weight error 0.28 of tolerance
+     - pass, 852 updates, 17 cycles per update, latency 28, worst weight error 0.28 of tolerance
    * - ``comb_rls_multipath``
      - six bursts from the urban6 profile with and without an interferer, GMSK and 8PSK, through the model's receiver
      - pass, 852 updates, 0.21 of tolerance

@@ -7,7 +7,7 @@ package pyr_comb_pkg;
   localparam int unsigned WeightW = 20;
   localparam int unsigned WeightFrac = 16;  // weights in [-8, 8)
   localparam int unsigned LambdaW = 16;  // Q0.16, 0 means 1.0
-  localparam int unsigned UpdateCycles = 20;  // budget from one update to the next
+  localparam int unsigned UpdateCycles = 17;  // cycles from one accepted update to the next
 
   // The initial inverse factor is I / sqrt(delta * power), delta = 2^-RlsDeltaShift.
   localparam int unsigned RlsDeltaShift = 7;

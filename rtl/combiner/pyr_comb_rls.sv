@@ -45,12 +45,14 @@ module pyr_comb_rls
   localparam int unsigned EW = 24;  // normalized error, Q6.18
   localparam int unsigned EF = 18;
   localparam int unsigned EFullW = 50;  // raw error, 24 fraction bits
-  localparam int unsigned LastStage = 24;
+  localparam int unsigned LastStage = 21;
 
-  // An update may start once column FirstCol of the previous one is written back
-  // (stage 19), and its error is formed after the previous weights are written.
-  localparam int unsigned MinGap = 19;
-  localparam int unsigned ErrorStart = 11;  // partial products of w^H x, cycles after accept
+  // A column is written back in stage WriteStage, and the launch of the next update
+  // takes it from there in the same cycle. The error is formed after the previous
+  // weights are written in stage LastStage of its last column.
+  localparam int unsigned WriteStage = 17;
+  localparam int unsigned MinGap = WriteStage;
+  localparam int unsigned ErrorStart = LastStage + M - MinGap;  // w^H x, cycles after accept
   localparam int unsigned ErrorStages = ErrorStart + 5;
 
   localparam logic [UW-1:0] SigmaOne = UW'(1) << 15;  // 1.0 in Q3.15
@@ -99,14 +101,16 @@ module pyr_comb_rls
   logic                     upd_fire;
   logic                     init_capture_power;
   logic                     init_capture_lambda;
+  logic     [  LastStage:1] first_col;
+  logic     [  LastStage:1] last_col;
 
   // A waiting init takes priority and ends the burst.
   assign init_ready = !init_busy_q && (pending_q == '0);
   assign upd_ready = active_q && !init_busy_q && !init_valid && (gap_q >= 5'(MinGap));
   assign init_fire = init_valid && init_ready;
   assign upd_fire = upd_valid && upd_ready;
-  assign init_capture_power = init_busy_q && (init_step_q == 3'd6);
-  assign init_capture_lambda = init_busy_q && (init_step_q == 3'd7);
+  assign init_capture_power = init_busy_q && (init_step_q == 3'd5);
+  assign init_capture_lambda = init_busy_q && (init_step_q == 3'd6);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,8 +150,7 @@ module pyr_comb_rls
 
       // Update launch and spacing
       // Two updates overlap when they are accepted back to back.
-      pending_q <= pending_q + 2'(upd_fire)
-          - 2'(tag_q[LastStage-1].valid && tag_q[LastStage-1].col == '0);
+      pending_q <= pending_q + 2'(upd_fire) - 2'(last_col[LastStage]);
 
       if (upd_fire) begin
         gap_q <= 5'd1;
@@ -192,9 +195,6 @@ module pyr_comb_rls
     end
   end
 
-  logic [LastStage:1] first_col;
-  logic [LastStage:1] last_col;
-
   for (genvar stage = 1; stage <= LastStage; stage++) begin : g_flags
     assign first_col[stage] = tag_q[stage].valid && tag_q[stage].col == FirstCol;
     assign last_col[stage]  = tag_q[stage].valid && tag_q[stage].col == '0;
@@ -225,7 +225,7 @@ module pyr_comb_rls
   end
 
   // FACTOR
-  // Entries above the diagonal are constant zero. Column j is rewritten at stage 19.
+  // Entries above the diagonal are constant zero.
   logic signed [LW-1:0] fac_re  [M] [M];
   logic signed [LW-1:0] fac_im  [M] [M];
   logic signed [LW-1:0] new_re  [M];
@@ -243,7 +243,7 @@ module pyr_comb_rls
           if (init_capture_power) begin
             entry_re_q <= (row == col) ? LW'({rsqrt_y, 5'b0}) : '0;
             entry_im_q <= '0;
-          end else if (tag_q[18].valid && tag_q[18].col == ColW'(col)) begin
+          end else if (tag_q[WriteStage].valid && tag_q[WriteStage].col == ColW'(col)) begin
             entry_re_q <= new_re[row];
             entry_im_q <= new_im[row];
           end
@@ -259,78 +259,65 @@ module pyr_comb_rls
   end
 
   // S1 COLUMN READ
-  logic signed [LW-1:0] col_re_s1[M];
-  logic signed [LW-1:0] col_im_s1[M];
+  // Back to back, column j of the next update is launched in the cycle that column j
+  // of the current one is written, so the read takes the rotation's result directly.
+  logic signed [LW-1:0] col_re_s1 [M];
+  logic signed [LW-1:0] col_im_s1 [M];
+  logic                 write_hit;
+
+  assign write_hit = tag_q[WriteStage].valid && tag_q[WriteStage].col == launch_tag.col;
 
   always_ff @(posedge clk) begin
     if (launch_tag.valid) begin
       for (int unsigned row = 0; row < M; row++) begin
-        col_re_s1[row] <= fac_re[row][launch_tag.col];
-        col_im_s1[row] <= fac_im[row][launch_tag.col];
+        if (write_hit) begin
+          col_re_s1[row] <= (ColW'(row) >= launch_tag.col) ? new_re[row] : '0;
+          col_im_s1[row] <= (ColW'(row) >= launch_tag.col) ? new_im[row] : '0;
+        end else begin
+          col_re_s1[row] <= fac_re[row][launch_tag.col];
+          col_im_s1[row] <= fac_im[row][launch_tag.col];
+        end
       end
     end
   end
 
-  // S2-S3 PRODUCTS conj(x) L
-  localparam int unsigned XLW = XW + LW;
+  // S2-S3 ROW PRODUCTS conj(x_i) L_ij
+  localparam int unsigned XLW = XW + LW + 1;
 
-  logic signed [XLW-1:0] xl_rr_s3[M];
-  logic signed [XLW-1:0] xl_ii_s3[M];
-  logic signed [XLW-1:0] xl_ri_s3[M];
-  logic signed [XLW-1:0] xl_ir_s3[M];
+  logic signed [XLW-1:0] xl_re_s3[M];
+  logic signed [XLW-1:0] xl_im_s3[M];
 
   for (genvar row = 0; row < M; row++) begin : g_xl
     pyr_comb_rls_mul #(
-        .A_W(XW),
-        .B_W(LW)
-    ) u_rr (
+        .A_W  (XW),
+        .B_W  (LW),
+        .TERMS(2)
+    ) u_re (
         .clk     (clk),
         .rst_n   (rst_n),
         .in_valid(tag_q[1].valid),
-        .in_a    (x_q[row].i),
-        .in_b    (col_re_s1[row]),
-        .out_p   (xl_rr_s3[row])
+        .in_a    ({x_q[row].q, x_q[row].i}),
+        .in_b    ({col_im_s1[row], col_re_s1[row]}),
+        .out_p   (xl_re_s3[row])
     );
 
     pyr_comb_rls_mul #(
-        .A_W(XW),
-        .B_W(LW)
-    ) u_ii (
+        .A_W   (XW),
+        .B_W   (LW),
+        .TERMS (2),
+        .NEGATE(2'b10)
+    ) u_im (
         .clk     (clk),
         .rst_n   (rst_n),
         .in_valid(tag_q[1].valid),
-        .in_a    (x_q[row].q),
-        .in_b    (col_im_s1[row]),
-        .out_p   (xl_ii_s3[row])
-    );
-
-    pyr_comb_rls_mul #(
-        .A_W(XW),
-        .B_W(LW)
-    ) u_ri (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(tag_q[1].valid),
-        .in_a    (x_q[row].i),
-        .in_b    (col_im_s1[row]),
-        .out_p   (xl_ri_s3[row])
-    );
-
-    pyr_comb_rls_mul #(
-        .A_W(XW),
-        .B_W(LW)
-    ) u_ir (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(tag_q[1].valid),
-        .in_a    (x_q[row].q),
-        .in_b    (col_re_s1[row]),
-        .out_p   (xl_ir_s3[row])
+        .in_a    ({x_q[row].q, x_q[row].i}),
+        .in_b    ({col_re_s1[row], col_im_s1[row]}),
+        .out_p   (xl_im_s3[row])
     );
   end
 
   // S4-S5 COLUMN SUM
-  localparam int unsigned SumW = XLW + 4;
+  localparam int unsigned SumW = XLW + 3;
 
   logic signed [SumW-1:0] pair_re_s4[M/2];
   logic signed [SumW-1:0] pair_im_s4[M/2];
@@ -340,10 +327,8 @@ module pyr_comb_rls
   always_ff @(posedge clk) begin
     if (tag_q[3].valid) begin
       for (int unsigned pair = 0; pair < M / 2; pair++) begin
-        pair_re_s4[pair] <= SumW'(xl_rr_s3[2*pair]) + SumW'(xl_ii_s3[2*pair])
-            + SumW'(xl_rr_s3[2*pair+1]) + SumW'(xl_ii_s3[2*pair+1]);
-        pair_im_s4[pair] <= SumW'(xl_ri_s3[2*pair]) - SumW'(xl_ir_s3[2*pair])
-            + SumW'(xl_ri_s3[2*pair+1]) - SumW'(xl_ir_s3[2*pair+1]);
+        pair_re_s4[pair] <= SumW'(xl_re_s3[2*pair]) + SumW'(xl_re_s3[2*pair+1]);
+        pair_im_s4[pair] <= SumW'(xl_im_s3[2*pair]) + SumW'(xl_im_s3[2*pair+1]);
       end
     end
   end
@@ -511,7 +496,7 @@ module pyr_comb_rls
     end
   end
 
-  // S11-S14 RECIPROCAL SQUARE ROOT OF H_j
+  // S11-S13 RECIPROCAL SQUARE ROOT OF H_j
   logic [UW-1:0] u_s11;
   logic [KW-1:0] k_s11;
   logic          rsqrt_valid;
@@ -533,8 +518,8 @@ module pyr_comb_rls
   // b_j, T_j and the gamma check travel beside the root.
   logic signed [BW-1:0] b_re_d     [ 7:11];
   logic signed [BW-1:0] b_im_d     [ 7:11];
-  logic signed [TW-1:0] t_re_d     [11:14] [M];
-  logic signed [TW-1:0] t_im_d     [11:14] [M];
+  logic signed [TW-1:0] t_re_d     [11:13] [M];
+  logic signed [TW-1:0] t_im_d     [11:13] [M];
   logic                 gamma_ok_q;
 
   always_ff @(posedge clk) begin
@@ -552,7 +537,7 @@ module pyr_comb_rls
       t_re_d[11] <= t_re_s10;
       t_im_d[11] <= t_im_s10;
     end
-    for (int unsigned stage = 12; stage <= 14; stage++) begin
+    for (int unsigned stage = 12; stage <= 13; stage++) begin
       if (tag_q[stage-1].valid) begin
         t_re_d[stage] <= t_re_d[stage-1];
         t_im_d[stage] <= t_im_d[stage-1];
@@ -596,45 +581,33 @@ module pyr_comb_rls
     end
   end
 
-  logic        [UW-1:0] ut_s14;
-  logic signed [UW-1:0] bt_re_s14;
-  logic signed [UW-1:0] bt_im_s14;
-
-  always_ff @(posedge clk) begin
-    if (tag_q[13].valid) begin
-      ut_s14    <= ut_s13;
-      bt_re_s14 <= bt_re_s13;
-      bt_im_s14 <= bt_im_s13;
-    end
-  end
-
-  // S15 ROTATION FACTORS
+  // S14 ROTATION FACTORS
   // sigma holds sqrt(u_j+1 / lambda) of the column before, c = y_j sigma 2^(k_j+1 - k_j),
   // s = y_j beta~_j. The last column leaves sigma = 1 and k = 8 for the next update.
   logic        [   UW-1:0] sigma_q;  // Q3.15
   logic        [   KW-1:0] k_next_q;
-  logic        [YW+UW-1:0] cm_s15;
-  logic        [      5:0] c_shift_s15;
-  logic signed [   CW-1:0] s_re_s15;
-  logic signed [   CW-1:0] s_im_s15;
-  logic        [   YW-1:0] y_s15;
-  logic        [   KW-1:0] k_s15;
+  logic        [YW+UW-1:0] cm_s14;
+  logic        [      5:0] c_shift_s14;
+  logic signed [   CW-1:0] s_re_s14;
+  logic signed [   CW-1:0] s_im_s14;
+  logic        [   YW-1:0] y_s14;
+  logic        [   KW-1:0] k_s14;
   logic        [YW+UW-1:0] sigma_prod;
   logic signed [YW+UW+1:0] s_re_prod;
   logic signed [YW+UW+1:0] s_im_prod;
 
-  assign sigma_prod = {{UW{1'b0}}, rsqrt_y} * {{YW{1'b0}}, ut_s14};
-  assign s_re_prod  = $signed({1'b0, rsqrt_y}) * bt_re_s14;
-  assign s_im_prod  = $signed({1'b0, rsqrt_y}) * bt_im_s14;
+  assign sigma_prod = {{UW{1'b0}}, rsqrt_y} * {{YW{1'b0}}, ut_s13};
+  assign s_re_prod  = $signed({1'b0, rsqrt_y}) * bt_re_s13;
+  assign s_im_prod  = $signed({1'b0, rsqrt_y}) * bt_im_s13;
 
   always_ff @(posedge clk) begin
-    if (tag_q[14].valid) begin
-      cm_s15      <= {{UW{1'b0}}, rsqrt_y} * {{YW{1'b0}}, sigma_q};
-      c_shift_s15 <= 6'(CF) + 6'(rsqrt_k) - 6'(k_next_q);
-      s_re_s15    <= CW'(sat(round_shift(64'(s_re_prod), YW + 15 - CF), CW));
-      s_im_s15    <= CW'(sat(round_shift(64'(s_im_prod), YW + 15 - CF), CW));
-      y_s15       <= rsqrt_y;
-      k_s15       <= rsqrt_k;
+    if (tag_q[13].valid) begin
+      cm_s14      <= {{UW{1'b0}}, rsqrt_y} * {{YW{1'b0}}, sigma_q};
+      c_shift_s14 <= 6'(CF) + 6'(rsqrt_k) - 6'(k_next_q);
+      s_re_s14    <= CW'(sat(round_shift(64'(s_re_prod), YW + 15 - CF), CW));
+      s_im_s14    <= CW'(sat(round_shift(64'(s_im_prod), YW + 15 - CF), CW));
+      y_s14       <= rsqrt_y;
+      k_s14       <= rsqrt_k;
     end
   end
 
@@ -642,17 +615,17 @@ module pyr_comb_rls
     if (init_capture_lambda) begin
       sigma_q  <= SigmaOne;
       k_next_q <= KOne;
-    end else if (tag_q[14].valid) begin
-      sigma_q  <= last_col[14] ? SigmaOne : UW'((sigma_prod + (YW + UW)'(1 << 16)) >> 17);
-      k_next_q <= last_col[14] ? KOne : rsqrt_k;
+    end else if (tag_q[13].valid) begin
+      sigma_q  <= last_col[13] ? SigmaOne : UW'((sigma_prod + (YW + UW)'(1 << 16)) >> 17);
+      k_next_q <= last_col[13] ? KOne : rsqrt_k;
     end
   end
 
-  // S15-S16 LEAD PRODUCTS y_j T_j
+  // S14-S15 LEAD PRODUCTS y_j T_j
   localparam int unsigned YTW = YW + 1 + TW;
 
-  logic signed [YTW-1:0] yt_re_s16[M];
-  logic signed [YTW-1:0] yt_im_s16[M];
+  logic signed [YTW-1:0] yt_re_s15[M];
+  logic signed [YTW-1:0] yt_im_s15[M];
 
   for (genvar row = 0; row < M; row++) begin : g_yt
     pyr_comb_rls_mul #(
@@ -661,10 +634,10 @@ module pyr_comb_rls
     ) u_re (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[14].valid),
+        .in_valid(tag_q[13].valid),
         .in_a    ($signed({1'b0, rsqrt_y})),
-        .in_b    (t_re_d[14][row]),
-        .out_p   (yt_re_s16[row])
+        .in_b    (t_re_d[13][row]),
+        .out_p   (yt_re_s15[row])
     );
 
     pyr_comb_rls_mul #(
@@ -673,52 +646,52 @@ module pyr_comb_rls
     ) u_im (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[14].valid),
+        .in_valid(tag_q[13].valid),
         .in_a    ($signed({1'b0, rsqrt_y})),
-        .in_b    (t_im_d[14][row]),
-        .out_p   (yt_im_s16[row])
+        .in_b    (t_im_d[13][row]),
+        .out_p   (yt_im_s15[row])
     );
   end
 
-  // S16 c_j IN FIXED POINT, COLUMN READ FOR THE ROTATION
-  logic signed [CW-1:0] c_s16;
-  logic signed [CW-1:0] s_re_s16;
-  logic signed [CW-1:0] s_im_s16;
-  logic signed [LW-1:0] col_c_re_s16[M];
-  logic signed [LW-1:0] col_c_im_s16[M];
-  logic        [YW-1:0] y_s16;
-  logic        [KW-1:0] k_s16;
+  // S15 c_j IN FIXED POINT, COLUMN READ FOR THE ROTATION
+  logic signed [CW-1:0] c_s15;
+  logic signed [CW-1:0] s_re_s15;
+  logic signed [CW-1:0] s_im_s15;
+  logic signed [LW-1:0] col_c_re_s15[M];
+  logic signed [LW-1:0] col_c_im_s15[M];
+  logic        [YW-1:0] y_s15;
+  logic        [KW-1:0] k_s15;
 
   always_ff @(posedge clk) begin
-    if (tag_q[15].valid) begin
-      c_s16    <= CW'(sat(round_shift(64'(cm_s15), 32'(c_shift_s15)), CW));
-      s_re_s16 <= s_re_s15;
-      s_im_s16 <= s_im_s15;
-      y_s16    <= y_s15;
-      k_s16    <= k_s15;
+    if (tag_q[14].valid) begin
+      c_s15    <= CW'(sat(round_shift(64'(cm_s14), 32'(c_shift_s14)), CW));
+      s_re_s15 <= s_re_s14;
+      s_im_s15 <= s_im_s14;
+      y_s15    <= y_s14;
+      k_s15    <= k_s14;
       for (int unsigned row = 0; row < M; row++) begin
-        col_c_re_s16[row] <= fac_re[row][tag_q[15].col];
-        col_c_im_s16[row] <= fac_im[row][tag_q[15].col];
+        col_c_re_s15[row] <= fac_re[row][tag_q[14].col];
+        col_c_im_s15[row] <= fac_im[row][tag_q[14].col];
       end
     end
   end
 
-  // S17 LEAD VECTOR l_j = r_j T_j
+  // S16 LEAD VECTOR l_j = r_j T_j
   // l is handed to the next column. The last column's l is the gain numerator and
   // leaves zero for the first column of the next update.
   logic signed [LW-1:0] lead_re_q  [M];
   logic signed [LW-1:0] lead_im_q  [M];
   logic signed [LW-1:0] lead_re    [M];
   logic signed [LW-1:0] lead_im    [M];
-  logic signed [LW-1:0] gnum_re_s17[M];
-  logic signed [LW-1:0] gnum_im_s17[M];
-  logic        [YW-1:0] y_s17;
-  logic        [KW-1:0] k_s17;
+  logic signed [LW-1:0] gnum_re_s16[M];
+  logic signed [LW-1:0] gnum_im_s16[M];
+  logic        [YW-1:0] y_s16;
+  logic        [KW-1:0] k_s16;
 
   always_comb begin
     for (int unsigned row = 0; row < M; row++) begin
-      lead_re[row] = LW'(sat(round_shift(64'(yt_re_s16[row]), 32'(k_s16) + YW + TF - LF - 8), LW));
-      lead_im[row] = LW'(sat(round_shift(64'(yt_im_s16[row]), 32'(k_s16) + YW + TF - LF - 8), LW));
+      lead_re[row] = LW'(sat(round_shift(64'(yt_re_s15[row]), 32'(k_s15) + YW + TF - LF - 8), LW));
+      lead_im[row] = LW'(sat(round_shift(64'(yt_im_s15[row]), 32'(k_s15) + YW + TF - LF - 8), LW));
     end
   end
 
@@ -728,34 +701,34 @@ module pyr_comb_rls
         lead_re_q[row] <= '0;
         lead_im_q[row] <= '0;
       end
-    end else if (tag_q[16].valid) begin
+    end else if (tag_q[15].valid) begin
       for (int unsigned row = 0; row < M; row++) begin
-        lead_re_q[row] <= last_col[16] ? '0 : lead_re[row];
-        lead_im_q[row] <= last_col[16] ? '0 : lead_im[row];
+        lead_re_q[row] <= last_col[15] ? '0 : lead_re[row];
+        lead_im_q[row] <= last_col[15] ? '0 : lead_im[row];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tag_q[16].valid) begin
-      y_s17 <= y_s16;
-      k_s17 <= k_s16;
+    if (tag_q[15].valid) begin
+      y_s16 <= y_s15;
+      k_s16 <= k_s15;
     end
-    if (last_col[16]) begin
-      gnum_re_s17 <= lead_re;
-      gnum_im_s17 <= lead_im;
+    if (last_col[15]) begin
+      gnum_re_s16 <= lead_re;
+      gnum_im_s16 <= lead_im;
     end
   end
 
-  // S17-S18 ROTATION, L'_j = c_j L_j - s_j l_j+1
+  // S16-S17 ROTATION, L'_j = c_j L_j - s_j l_j+1
   localparam int unsigned CLW = CW + LW;
 
-  logic signed [CLW-1:0] cl_re_s18[M];
-  logic signed [CLW-1:0] cl_im_s18[M];
-  logic signed [CLW-1:0] sl_rr_s18[M];
-  logic signed [CLW-1:0] sl_ii_s18[M];
-  logic signed [CLW-1:0] sl_ri_s18[M];
-  logic signed [CLW-1:0] sl_ir_s18[M];
+  logic signed [CLW-1:0] cl_re_s17[M];
+  logic signed [CLW-1:0] cl_im_s17[M];
+  logic signed [CLW-1:0] sl_rr_s17[M];
+  logic signed [CLW-1:0] sl_ii_s17[M];
+  logic signed [CLW-1:0] sl_ri_s17[M];
+  logic signed [CLW-1:0] sl_ir_s17[M];
 
   for (genvar row = 0; row < M; row++) begin : g_rot
     pyr_comb_rls_mul #(
@@ -764,10 +737,10 @@ module pyr_comb_rls
     ) u_cl_re (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[16].valid),
-        .in_a    (c_s16),
-        .in_b    (col_c_re_s16[row]),
-        .out_p   (cl_re_s18[row])
+        .in_valid(tag_q[15].valid),
+        .in_a    (c_s15),
+        .in_b    (col_c_re_s15[row]),
+        .out_p   (cl_re_s17[row])
     );
 
     pyr_comb_rls_mul #(
@@ -776,10 +749,10 @@ module pyr_comb_rls
     ) u_cl_im (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[16].valid),
-        .in_a    (c_s16),
-        .in_b    (col_c_im_s16[row]),
-        .out_p   (cl_im_s18[row])
+        .in_valid(tag_q[15].valid),
+        .in_a    (c_s15),
+        .in_b    (col_c_im_s15[row]),
+        .out_p   (cl_im_s17[row])
     );
 
     pyr_comb_rls_mul #(
@@ -788,10 +761,10 @@ module pyr_comb_rls
     ) u_sl_rr (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[16].valid),
-        .in_a    (s_re_s16),
+        .in_valid(tag_q[15].valid),
+        .in_a    (s_re_s15),
         .in_b    (lead_re_q[row]),
-        .out_p   (sl_rr_s18[row])
+        .out_p   (sl_rr_s17[row])
     );
 
     pyr_comb_rls_mul #(
@@ -800,10 +773,10 @@ module pyr_comb_rls
     ) u_sl_ii (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[16].valid),
-        .in_a    (s_im_s16),
+        .in_valid(tag_q[15].valid),
+        .in_a    (s_im_s15),
         .in_b    (lead_im_q[row]),
-        .out_p   (sl_ii_s18[row])
+        .out_p   (sl_ii_s17[row])
     );
 
     pyr_comb_rls_mul #(
@@ -812,10 +785,10 @@ module pyr_comb_rls
     ) u_sl_ri (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[16].valid),
-        .in_a    (s_re_s16),
+        .in_valid(tag_q[15].valid),
+        .in_a    (s_re_s15),
         .in_b    (lead_im_q[row]),
-        .out_p   (sl_ri_s18[row])
+        .out_p   (sl_ri_s17[row])
     );
 
     pyr_comb_rls_mul #(
@@ -824,32 +797,32 @@ module pyr_comb_rls
     ) u_sl_ir (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[16].valid),
-        .in_a    (s_im_s16),
+        .in_valid(tag_q[15].valid),
+        .in_a    (s_im_s15),
         .in_b    (lead_re_q[row]),
-        .out_p   (sl_ir_s18[row])
+        .out_p   (sl_ir_s17[row])
     );
   end
 
-  // S19 WRITE BACK
+  // S17 WRITE BACK
   always_comb begin
     for (int unsigned row = 0; row < M; row++) begin
-      new_re[row] = LW'(sat(round_shift(64'(cl_re_s18[row]) - 64'(sl_rr_s18[row]) +
-                                        64'(sl_ii_s18[row]), CF), LW));
-      new_im[row] = LW'(sat(round_shift(64'(cl_im_s18[row]) - 64'(sl_ri_s18[row]) -
-                                        64'(sl_ir_s18[row]), CF), LW));
+      new_re[row] = LW'(sat(round_shift(64'(cl_re_s17[row]) - 64'(sl_rr_s17[row]) +
+                                        64'(sl_ii_s17[row]), CF), LW));
+      new_im[row] = LW'(sat(round_shift(64'(cl_im_s17[row]) - 64'(sl_ri_s17[row]) -
+                                        64'(sl_ir_s17[row]), CF), LW));
     end
   end
 
-  // S17-S20 GAIN, k = y_0 l_0 2^(8-k_0)
+  // S17-S19 GAIN, k = y_0 l_0 2^(8-k_0)
   localparam int unsigned GainProdW = YW + 1 + LW;
 
   logic signed [GainProdW-1:0] gain_prod_re[M];
   logic signed [GainProdW-1:0] gain_prod_im[M];
+  logic        [       KW-1:0] k_s17;
   logic        [       KW-1:0] k_s18;
-  logic        [       KW-1:0] k_s19;
-  logic signed [       LW-1:0] gain_re_s20 [M];
-  logic signed [       LW-1:0] gain_im_s20 [M];
+  logic signed [       LW-1:0] gain_re_s19 [M];
+  logic signed [       LW-1:0] gain_im_s19 [M];
 
   for (genvar row = 0; row < M; row++) begin : g_gain
     pyr_comb_rls_mul #(
@@ -858,9 +831,9 @@ module pyr_comb_rls
     ) u_re (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(last_col[17]),
-        .in_a    ($signed({1'b0, y_s17})),
-        .in_b    (gnum_re_s17[row]),
+        .in_valid(last_col[16]),
+        .in_a    ($signed({1'b0, y_s16})),
+        .in_b    (gnum_re_s16[row]),
         .out_p   (gain_prod_re[row])
     );
 
@@ -870,24 +843,24 @@ module pyr_comb_rls
     ) u_im (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(last_col[17]),
-        .in_a    ($signed({1'b0, y_s17})),
-        .in_b    (gnum_im_s17[row]),
+        .in_valid(last_col[16]),
+        .in_a    ($signed({1'b0, y_s16})),
+        .in_b    (gnum_im_s16[row]),
         .out_p   (gain_prod_im[row])
     );
   end
 
   always_ff @(posedge clk) begin
+    if (last_col[16]) begin
+      k_s17 <= k_s16;
+    end
     if (last_col[17]) begin
       k_s18 <= k_s17;
     end
     if (last_col[18]) begin
-      k_s19 <= k_s18;
-    end
-    if (last_col[19]) begin
       for (int unsigned row = 0; row < M; row++) begin
-        gain_re_s20[row] <= LW'(sat(round_shift(64'(gain_prod_re[row]), 32'(k_s19) + YW - 8), LW));
-        gain_im_s20[row] <= LW'(sat(round_shift(64'(gain_prod_im[row]), 32'(k_s19) + YW - 8), LW));
+        gain_re_s19[row] <= LW'(sat(round_shift(64'(gain_prod_re[row]), 32'(k_s18) + YW - 8), LW));
+        gain_im_s19[row] <= LW'(sat(round_shift(64'(gain_prod_im[row]), 32'(k_s18) + YW - 8), LW));
       end
     end
   end
@@ -988,7 +961,7 @@ module pyr_comb_rls
     end
   end
 
-  // S21-S22 WEIGHT STEP, gain conj(e)
+  // S19-S20 WEIGHT STEP, gain conj(e)
   localparam int unsigned GEW = LW + EW;
 
   logic signed [GEW-1:0] ge_rr[M];
@@ -1003,8 +976,8 @@ module pyr_comb_rls
     ) u_rr (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(last_col[20]),
-        .in_a    (gain_re_s20[row]),
+        .in_valid(last_col[19]),
+        .in_a    (gain_re_s19[row]),
         .in_b    (en_re_q),
         .out_p   (ge_rr[row])
     );
@@ -1015,8 +988,8 @@ module pyr_comb_rls
     ) u_ii (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(last_col[20]),
-        .in_a    (gain_im_s20[row]),
+        .in_valid(last_col[19]),
+        .in_a    (gain_im_s19[row]),
         .in_b    (en_im_q),
         .out_p   (ge_ii[row])
     );
@@ -1027,8 +1000,8 @@ module pyr_comb_rls
     ) u_ir (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(last_col[20]),
-        .in_a    (gain_im_s20[row]),
+        .in_valid(last_col[19]),
+        .in_a    (gain_im_s19[row]),
         .in_b    (en_re_q),
         .out_p   (ge_ir[row])
     );
@@ -1039,21 +1012,21 @@ module pyr_comb_rls
     ) u_ri (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(last_col[20]),
-        .in_a    (gain_re_s20[row]),
+        .in_valid(last_col[19]),
+        .in_a    (gain_re_s19[row]),
         .in_b    (en_im_q),
         .out_p   (ge_ri[row])
     );
   end
 
-  // S23 WEIGHTS, w += gain conj(e)
+  // S21 WEIGHTS, w += gain conj(e)
   always_ff @(posedge clk) begin
     if (init_capture_lambda) begin
       for (int unsigned row = 0; row < M; row++) begin
         w_re_q[row] <= '0;
         w_im_q[row] <= '0;
       end
-    end else if (last_col[22]) begin
+    end else if (last_col[LastStage]) begin
       for (int unsigned row = 0; row < M; row++) begin
         w_re_q[row] <= WIW'(sat(
             64'(w_re_q[row]) + round_shift(64'(ge_rr[row]) + 64'(ge_ii[row]), LF + EF - WIF), WIW
@@ -1065,7 +1038,9 @@ module pyr_comb_rls
     end
   end
 
-  // S24 OUTPUTS
+  // S22 OUTPUTS
+  // The weights leave rounded straight from the accumulator, without a register of
+  // their own, to keep the done latency short. They change only with upd_done.
   logic diag_ok;
 
   always_comb begin
@@ -1077,18 +1052,15 @@ module pyr_comb_rls
     end
   end
 
+  always_comb begin
+    for (int unsigned row = 0; row < M; row++) begin
+      rls_weights[row].i = WeightW'(sat(round_shift(64'(w_re_q[row]), WIF - WeightFrac), WeightW));
+      rls_weights[row].q = WeightW'(sat(round_shift(64'(w_im_q[row]), WIF - WeightFrac), WeightW));
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (init_capture_lambda) begin
-      rls_weights <= '0;
-    end else if (last_col[23]) begin
-      for (int unsigned row = 0; row < M; row++) begin
-        rls_weights[row].i <= WeightW'(sat(
-            round_shift(64'(w_re_q[row]), WIF - WeightFrac), WeightW
-        ));
-        rls_weights[row].q <= WeightW'(sat(
-            round_shift(64'(w_im_q[row]), WIF - WeightFrac), WeightW
-        ));
-      end
+    if (last_col[LastStage]) begin
       rls_error.i  <= eout_re_q;
       rls_error.q  <= eout_im_q;
       rls_gamma_ok <= gamma_ok_q;
@@ -1100,7 +1072,7 @@ module pyr_comb_rls
     if (!rst_n) begin
       upd_done <= 1'b0;
     end else begin
-      upd_done <= last_col[23] && !clear;
+      upd_done <= last_col[LastStage] && !clear;
     end
   end
 
@@ -1125,10 +1097,7 @@ module pyr_comb_rls
   // Values the pipeline does not use.
   logic unused_bits;
 
-  assign unused_bits = ^{rsqrt_valid, first_col[LastStage:10], first_col[8:1],
-                         last_col[LastStage], last_col[21], last_col[15:11], last_col[9:1],
-                         tag_q[LastStage].col, tag_q[19].col, tag_q[20].col, tag_q[21].col,
-                         tag_q[22].col, bt_re_prod, bt_im_prod, sigma_prod, s_re_prod, s_im_prod,
-                         accept_q[ErrorStart-1:1], accept_q[ErrorStart+1]};
+  assign unused_bits = ^{rsqrt_valid, first_col[LastStage:10], first_col[8:1], bt_re_prod,
+                         bt_im_prod, sigma_prod, s_re_prod, s_im_prod};
 
 endmodule

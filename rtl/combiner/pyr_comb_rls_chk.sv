@@ -2,7 +2,10 @@
 module pyr_comb_rls_chk
   import pyr_pkg::*;
   import pyr_comb_pkg::*;
-(
+#(
+    parameter int unsigned Interval = UpdateCycles,  // accept to accept, request held
+    parameter int unsigned DoneLatency = 28  // cycles from the accepting edge to upd_done
+) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    clear,
@@ -21,7 +24,6 @@ module pyr_comb_rls_chk
     input logic                    rls_diag_ok
 );
 
-  localparam int unsigned DoneLatency = 30;  // cycles from the accepting edge to upd_done
   localparam int unsigned InitCycles = 10;
 
   logic                   init_fire;
@@ -98,8 +100,8 @@ module pyr_comb_rls_chk
 
   // UPDATE BUDGET
   a_budget :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) wait_q < 8'(UpdateCycles))
-  else $error("pyr_comb_rls: no update accepted %0d cycles after the last one", UpdateCycles);
+  assert property (@(posedge clk) disable iff (!rst_n || clear) wait_q <= 8'(Interval))
+  else $error("pyr_comb_rls: not ready %0d cycles after the last update", Interval);
 
   // RESULTS
   a_done_latency :

@@ -1,4 +1,4 @@
-// Four-stage reciprocal square root for the recursion: table seed and one Newton step.
+// Three-stage reciprocal square root for the recursion: table seed and one Newton step.
 module pyr_comb_rls_rsqrt #(
     parameter  int unsigned IN_W = 34,
     localparam int unsigned KW   = 5,
@@ -545,27 +545,28 @@ module pyr_comb_rls_rsqrt #(
   logic valid_s1;
   logic valid_s2;
   logic valid_s3;
-  logic valid_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
     end else begin
       valid_s1 <= in_valid;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
     end
   end
 
-  // S1 LEADING ONE AND NORMALIZE
+  // S1 LEADING ONE, NORMALIZE AND SEED
+  // The seed is looked up in the same stage as the normalization, because both are
+  // short next to an adder and the stage sits in the recursion's column loop.
   logic [  LeadW-1:0] lead;
   logic [IN_W+UW-1:0] x_wide;
   logic [IN_W+UW-1:0] x_norm;
-  logic               odd_s1;
+  logic [       35:0] seed;
+  logic [       17:0] y0_s1;
+  logic [       17:0] cube_s1;
 
   always_comb begin
     lead = '0;
@@ -578,63 +579,47 @@ module pyr_comb_rls_rsqrt #(
 
   assign x_wide = {2'b00, in_x, {(UW - 2) {1'b0}}};
   assign x_norm = x_wide >> {lead[LeadW-1:1], 1'b0};
+  assign seed   = seed_lookup({lead[0], lead[0] ? x_norm[16:9] : x_norm[15:8]});
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       norm_u_s1 <= x_norm[UW-1:0];
       norm_k_s1 <= KW'(lead[LeadW-1:1]);
-      odd_s1    <= lead[0];
+      y0_s1     <= seed[35:18];
+      cube_s1   <= seed[17:0];
     end
   end
 
-  // S2 SEED
-  logic [  35:0] seed;
+  // S2 NEWTON PRODUCT, u * y0^3 as Q2.34
+  logic [  35:0] prod_s2;
   logic [  17:0] y0_s2;
-  logic [  17:0] cube_s2;
-  logic [UW-1:0] u_s2;
   logic [KW-1:0] k_s2;
-
-  assign seed = seed_lookup({odd_s1, odd_s1 ? norm_u_s1[16:9] : norm_u_s1[15:8]});
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      y0_s2   <= seed[35:18];
-      cube_s2 <= seed[17:0];
-      u_s2    <= norm_u_s1;
+      prod_s2 <= norm_u_s1 * cube_s1;
+      y0_s2   <= y0_s1;
       k_s2    <= norm_k_s1;
     end
   end
 
-  // S3 NEWTON PRODUCT, u * y0^3 as Q2.34
-  logic [  35:0] prod_s3;
-  logic [  17:0] y0_s3;
-  logic [KW-1:0] k_s3;
-
-  always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      prod_s3 <= u_s2 * cube_s2;
-      y0_s3   <= y0_s2;
-      k_s3    <= k_s2;
-    end
-  end
-
-  // S4 NEWTON STEP, y = 1.5 y0 - u y0^3 / 2, rounded to Q0.17
+  // S3 NEWTON STEP, y = 1.5 y0 - u y0^3 / 2, rounded to Q0.17
   localparam logic [YW-1:0] YMax = '1;
 
   logic [37:0] y1_full;
   logic [19:0] y1_round;
 
-  assign y1_full  = {3'b0, y0_s3, 17'b0} + {4'b0, y0_s3, 16'b0} - {2'b0, prod_s3} + 38'(1 << 17);
+  assign y1_full  = {3'b0, y0_s2, 17'b0} + {4'b0, y0_s2, 16'b0} - {2'b0, prod_s2} + 38'(1 << 17);
   assign y1_round = y1_full[37:18];
 
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
+    if (valid_s2) begin
       out_y <= (y1_round > 20'(YMax)) ? YMax : y1_round[YW-1:0];
-      out_k <= k_s3;
+      out_k <= k_s2;
     end
   end
 
-  assign out_valid = valid_s4;
+  assign out_valid = valid_s3;
 
   // Bits below the kept precision.
   logic unused_bits;
