@@ -1,0 +1,488 @@
+#!/usr/bin/env python3
+"""Write the stimulus, register values, ring plan and expected records of one MON4 top-level case.
+
+usage: gen_mon4.py CASE OUTDIR [--records]
+
+--records also writes the model's own record bytes (seg*_records.txt), with which
+the testbench can be run against a stand-in for the block.
+"""
+
+import dataclasses
+import math
+import os
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+
+import top_model as M
+from pyrmodel import channelizer, hexio, receiver, stimulus, sync, toplevel
+from pyrmodel import params as P
+from pyrmodel.tables import Tables
+
+GMSK = stimulus.GMSK
+PSK8 = stimulus.PSK8
+ANTENNAS = 4
+NCO_MASK = (1 << P.NCO_BITS) - 1
+SLOT_BYTES = 512
+FIELD_NOISE = 32  # noise of the first measurement set in an "R" line, counted without the "R"
+
+# Bins 0 and 32 hold DC and the band edge, so no carrier uses them.
+USABLE_BINS = [b for b in range(P.NUM_BINS) if b not in (0, P.NUM_BINS // 2)]
+
+# Input samples from a window's close until its record can have reached the DMA:
+# four back-end stages of at most 4,000 cycles each and the output queue, with room.
+RECORD_LAG = 3000
+
+
+# CASE DESCRIPTION
+@dataclass
+class Ring:
+    base: int  # byte address, 512-byte aligned
+    log2_slots: int
+    enabled: bool = True
+
+
+@dataclass
+class Mon4Case:
+    name: str
+    seed: int
+    carriers: list  # CarrierSpec per carrier number, or None
+    segments: list  # top_model.Segment; events are (frame position, kind, ring)
+    rings: list
+    ebn0: float = 25.0
+    level: float = -30.0
+    glob: P.GlobalConfig = field(default_factory=P.GlobalConfig)
+    cadence: tuple = (225, 8)
+    preroll_cadence: tuple = (225, 8)
+    mem_random: int = 0  # percent of cycles with a memory ready or response held back
+    zero_errors: bool = True
+    drop_free: bool = True
+    intent: list = field(default_factory=list)
+
+
+def spec(number, bin_index, offset, slots, ring, freq_hz=0.0, nco_hz=0.0, frame_number=0, mask=0xFF, kp=2, ki=5):
+    plan = stimulus.CarrierPlan(bin_index, offset, freq_hz, slots)
+    config = P.CarrierConfig(
+        enable=True, bin=bin_index, ring=ring, loop_kp_shift=kp, loop_ki_shift=ki,
+        nco_freq=P.hz_to_nco(nco_hz) & NCO_MASK, frame_offset=offset, slot_mask=mask, frame_number=frame_number,
+    )
+    return M.CarrierSpec(plan, config)
+
+
+def table_of(specs):
+    out = [None] * P.NUM_CARRIERS
+    for number, s in specs:
+        out[number] = s
+    return out
+
+
+def sparse_bins(rng, count):
+    """Bins with at least one empty bin between carriers."""
+    odd = [b for b in USABLE_BINS if b % 2 == 1]
+    return [int(b) for b in rng.permutation(odd)[:count]]
+
+
+def random_slots(rng, frames, level=-30.0, timing=0.05, delay=0.0, angle=0.0, interferer=None):
+    """A random burst on every (frame, slot), one transmitter direction per carrier."""
+    slots = {}
+    for f in range(frames):
+        for s in range(P.SLOTS_PER_FRAME):
+            mod = GMSK if rng.integers(2) == 0 else PSK8
+            tsc = int(rng.integers(P.NUM_TSC))
+            inter = ()
+            if interferer is not None:
+                other = int((tsc + 1 + rng.integers(P.NUM_TSC - 1)) % P.NUM_TSC)
+                inter = (dict(interferer, tsc=other, modulation=mod),)
+            slots[(f, s)] = stimulus.SlotPlan(
+                mod, tsc, level, "single", "static", angle=angle,
+                timing=delay + float(rng.uniform(-timing, timing)), interferers=inter,
+            )
+    return slots
+
+
+# MEASUREMENTS
+# MON4 has no phase to select. The noise field is the channel estimator's noise
+# floor (mean residual power of the eight streams), referred to the input by the
+# gain like the power field. C/I is the estimator's own: mean tap energy over the
+# mean magnitude of the twelve same-phase cross-antenna pairs, as the model has it.
+def measurements(res, truth_bits, gain):
+    rec = res.record
+    noise = M.db_code(10.0 * math.log10(max(res.chan.noise_floor, 1e-30)) - M.FULL_SCALE_DB
+                      - gain * P.GAIN_STEP_DB)
+    errors = -1
+    if truth_bits is not None and len(rec.hard_bits) == len(truth_bits):
+        errors = int(np.sum(np.asarray(rec.hard_bits) != np.asarray(truth_bits)))
+    return [rec.timing, rec.snr, rec.cir, noise, rec.evm, min(rec.training_errors, 255), rec.freq_error, errors]
+
+
+def alternative_sets(job, truth_bits, tables, cfg):
+    """Measurement sets for the model's start and every other start within
+    START_MARGIN of the best, each as [timing low, timing high] and the fields of
+    measurements() after its timing."""
+    res = job.result
+    s = res.sync
+    m = 0 if s.modulation == GMSK else 1
+    row = s.window_metric[m, s.tsc]
+    energy = s.lag_energy[m, s.tsc]
+    span = 2 * tables.num_taps
+    best = row[s.start]
+    r0 = sync.region_start(job.desc.nominal, tables, cfg)
+    syncs = [s]
+    for start in np.argsort(-row):
+        start = int(start)
+        if start == s.start or row[start] * M.START_MARGIN < best:
+            continue
+        peak = int(start + np.argmax(energy[start : start + span]))
+        value, code = M.refined_timing(energy, peak, job.desc.half_sample, cfg)
+        syncs.append(dataclasses.replace(s, start=start, peak_lag=peak, timing=value, timing_code=code,
+                                         mid_start=r0 + start + 2 * (tables.num_taps - 1 - P.REF_OFFSET)))
+    sets = []
+    seen = set()
+    saved = sync.synchronize
+    try:
+        for sres in syncs:
+            lo, hi = M.timing_range(sres, sres.start, job.desc.half_sample, tables.num_taps, cfg)
+            if sres is s:
+                result = res
+            else:
+                sync.synchronize = lambda window, tab, conf, sres=sres: sres
+                result = receiver.process(job.samples, job.desc, tables, cfg)
+            fields = [lo, hi] + measurements(result, truth_bits, job.desc.gain)[1:]
+            if tuple(fields) not in seen:
+                seen.add(tuple(fields))
+                sets.append(fields)
+            if len(sets) >= M.MAX_ALTERNATIVES:
+                break
+    finally:
+        sync.synchronize = saved
+    return sets
+
+
+def truth_emitter(truth, rec):
+    """The emitter the record decoded: the one on the detected TSC and modulation,
+    else the wanted one. An equal-power interferer on another TSC can win the sync."""
+    if truth is None or truth.plan.empty or not truth.emitters:
+        return None
+    for em in truth.emitters:
+        if em.burst.tsc == rec.tsc and em.burst.modulation == rec.modulation:
+            return em
+    return truth.emitters[0]
+
+
+def record_lines(job, required, truth, tables, cfg):
+    rec = job.result.record
+    desc = job.desc
+    res = job.result
+    flags = rec.flags & ~(1 << 2)
+    if desc.window_clips:
+        flags |= 1 << 2
+    em = truth_emitter(truth, rec)
+    bits = em.burst.bits if em is not None else None
+    sets = [[rec.timing, rec.timing, rec.snr, rec.cir, 0, rec.evm, 0, rec.freq_error, -1]]
+    if res.chan is not None:
+        sets = alternative_sets(job, bits, tables, cfg)
+    truth_fields = [0, 0, 0, 0]
+    truth_bits = "-"
+    if em is not None:
+        delay = stimulus.strongest_delay(em.paths, ANTENNAS)
+        code = int(round(2.0 * (em.timing + delay) * P.TIME_FRAC))
+        truth_fields = [1, int(em.burst.modulation != GMSK), em.burst.tsc, code]
+        truth_bits = M.bit_string(em.burst.bits)
+    head = [
+        int(required), rec.carrier, rec.frame, rec.slot, desc.g, rec.length, rec.num_taps, rec.tsc,
+        int(rec.modulation != GMSK), rec.ring, flags, rec.gain, desc.window_clips, rec.sequence,
+        rec.timestamp, rec.nco_freq & 0xFFFFFFFF, int(round(desc.grid_phase)), rec.timing, rec.power,
+        M.power_tolerance(res), len(rec.soft),
+        desc.close_sample, M.loose_bits(res, cfg, desc.window_clips),
+    ] + truth_fields + [len(sets)]
+    for fields in sets:
+        head += fields
+    soft = " ".join(str(int(v)) for v in rec.soft) if len(rec.soft) else "-"
+    hard = M.bit_string(rec.hard_bits) if len(rec.soft) else "-"
+    return ["R " + " ".join(str(int(v)) for v in head), soft, hard, truth_bits], (em is not None and len(rec.soft) == len(em.burst.bits))
+
+
+# INTENT CHECKS
+def no_marginal(k, res, counts, case):
+    return counts["loose"] == 0, f"{counts['loose']} marginal records"
+
+
+def model_clean(k, res, counts, case):
+    return counts["model_errors"] == 0, f"the model has {counts['model_errors']} bit errors"
+
+
+def records_on(res, ring, lo, hi, configs):
+    return [j for j in res.jobs if configs[j.carrier].ring == ring and lo <= j.desc.close_sample < hi]
+
+
+def event_spans(case, k, kind_open, kind_close):
+    """(ring, open sample, close sample) for each pair of events of one segment."""
+    opened = {}
+    spans = []
+    for pos, kind, ring in case.segments[k].events:
+        sample = M.samples_for(pos)
+        if kind in kind_open:
+            opened[ring] = sample
+        elif kind == kind_close and ring in opened:
+            spans.append((ring, opened.pop(ring), sample))
+    return spans
+
+
+# CASES
+def case_directed():
+    rng = np.random.default_rng(1101)
+    bins = sparse_bins(rng, 4)
+    plans = []
+    for k, (number, mod, mask) in enumerate(((0, GMSK, 0xFF), (7, PSK8, 0xFF), (19, GMSK, 0x55), (34, PSK8, 0xAA))):
+        delay = (0.1, -0.12, 0.05, 0.12)[k]
+        angle = (0.0, 25.0, -35.0, 50.0)[k]
+        slots = {s: stimulus.SlotPlan(mod, (s + 3 * k) % P.NUM_TSC, -30.0, "single", "static", angle=angle,
+                                      timing=delay + float(rng.uniform(-0.04, 0.04)))
+                 for s in range(P.SLOTS_PER_FRAME)}
+        freq = 600.0 if number == 19 else 0.0
+        frame_number = {0: 100, 7: (1 << 22) - 1, 19: 12345, 34: 2000000}[number]
+        plans.append((number, spec(number, bins[k], (150, 400, 700, 950)[k], slots, ring=k, freq_hz=freq,
+                                   nco_hz=freq, frame_number=frame_number, mask=mask)))
+    rings = [Ring(0x0000_0000_4000_0000, 4), Ring(0x0000_0000_4001_0000, 4),
+             Ring(0x0000_0001_2340_0000, 3), Ring(0xFFFF_FFF0_0000_0000, 4)]
+    return Mon4Case("directed", 1102, table_of(plans), [M.Segment(0.6)], rings, ebn0=20.0, mem_random=10,
+                    intent=[no_marginal, model_clean])
+
+
+def case_rings():
+    """Four rings: one filled by slow software, one hit by error responses, one
+    shared by two carriers, one enabled late."""
+    rng = np.random.default_rng(1201)
+    bins = sparse_bins(rng, 8)
+    numbers = (2, 9, 14, 22, 27, 31, 4, 17)
+    ring_of = {2: 0, 9: 1, 14: 2, 22: 2, 27: 3, 31: 0, 4: 0, 17: 1}
+    offsets = (140, 260, 420, 560, 700, 860, 980, 1120)
+    plans = []
+    for k, number in enumerate(numbers):
+        slots = random_slots(rng, 2, delay=float(rng.uniform(-0.1, 0.1)), angle=float(rng.uniform(-50, 50)))
+        plans.append((number, spec(number, bins[k], offsets[k], slots, ring=ring_of[number],
+                                   frame_number=17 * number)))
+    rings = [Ring(0x0000_0000_8000_0000, 1), Ring(0x0000_0000_8010_0000, 2),
+             Ring(0x0000_0002_0000_0200, 3), Ring(0x0000_0000_8020_0000, 2, enabled=False)]
+    events = [
+        (0.17, "hold", 0),
+        (0.55, "release", 0),
+        (0.20, "error_body", 1),
+        (0.48, "clear", 1),
+        (0.52, "error_desc", 1),
+        (0.68, "clear", 1),
+        (0.47, "enable", 3),
+    ]
+    events.sort()
+    case = Mon4Case("rings", 1202, table_of(plans), [M.Segment(0.7, events=events)], rings, ebn0=20.0,
+                    mem_random=30)
+
+    def ring_fills(k, res, counts, c):
+        configs = [s.config if s else None for s in c.carriers]
+        for ring, lo, hi in event_spans(c, k, ("hold",), "release"):
+            got = len(records_on(res, ring, lo, hi - RECORD_LAG, configs))
+            need = (1 << c.rings[ring].log2_slots) + 3
+            if got < need:
+                return False, f"ring {ring} held for {got} records, {need} needed to drop"
+        for ring, lo, hi in event_spans(c, k, ("error_body", "error_desc"), "clear"):
+            got = len(records_on(res, ring, lo, hi - RECORD_LAG, configs))
+            if got < 2:
+                return False, f"ring {ring} stopped over {got} records"
+        first = M.samples_for(0.47)
+        got = len(records_on(res, 3, 0, first - RECORD_LAG, configs))
+        return got >= 1, f"{got} records on ring 3 before it is enabled"
+
+    case.intent = [ring_fills]
+    return case
+
+
+def case_reset():
+    rng = np.random.default_rng(1301)
+    bins = sparse_bins(rng, 5)
+    plans = []
+    for k, number in enumerate((3, 8, 12, 21, 33)):
+        slots = random_slots(rng, 2, delay=float(rng.uniform(-0.1, 0.1)), angle=float(rng.uniform(-50, 50)))
+        plans.append((number, spec(number, bins[k], int(rng.integers(128, 700)), slots, ring=k % 4,
+                                   frame_number=1000 + number)))
+    rings = [Ring(0x0000_0000_9000_0000, 1), Ring(0x0000_0000_9010_0000, 3),
+             Ring(0x0000_0000_9020_0000, 3), Ring(0x0000_0003_0000_0000, 3)]
+    # Ring 0 is held through the soft reset, so it is full with drops counted when
+    # the reset comes, and the count must reach the first descriptor after it.
+    segments = [M.Segment(0.4, "rst"),
+                M.Segment(0.4, "soft", events=[(0.12, "hold", 0)]),
+                M.Segment(0.3, events=[(0.05, "release", 0)])]
+    return Mon4Case("reset", 1302, table_of(plans), segments, rings, ebn0=20.0, mem_random=20)
+
+
+def case_interferer():
+    """Two-wave case: an equal-power co-channel interferer at -40 degrees on another TSC."""
+    rng = np.random.default_rng(1401)
+    bins = sparse_bins(rng, 5)
+    plans = []
+    inter = {"cir_db": 0.0, "angle": -40.0, "timing": 0.0}
+    for k, number in enumerate((5, 16, 23, 29, 34)):
+        slots = random_slots(rng, 1, delay=float(rng.uniform(-0.08, 0.08)), angle=0.0, interferer=inter)
+        plans.append((number, spec(number, bins[k], (180, 330, 450, 560, 270)[k], slots, ring=k % 4,
+                                   frame_number=40 * number)))
+    rings = [Ring(0x0000_0000_A000_0000, 4), Ring(0x0000_0000_A001_0000, 4),
+             Ring(0x0000_0000_A002_0000, 4), Ring(0x0000_0000_A003_0000, 4)]
+
+    def decoded(k, res, counts, c):
+        ok = counts["decoded"] >= 0.8 * max(counts["bursts"], 1)
+        return ok, f"the model decodes {counts['decoded']} of {counts['bursts']} bursts with fewer than 5% errors"
+
+    return Mon4Case("interferer", 1402, table_of(plans), [M.Segment(0.5)], rings, ebn0=9.0, zero_errors=False,
+                    intent=[decoded])
+
+
+CASES = {
+    "directed": case_directed,
+    "rings": case_rings,
+    "reset": case_reset,
+    "interferer": case_interferer,
+}
+
+
+# CASE FILES
+def record_bytes(job, noise):
+    """The model's record as the block should write it, noise field as the testbench takes it."""
+    rec = dataclasses.replace(job.result.record)
+    if job.result.chan is not None:
+        rec.noise = noise
+    return rec.to_bytes()
+
+
+def generate(case, outdir, with_records=False):
+    os.makedirs(outdir, exist_ok=True)
+    rng = np.random.default_rng(case.seed)
+    tables = Tables()
+    cfg = P.ReceiverConfig(antennas=ANTENNAS, combiner="rls", glob=case.glob)
+    codes = channelizer.prototype_codes(channelizer.design_prototype())
+
+    M.write_tables(os.path.join(outdir, "tables0.txt"), tables)
+    hexio.write_words(os.path.join(outdir, "proto.hex"), [hexio.twos(v, P.PROTO_BITS) for v in codes], P.PROTO_BITS)
+    with open(os.path.join(outdir, "globals.txt"), "w") as f:
+        for offset, value in M.global_writes(case.glob):
+            f.write(f"{offset:04x} {value:08x}\n")
+    configs = [s.config if s else None for s in case.carriers]
+    with open(os.path.join(outdir, "carriers.txt"), "w") as f:
+        for c, cc in enumerate(configs):
+            if cc is None:
+                continue
+            assert cc.frame_offset >= 128, "frame offsets below 128 meet the first frame after a reset"
+            fn = (cc.frame_number & 0x3FFFFF) | 1 << 31
+            f.write(f"{c} {M.set_ctrl(cc):08x} {cc.nco_freq & 0xFFFFFFFF:08x} {M.set_frame(cc):08x} {fn:08x}\n")
+    with open(os.path.join(outdir, "rings.txt"), "w") as f:
+        for r, ring in enumerate(case.rings):
+            assert ring.base % SLOT_BYTES == 0 and 1 <= ring.log2_slots <= 16
+            ring_cfg = ring.log2_slots | int(ring.enabled) << 31
+            f.write(f"{r} {ring.base & 0xFFFFFFFF:08x} {ring.base >> 32:08x} {ring_cfg:08x}\n")
+
+    plan = [f"cadence {case.cadence[0]} {case.cadence[1]}",
+            f"preroll_cadence {case.preroll_cadence[0]} {case.preroll_cadence[1]}",
+            f"mem_random {case.mem_random}",
+            f"zero_errors {int(case.zero_errors)}",
+            f"drop_free {int(case.drop_free)}",
+            f"record_lag {RECORD_LAG}",
+            f"segments {len(case.segments)}"]
+    summary = []
+    plans = [s.plan if s else None for s in case.carriers]
+    for k, seg in enumerate(case.segments):
+        fed = M.samples_for(seg.frames)
+        x, truths = stimulus.wideband_streams(plans, fed + M.TAIL_SAMPLES, rng, ANTENNAS,
+                                              toplevel.frontend_latency(M.RESAMPLER_START),
+                                              M.noise_dbfs(case), tables=tables)
+        i_words, q_words, input_clips = stimulus.to_input_words(x)
+        res = M.run_model(i_words + 1j * q_words, configs, cfg, tables, codes)
+        with open(os.path.join(outdir, f"seg{k}_ant.hex"), "w") as f:
+            for n in range(fed):
+                f.write(" ".join(f"{hexio.pack_iq(i_words[a][n], q_words[a][n], P.IN_IQ_BITS):08x}"
+                                 for a in range(ANTENNAS)) + "\n")
+
+        truth_of = {(t.carrier, t.frame, t.slot): t for t in truths}
+        margin = M.END_MARGIN if seg.end == "end" else M.CUT_MARGIN
+        events = []
+        for pos, kind, ring in seg.events:
+            events.append(f"event {k} {M.samples_for(pos)} {kind} {ring}")
+        lines = []
+        replay = []
+        counts = dict(required=0, optional=0, no_burst=0, ambiguous=0, clipped=0, loose=0, model_errors=0, bits=0,
+                      bursts=0, decoded=0)
+        for job in res.jobs:
+            close = job.desc.close_sample
+            if close >= fed:
+                continue
+            required = close + margin <= fed
+            truth = truth_of.get((job.carrier, job.slot.frame, job.slot.slot))
+            rec_lines, compared = record_lines(job, required, truth, tables, cfg)
+            lines += rec_lines
+            if with_records:
+                fields = [int(v) for v in rec_lines[0].split()[1:]]
+                data = record_bytes(job, fields[FIELD_NOISE])
+                replay.append(f"{close} {configs[job.carrier].ring} {len(data)} " + data.hex())
+            rec = job.result.record
+            counts["required" if required else "optional"] += 1
+            counts["no_burst"] += int(rec.no_burst)
+            counts["ambiguous"] += int(rec.ambiguous)
+            counts["clipped"] += int(job.desc.window_clips > 0)
+            counts["loose"] += int(rec_lines[0].split()[M.FIELD_LOOSE] != "0")
+            if truth is not None and not truth.plan.empty:
+                counts["bursts"] += 1
+            if compared:
+                em = truth_emitter(truth, rec)
+                errors = int(np.sum(np.asarray(rec.hard_bits) != np.asarray(em.burst.bits)))
+                counts["model_errors"] += errors
+                counts["bits"] += len(rec.soft)
+                counts["decoded"] += int(errors < 0.05 * len(rec.soft))
+        _check_ring_order(case, k, res, configs)
+        with open(os.path.join(outdir, f"seg{k}_expected.txt"), "w") as f:
+            f.write("\n".join(lines) + ("\n" if lines else ""))
+        if with_records:
+            with open(os.path.join(outdir, f"seg{k}_records.txt"), "w") as f:
+                f.write("\n".join(replay) + ("\n" if replay else ""))
+        plan.append(f"segment {k} {fed} {seg.end} {counts['required'] + counts['optional']}")
+        plan += events
+        summary.append(f"segment {k}: {fed} samples, end {seg.end}, {counts['required']} required and "
+                       f"{counts['optional']} optional records, {counts['no_burst']} no-burst, "
+                       f"{counts['ambiguous']} ambiguous, {counts['clipped']} clipped, {counts['loose']} marginal, "
+                       f"model {counts['model_errors']} bit errors in {counts['bits']}, "
+                       f"{counts['decoded']} of {counts['bursts']} bursts decoded, "
+                       f"{input_clips} clipped input samples")
+        worst = M.check_phase_rule(res.jobs, case.glob.timing_gain_shift)
+        if worst > 4.0:
+            raise SystemExit(f"{case.name}: segment {k}: grid phase rule off by {worst:.1f}/256 sample")
+        for check in case.intent:
+            ok, text = check(k, res, counts, case)
+            if not ok:
+                raise SystemExit(f"{case.name}: segment {k}: {text}")
+    with open(os.path.join(outdir, "plan.txt"), "w") as f:
+        f.write("\n".join(plan) + "\n")
+    print(f"{case.name}: " + "; ".join(summary))
+
+
+# The testbench takes the model's order on a ring to count the records dropped
+# before each descriptor, so no two records of a ring may close near together.
+ORDER_GAP = 256
+
+
+def _check_ring_order(case, k, res, configs):
+    closes = {}
+    for job in res.jobs:
+        closes.setdefault(configs[job.carrier].ring, []).append(job.desc.close_sample)
+    for ring, values in closes.items():
+        values.sort()
+        gaps = np.diff(values)
+        if len(gaps) and gaps.min() < ORDER_GAP:
+            raise SystemExit(f"{case.name}: segment {k}: two records of ring {ring} close {gaps.min()} samples apart")
+
+
+def main():
+    args = [a for a in sys.argv[1:] if a != "--records"]
+    if len(args) != 2 or args[0] not in CASES:
+        sys.exit(f"usage: gen_mon4.py {{{'|'.join(CASES)}}} OUTDIR [--records]")
+    generate(CASES[args[0]](), args[1], "--records" in sys.argv[1:])
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,11 @@
+# MON4 TOP LEVEL
+MON4_FLISTS := rtl/mon4.f rtl/mon4_chk.f rtl/common/sim.f dv/top/tb_mon4.f
+MON4_GEN := cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) gen_mon4.py
+MON4_RUNARGS := +verilator+error+limit+1000
+MON4_TESTS := directed rings reset interferer
+
+mon4-gen-%:
+	@mkdir -p $(BUILD)/tests/mon4_$*
+	@$(MON4_GEN) $* $(BUILD)/tests/mon4_$* > $(BUILD)/tests/mon4_$*/gen.log
+
+$(foreach t,$(MON4_TESTS),$(eval $(call vl_test,mon4_$(t),tb_mon4,$(MON4_FLISTS),$(MON4_RUNARGS),mon4-gen-$(t))))
