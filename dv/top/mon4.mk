@@ -4,8 +4,11 @@ MON4_GEN := cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) gen_mon4.
 MON4_RUNARGS := +verilator+error+limit+1000
 MON4_TESTS := directed rings reset interferer
 
+# mon4-gen-NAME writes the case into build/tests/mon4_NAME; the case is NAME up to
+# its first underscore, so mon4_directed_4state gets the directed case.
 mon4-gen-%:
 	@mkdir -p $(BUILD)/tests/mon4_$*
-	@$(MON4_GEN) $* $(BUILD)/tests/mon4_$* > $(BUILD)/tests/mon4_$*/gen.log
+	@$(MON4_GEN) $(firstword $(subst _, ,$*)) $(BUILD)/tests/mon4_$* > $(BUILD)/tests/mon4_$*/gen.log
 
 $(foreach t,$(MON4_TESTS),$(eval $(call vl_test,mon4_$(t),tb_mon4,$(MON4_FLISTS),$(MON4_RUNARGS),mon4-gen-$(t))))
+$(eval $(call fourstate_test,mon4_directed_4state,tb_mon4,$(MON4_FLISTS),,mon4-gen-directed_4state,pyr_mon4_top))

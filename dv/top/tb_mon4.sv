@@ -140,6 +140,14 @@ module tb_mon4;
     forever #1 clk = ~clk;
   end
 
+  // A flop with an asynchronous reset sees only a falling reset edge in simulation. The
+  // synchronized reset can start low from a random start value and give none, so it is
+  // held high until rst_n falls.
+  initial begin
+    force u_dut.core_rst_n = 1'b1;
+    #1 release u_dut.core_rst_n;
+  end
+
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT PORTS
