@@ -24,8 +24,8 @@ export ROOT BUILD PYTHON VERILATOR SLANG SEED JOBS TEST_TIMEOUT MACRO_PATTERN
 VL_TEST_FLAGS = --binary --timing --assert -O2 -j 2 \
   --output-split 5000 --output-split-cfuncs 1000 \
   -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-  --x-assign unique --x-initial unique
-VL_RUN_FLAGS  = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+  --x-assign unique --x-initial unique $(VL_COVERAGE_FLAGS)
+VL_RUN_FLAGS  = +verilator+rand+reset+2 +verilator+seed+$(SEED) $(VL_COVERAGE_RUN_FLAGS)
 export VL_TEST_FLAGS VL_RUN_FLAGS
 
 # The compiler cache serves the mutant builds most, since each mutant copy
@@ -98,6 +98,7 @@ endef
 include $(sort $(wildcard dv/unit/*/*.mk))
 -include $(wildcard dv/top/top.mk dv/top/mon4.mk)
 -include $(wildcard dv/formal/formal.mk)
+-include $(wildcard dv/coverage/coverage.mk)
 
 CHECK_ENTRIES = $(LINT_UNITS) \
   $(foreach b,$(BUILDS),$(if $(wildcard $(firstword $(subst $(comma), ,$(word 3,$(subst :, ,$(b)))))),$(b)))
@@ -110,8 +111,10 @@ help:
 	@echo "make elab      synthesis in lint mode: latches, loops, drivers"
 	@echo "make test      every registered unit and top-level test"
 	@echo "make test-X    one test"
+	@echo "make coverage  line, branch and cover-point counts of the tests that ran"
+	@echo "make formal    SymbiYosys proofs and cover runs"
 	@echo "make mutants   mutant runs of the active units"
-	@echo "make ci        lint, elab, test and mutants, as CI runs them"
+	@echo "make ci        lint, elab, test, coverage, formal and mutants, as CI runs them"
 	@echo "make synth     synthesis of SYNTH_TOP from SYNTH_FLIST (default MON1)"
 	@echo "make list      registered tests and checked designs"
 
@@ -141,7 +144,7 @@ mutants:
 
 # CI
 # Every stage runs even if an earlier one fails; the run fails if any did.
-CI_STAGES := lint elab test mutants
+CI_STAGES := lint elab test coverage formal mutants
 ci:
 	@rm -rf $(BUILD)/ci
 	@mkdir -p $(BUILD)/ci

@@ -88,4 +88,58 @@ Cover points
 
 The top-level and unit tests must each reach these at least once: a dropped window, a late loop estimate, a clipped window, a suppressed window, a commit taken, a bank switch with jobs in flight, an SLVERR and a DECERR response, a soft reset with a record in flight, a no-burst and an ambiguous record, both modulations and all eight TSCs.
 
+Cover point counters
+--------------------
+
+``make coverage`` reports each row below as hit or not hit, from the counts of the named SVA ``cover property`` in the merged coverage of the tests that ran. A row whose checker has no cover property yet is reported as not hit, so the coverage stage fails until the owning checker counts it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - cover point
+     - cover property
+   * - a dropped window
+     - none yet
+   * - a late loop estimate
+     - none yet
+   * - a clipped window
+     - ``pyr_chan_reorder_chk.c_clipped``
+   * - a suppressed window
+     - none yet
+   * - a commit taken
+     - none yet
+   * - a bank switch with jobs in flight
+     - none yet
+   * - an SLVERR response
+     - none yet
+   * - a DECERR response
+     - none yet
+   * - a soft reset with a record in flight
+     - none yet
+   * - a no-burst record
+     - none yet
+   * - an ambiguous record
+     - none yet
+   * - both modulations
+     - none yet
+   * - all eight TSCs
+     - none yet
+   * - channelizer input FIFO full
+     - ``pyr_chan_in_fifo_chk.c_full``
+   * - two channelizer frames waiting for reorder
+     - ``pyr_chan_reorder_chk.c_two_waiting``
+   * - a guard strobe on a frame boundary
+     - ``pyr_chan_reorder_chk.c_boundary``
+   * - a frame pending while the filter flushes
+     - ``pyr_chan_seq_chk.c_back_to_back``
+   * - antenna samples accepted in consecutive cycles
+     - ``pyr_channelizer_chk.c_fire_back_to_back``
+   * - the channelizer waiting for a late antenna
+     - ``pyr_channelizer_chk.c_wait_for_antenna``
+   * - a combiner job waiting for the prefilter
+     - ``pyr_combiner_chk.c_pre_wait``
+   * - a combiner weight update held back
+     - ``pyr_combiner_chk.c_upd_wait``
+
 .. include:: test_plan_running.rst

@@ -1,16 +1,47 @@
 # FORMAL PROOFS
-SBY         ?= sby
-FORMAL_DIR  := $(ROOT)/dv/formal
-FORMAL_WORK := $(BUILD)/formal
+# Every task runs under a wall-clock limit and fails unless it ends in a pass, so an undecided
+# proof, a time-out or a missing tool fails the target.
+SBY            ?= sby
+FORMAL_DIR     := $(ROOT)/dv/formal
+FORMAL_WORK    := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 600
+FORMAL_TASKS   := sched_window:prove sched_window:cover equalizer_banks:prove equalizer_banks:cover
+export SBY FORMAL_TIMEOUT
 
 .PHONY: formal formal-index
 
 formal:
-	@mkdir -p $(FORMAL_WORK)
-	cd $(FORMAL_DIR) && TMPDIR=/tmp $(SBY) -f -d $(FORMAL_WORK)/sched_window_prove sched_window.sby prove
-	cd $(FORMAL_DIR) && TMPDIR=/tmp $(SBY) -f -d $(FORMAL_WORK)/sched_window_cover sched_window.sby cover
+	@rm -rf $(FORMAL_WORK)/results
+	@$(MAKE) --no-print-directory -k -j3 $(addprefix formal-,$(subst :,-,$(FORMAL_TASKS))) || true
+	@RESULTS_DIR=$(FORMAL_WORK)/results KNOWN_FAILURES=/dev/null SUMMARY_LABEL=formal \
+	  $(ROOT)/dv/scripts/summary.sh $(subst :,-,$(FORMAL_TASKS))
+
+formal-%:
+	@$(FORMAL_DIR)/run_sby.sh $(firstword $(subst -, ,$*)) $(word 2,$(subst -, ,$*))
 
 # Not part of the formal target: PDR has not closed the index bound.
 formal-index:
-	@mkdir -p $(FORMAL_WORK)
-	cd $(FORMAL_DIR) && TMPDIR=/tmp $(SBY) -f -d $(FORMAL_WORK)/sched_window_index sched_window.sby index
+	@$(FORMAL_DIR)/run_sby.sh sched_window index
+
+# PROPERTIES IN SIMULATION
+# The proofs' properties as concurrent assertions, bound into the existing scheduler and
+# equalizer tests and run in the four-state simulator.
+FORMAL_SCHED_FLISTS = $(SCHED_FLISTS) dv/formal/sched_chk.f
+
+formal-gen-%:
+	@mkdir -p $(BUILD)/tests/regions_$*_4state
+	@cd $(ROOT)/dv/unit/scheduler && PYTHONDONTWRITEBYTECODE=1 $(PYTHON) gen_sched.py $* \
+	  $(BUILD)/tests/regions_$*_4state > $(BUILD)/tests/regions_$*_4state/gen.log
+
+$(eval $(call fourstate_test,regions_frame_4state,tb_scheduler,$(FORMAL_SCHED_FLISTS),+load_prob=90,formal-gen-frame,))
+$(eval $(call fourstate_test,regions_aligned_4state,tb_scheduler,$(FORMAL_SCHED_FLISTS),+load_prob=95 +est_prob=90 +sync_prob=90 +ready_prob=90 +pair_releases +expect_dual_release,formal-gen-aligned,))
+$(eval $(call fourstate_test,regions_reset_4state,tb_scheduler,$(FORMAL_SCHED_FLISTS),+load_prob=90,formal-gen-reset,))
+$(eval $(call fourstate_test,regions_backlog_4state,tb_scheduler,$(FORMAL_SCHED_FLISTS),+load_prob=95 +est_prob=90 +sync_prob=90 +ready_prob=90,formal-gen-backlog,))
+
+FORMAL_EQ_FLISTS = $(EQ_FLISTS) dv/formal/eq_chk.f
+
+formal-gen-eqbanks:
+	@mkdir -p $(BUILD)/tests/eqbanks_flow_4state
+	@$(EQ_GEN) flow $(BUILD)/tests/eqbanks_flow_4state
+
+$(eval $(call fourstate_test,eqbanks_flow_4state,tb_equalizer,$(FORMAL_EQ_FLISTS),,formal-gen-eqbanks,))

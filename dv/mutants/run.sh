@@ -59,7 +59,7 @@ EOF
   (cd "$dir/tree" && diff -u "$ROOT/$file" "$file" > "$dir/mutant.diff")
 
   (cd "$dir/tree" && timeout $((MUTANT_TIMEOUT * 3)) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-    TEST_TIMEOUT="$MUTANT_TIMEOUT" JOBS=1 make --no-print-directory "test-$test" BUILD="$dir/build") \
+    TEST_TIMEOUT="$MUTANT_TIMEOUT" JOBS=1 make --no-print-directory "test-$test" BUILD="$dir/build" VL_COVERAGE=0) \
     > "$dir/make.log" 2>&1
   status=$?
   outcome=$(cat "$dir/build/tests/$test/outcome" 2>/dev/null || echo none)
@@ -110,7 +110,7 @@ for test in $(for id in $rows; do row_field "$id" 8; done | sort -u); do
   if [ "$MUTANT_BASELINE" = reuse ] && [ "$(cat "$BUILD/results/$test" 2>/dev/null)" = PASS ]; then
     continue
   fi
-  if ! child_make -C "$ROOT" "test-$test" BUILD="$out/baseline" > "$out/baseline-$test.log" 2>&1 \
+  if ! child_make -C "$ROOT" "test-$test" BUILD="$out/baseline" VL_COVERAGE=0 > "$out/baseline-$test.log" 2>&1 \
      || [ "$(cat "$out/baseline/results/$test" 2>/dev/null)" != PASS ]; then
     echo "mutants: test $test fails on the product, see $out/baseline-$test.log"
     bad_tests+=("$test")

@@ -6,7 +6,7 @@ set -u
 name=$1 top=$2 flists=$3 runargs=${4:-}
 dir=$BUILD/tests/$name
 mkdir -p "$dir" "$BUILD/results"
-rm -f "$dir/outcome"
+rm -f "$dir/outcome" "$dir/coverage.dat"
 fargs=()
 for f in $flists; do fargs+=(-f "$ROOT/$f"); done
 record() {

@@ -1,0 +1,1 @@
+dv/formal/pyr_equalizer_banks_chk.sv

@@ -1,0 +1,1 @@
+dv/formal/pyr_sched_window_proof_chk.sv
