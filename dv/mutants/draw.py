@@ -117,14 +117,19 @@ def test_registered(test):
 
 
 # CANDIDATE LINES
-def unit_files(unit):
-    list_path = os.path.join(ROOT, "rtl", unit, "common.f" if unit == "common" else "rtl.f")
+def unit_files(unit, list_path=None):
+    if list_path is None:
+        list_path = os.path.join(ROOT, "rtl", unit, "common.f" if unit == "common" else "rtl.f")
     if not os.path.exists(list_path):
         sys.exit(f"draw: no file list {os.path.relpath(list_path, ROOT)}")
     files = []
     with open(list_path) as handle:
         for line in handle:
             word = line.split("//")[0].split("#")[0].strip()
+            # A nested list of the same unit is followed.
+            if word.startswith("-f ") and word[3:].strip().startswith(f"rtl/{unit}/"):
+                files += unit_files(unit, os.path.join(ROOT, word[3:].strip()))
+                continue
             if not word or word.startswith(("-", "+")):
                 continue
             if not word.startswith(f"rtl/{unit}/") or word.endswith("_chk.sv"):
