@@ -23,6 +23,13 @@ $(eval $(call vl_test,combiner_model,tb_combiner,$(COMB_TB_FLISTS),$(COMB_MODEL_
 COMB_RLS_CHECKER := $(words $(shell grep -l pyr_comb_rls_chk $(ROOT)/rtl/combiner/chk.f 2> /dev/null))
 $(eval $(call vl_test,combiner_invariants,tb_combiner,$(COMB_TB_FLISTS),+rls_checker=$(COMB_RLS_CHECKER) $(COMB_ERRS),comb-gen-invariants))
 $(eval $(call vl_test,combiner_flow,tb_combiner,$(COMB_TB_FLISTS),$(COMB_FLOW_ARGS) $(COMB_ERRS),comb-gen-flow))
+comb-gen-resets:
+	@mkdir -p $(BUILD)/tests/combiner_resets
+	@$(COMB_GEN) flow $(BUILD)/tests/combiner_resets > $(BUILD)/tests/combiner_resets/gen.log
+
+# The flow case with every check but the stage budget, which combiner_flow and comb_stage hold.
+# It keeps the resets in mid-burst under test while the first job's latency misses the budget.
+$(eval $(call vl_test,combiner_resets,tb_combiner,$(COMB_TB_FLISTS),$(subst +check_budget=1,+check_budget=0,$(COMB_FLOW_ARGS)) $(COMB_ERRS),comb-gen-resets))
 
 # The testbench on a stand-in that plays back the model's rounded results, outside make test.
 # It checks the generator, the models and the scoreboard before and apart from the RTL.
