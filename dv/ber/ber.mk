@@ -1,0 +1,68 @@
+# BACK-END BIT ERROR RATE
+# make ber runs the combiner, prefilter, equalizer and demapper on loaded bursts at every point
+# below and prints the BER of the chain and of the model. It is a measurement and stays out of
+# make test. A point is scene:modulation:Eb/N0:bursts:seed, at most 250 bursts (the loader BFM
+# holds 256 jobs), and points of equal Eb/N0 are pooled.
+BER_FLISTS := rtl/common/common.f rtl/common/sim.f rtl/common/chk.f dv/unit/combiner/deps.f \
+  rtl/prefilter/rtl.f rtl/prefilter/chk.f rtl/combiner/rtl.f rtl/combiner/chk.f \
+  rtl/equalizer/rtl.f rtl/equalizer/chk.f rtl/demapper/rtl.f rtl/demapper/chk.f dv/ber/tb.f
+BER_GEN   = $(PYTHON) $(ROOT)/dv/ber/gen_ber.py
+BER_JOBS  ?= 4
+
+# MEASURED POINTS
+BER_GMSK := \
+  multipath:gmsk:2.0:150:8201 multipath:gmsk:3.5:250:8202 \
+  multipath:gmsk:5.0:250:8203 multipath:gmsk:5.0:250:8204 \
+  multipath:gmsk:6.5:250:8205 multipath:gmsk:6.5:250:8206 multipath:gmsk:6.5:250:8207
+BER_8PSK := \
+  multipath:8psk:7.0:100:8301 multipath:8psk:8.5:150:8302 multipath:8psk:10.0:250:8303 \
+  multipath:8psk:11.5:250:8304
+BER_FLAT := \
+  flat:8psk:3.0:60:8401 flat:8psk:4.0:100:8402 flat:8psk:5.0:150:8403 flat:8psk:6.0:250:8404
+BER_OFFSET := offset:gmsk:6.5:40:8501 offset:8psk:11.5:30:8502
+BER_POINTS ?= $(BER_GMSK) $(BER_8PSK) $(BER_FLAT) $(BER_OFFSET)
+
+ber_name  = ber_$(subst :,_,$(1))
+ber_field = $(word $(2),$(subst _, ,$(1)))
+BER_NAMES := $(foreach p,$(BER_POINTS),$(call ber_name,$(p)))
+
+.PHONY: ber ber-interferer ber-interferer-drift ber-mon4-tap $(BER_NAMES:%=ber-run-%)
+
+$(BER_NAMES:%=ber-run-%): ber-run-%:
+	@mkdir -p $(BUILD)/tests/$*
+	@$(BER_GEN) case $(BUILD)/tests/$* $(call ber_field,$*,2) $(call ber_field,$*,3) \
+	  $(call ber_field,$*,4) $(call ber_field,$*,5) $(call ber_field,$*,6) > $(BUILD)/tests/$*/gen.log
+	@$(ROOT)/dv/scripts/run_test.sh $* tb_ber "$(BER_FLISTS)" ""
+
+ber:
+	@mkdir -p $(BUILD)/ber
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(BER_JOBS) $(BER_NAMES:%=ber-run-%) || true; \
+	$(BER_GEN) score $(BUILD)/ber/summary.txt $(BER_NAMES:%=$(BUILD)/tests/%); status=$$?; \
+	echo "ber: $$(( $$(date +%s) - start )) s"; exit $$status
+
+# Two-wave bursts like the MON4 interferer test, every stage written and compared with the model.
+ber-interferer:
+	@mkdir -p $(BUILD)/tests/ber_interferer
+	@$(BER_GEN) case $(BUILD)/tests/ber_interferer interferer 8psk 9.0 40 1402 dump \
+	  > $(BUILD)/tests/ber_interferer/gen.log
+	@$(ROOT)/dv/scripts/run_test.sh ber_interferer tb_ber "$(BER_FLISTS)" "+dump=1"
+	@$(BER_GEN) stages $(BUILD)/tests/ber_interferer | tee $(BUILD)/tests/ber_interferer/stages.log
+
+# The same bursts with a carrier offset left over, as a frequency loop steered by biased estimates leaves it.
+BER_DRIFT_HZ ?= 150
+ber-interferer-drift:
+	@mkdir -p $(BUILD)/tests/ber_interferer_drift
+	@$(BER_GEN) case $(BUILD)/tests/ber_interferer_drift interferer 8psk 9.0 40 1402 dump offset=$(BER_DRIFT_HZ) \
+	  > $(BUILD)/tests/ber_interferer_drift/gen.log
+	@$(ROOT)/dv/scripts/run_test.sh ber_interferer_drift tb_ber "$(BER_FLISTS)" "+dump=1"
+	@$(BER_GEN) stages $(BUILD)/tests/ber_interferer_drift | tee $(BUILD)/tests/ber_interferer_drift/stages.log
+
+# The MON4 interferer test with a tap on the back-end chain inside the core. It writes the loaded
+# bursts and every stage's output to tap.txt, which gen_ber.py compares with the model.
+ber-mon4-tap:
+	@mkdir -p $(BUILD)/tests/ber_mon4_tap
+	@cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) gen_mon4.py interferer \
+	  $(BUILD)/tests/ber_mon4_tap > $(BUILD)/tests/ber_mon4_tap/gen.log
+	@$(ROOT)/dv/scripts/run_test.sh ber_mon4_tap tb_mon4 "$(MON4_FLISTS) dv/ber/tap.f" "+verilator+error+limit+1000"
+	@$(BER_GEN) tap $(BUILD)/tests/ber_mon4_tap | tee $(BUILD)/tests/ber_mon4_tap/tap.log

@@ -1,0 +1,1 @@
+dv/ber/ber_core_tap.sv
