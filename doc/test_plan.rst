@@ -91,44 +91,48 @@ The top-level and unit tests must each reach these at least once: a dropped wind
 Cover point counters
 --------------------
 
-``make coverage`` reports each row below as hit or not hit, from the counts of the named SVA ``cover property`` in the merged coverage of the tests that ran. A row whose checker has no cover property yet is reported as not hit, so the coverage stage fails until the owning checker counts it.
+``make coverage`` reports each row below as hit or not hit, from the counts of the named SVA ``cover property`` in the merged coverage of the tests that ran. A row that names several properties is hit only when every one of them is, and the report lists those that were missed. The record rows are counted on the header as the demapper writes it, and the modulation and TSC rows only on records that carry a burst.
+
+Cover properties inside a generate loop are summed into one point in the coverage file, so a property is written out for each modulation and each TSC.
+
+The two-frame state of the channelizer reorder buffer cannot be reached. Frames complete at least NumAnt x 64 cycles apart, one FFT output a cycle, and the scan of the 35 carriers frees the buffer 37 cycles after its frame completes, so at most one frame ever waits. The row and its property are kept, and an entry in ``dv/coverage/exclusions.txt`` marks the row as excluded. The coverage stage fails if the property is ever hit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 60
 
    * - cover point
      - cover property
    * - a dropped window
-     - none yet
+     - ``pyr_sched_window_chk.c_drop``
    * - a late loop estimate
-     - none yet
+     - ``pyr_nco_chk.c_late``, ``pyr_resampler_chk.c_late``
    * - a clipped window
      - ``pyr_chan_reorder_chk.c_clipped``
    * - a suppressed window
-     - none yet
+     - ``pyr_sched_window_chk.c_suppress``
    * - a commit taken
-     - none yet
+     - ``pyr_sched_frame_chk.c_commit_take``
    * - a bank switch with jobs in flight
-     - none yet
+     - ``pyr_regs_chk.c_bank_switch_busy``
    * - an SLVERR response
-     - none yet
+     - ``pyr_regs_chk.c_slverr``
    * - a DECERR response
-     - none yet
+     - ``pyr_regs_chk.c_decerr``
    * - a soft reset with a record in flight
-     - none yet
+     - ``pyr_stream_out_chk.c_drain_mid_record``, ``pyr_dma_chk.c_drain_mid_record``
    * - a no-burst record
-     - none yet
+     - ``pyr_demapper_chk.c_no_burst``
    * - an ambiguous record
-     - none yet
+     - ``pyr_demapper_chk.c_ambiguous``
    * - both modulations
-     - none yet
+     - ``pyr_demapper_chk.c_gmsk``, ``pyr_demapper_chk.c_8psk``
    * - all eight TSCs
-     - none yet
+     - ``pyr_demapper_chk.c_tsc0``, ``pyr_demapper_chk.c_tsc1``, ``pyr_demapper_chk.c_tsc2``, ``pyr_demapper_chk.c_tsc3``, ``pyr_demapper_chk.c_tsc4``, ``pyr_demapper_chk.c_tsc5``, ``pyr_demapper_chk.c_tsc6``, ``pyr_demapper_chk.c_tsc7``
    * - channelizer input FIFO full
      - ``pyr_chan_in_fifo_chk.c_full``
    * - two channelizer frames waiting for reorder
-     - ``pyr_chan_reorder_chk.c_two_waiting``
+     - ``pyr_chan_reorder_chk.c_two_waiting`` (excluded, cannot be reached)
    * - a guard strobe on a frame boundary
      - ``pyr_chan_reorder_chk.c_boundary``
    * - a frame pending while the filter flushes
@@ -141,5 +145,75 @@ Cover point counters
      - ``pyr_combiner_chk.c_pre_wait``
    * - a combiner weight update held back
      - ``pyr_combiner_chk.c_upd_wait``
+
+Back-end bit error rate
+-----------------------
+
+The MON4 top runs too slowly in simulation for a bit error rate near 1e-2, so we measure it on the back-end chain alone. ``tb_ber`` in ``dv/ber`` connects the combiner, prefilter, equalizer and demapper as the core does, feeds them loaded bursts through the combiner testbench's loader model and writes every record. ``gen_ber.py`` draws the bursts with the model's stimulus, quantizes each window to 12 bits and takes the sync result and channel estimate from the model, using the combiner generator's functions. A window in which the model's sync misses the burst is drawn again, so sync losses are not counted. The block's bits are the signs of the record's soft values (0 is read as bit 0). For each burst we also run the model's receiver on the same 12-bit window and keep its decisions and the signs of its own soft values.
+
+``make ber`` runs every point on 4 cores and prints the table, the Eb/N0 at which each curve reaches 1e-2 (linear in log BER between the two points that bracket it) and the gap with a bootstrap spread over bursts. It fails when a record is missing, a curve does not cross 1e-2, or a bracketing point has fewer than 100 errors. A missed gap is printed as missed and is not a failure, because the run is a measurement and stays outside ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - scene
+     - bursts
+   * - ``multipath``
+     - profiles ``single``, ``two_path``, ``urban6`` and ``weak_lead`` in turn, static, angle within ±50°, timing within ±2 symbols, L = 7, λ at its reset value, no carrier offset
+   * - ``flat``
+     - ``single`` only, for the comparison with 8PSK AWGN theory plus the 6.02 dB gain of four antennas
+   * - ``offset``
+     - ``multipath`` with a carrier offset of ±1 kHz at the back-end input
+   * - ``interferer``
+     - 8PSK at Eb/N0 9 dB, single path at 0°, an equal-power interferer at −40° on another TSC, as in ``mon4_interferer``
+
+Results of ``make ber`` (3,030 bursts, 3 minutes 55 seconds on 4 cores):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - curve
+     - block at 1e-2
+     - model decisions
+     - model soft signs
+     - gap to decisions
+     - gap to soft signs
+     - target
+   * - GMSK, multipath
+     - 4.65 dB
+     - 4.53 dB
+     - 4.65 dB
+     - +0.12 dB (±0.04)
+     - +0.00 dB
+     - met
+   * - 8PSK, multipath
+     - 9.78 dB
+     - 9.60 dB
+     - 9.83 dB
+     - +0.18 dB (±0.09)
+     - −0.05 dB
+     - met
+   * - 8PSK, flat
+     - 5.23 dB
+     - 4.89 dB
+     - 5.23 dB
+     - +0.34 dB (±0.07)
+     - −0.00 dB
+     - missed against the decisions
+   * - 8PSK AWGN theory, 6.02 dB array gain
+     - 1.27 dB
+     -
+     -
+     - block 3.96 dB above
+     -
+     -
+
+The block follows the signs of the model's own soft values to within 0.05 dB on every curve. The gap to the model's decisions is that of max-log soft values against the equalizer's survivor decisions, and it is the same in the model. With ±1 kHz at the back-end input the BER is 0.26 (GMSK, 6.5 dB) and 0.41 (8PSK, 11.5 dB) for both block and model, because nothing behind the frequency loop corrects an offset inside the burst. The offset requirement therefore rests on the loop and is not measured here.
+
+``make ber-interferer`` and ``make ber-interferer-drift`` (the same bursts with ±150 Hz left over) write every stage's output and compare it with the model's stage run on the same input: z and c, b and y', the equalizer's decisions, and the model's back end run on the RTL's z and on the RTL's y'. ``make ber-mon4-tap`` runs ``mon4_interferer`` with a bound tap on the core's back-end chain and compares each loaded burst in the same way.
+
+We did not measure Rayleigh fading, L below 7, the second table bank, λ other than its reset value, or bursts that the model's sync misses.
 
 .. include:: test_plan_running.rst
