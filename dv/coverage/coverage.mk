@@ -3,7 +3,7 @@
 # coverage.dat into its own test folder. VL_COVERAGE=0 builds without the counters, for runs
 # whose coverage nobody reads.
 VL_COVERAGE ?= 1
-VL_COVERAGE_FLAGS     = $(if $(filter 1,$(VL_COVERAGE)),--coverage-line --coverage-user)
+VL_COVERAGE_FLAGS     = $(if $(filter 1,$(VL_COVERAGE)),--coverage-line --coverage-user $(ROOT)/dv/coverage/coverage_off.vlt)
 VL_COVERAGE_RUN_FLAGS = $(if $(filter 1,$(VL_COVERAGE)),+verilator+coverage+file+coverage.dat)
 COVERAGE_TESTS ?=
 
