@@ -493,7 +493,7 @@ A record is a 64-byte header followed by one byte per soft bit, padded with zero
    * - 46
      - 2
      - noise
-     - noise floor, 1/64 dB relative to full scale, signed
+     - noise floor, 1/64 dB relative to full scale, signed, input referred (MON1: the selected stream's noise, MON4: the mean of the eight streams' noise)
    * - 48
      - 2
      - soft_bits
@@ -539,6 +539,16 @@ The record body is written first. The descriptor is written only after every bod
 - An error response on any write of a record stops its ring and raises ``DMA_ERROR``. The slot is not advanced, and the record is counted as dropped. Until software clears the stop, the ring's records are dropped and counted without stalling other rings. The next record after the clear reuses the same slot and carries the count.
 - A ring that is not enabled drops and counts its records in the same way.
 
+The following rules settle the cases where these meet.
+
+- A record's fate (written or dropped) and its overrun count are fixed when its first word is taken. A drop that happens while an older record of the ring is in flight is reported by the next record, never by the older one.
+- ``RING_STATUS[1]`` (full) counts the records in flight: it is set when no slot is free for the next record, so it can be set while head and tail differ by less than the slot count.
+- ``RING_FULL`` is raised only for a record dropped on a full ring that is enabled and not stopped. Drops on a disabled or stopped ring are counted without it.
+- An error response drops its own record and every younger record of the ring that already has a slot. They are counted at once, and the next record after the clear takes the failed slot. Body writes those records already made are left beyond the head. Any response other than OKAY is an error.
+- The sequence number advances only on a descriptor's OKAY, so the record that reuses a failed slot carries the same number. A ring has at most one descriptor write outstanding.
+- W never leads its burst's AWVALID, but does not wait for AWREADY. BREADY is high whenever the block is out of reset.
+- Head, sequence number, overrun count and the stop flag of every ring survive the soft reset. A record counts as started once its first body burst has been issued. A record taken but not started is discarded without being counted, and its slot is used by the next record.
+
 Resets
 ------
 
@@ -553,7 +563,7 @@ Resets
      - Every register at its reset value (the prototype coefficients excepted), all work discarded, all counters 0, every carrier disabled. While asserted and until the synchronized release, every VALID and READY output is low.
      - A register read in the first cycle after the synchronized release is accepted and returns the reset value. An antenna sample offered then is accepted. Nothing is output.
    * - soft reset
-     - Registers, tables, ring heads, tails and overrun counts kept. Jobs in flight are discarded, so both table banks are idle unless active. Inputs stop accepting at once. The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Then the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
+     - Registers, tables, ring heads, tails, sequence numbers, overrun counts and stop flags kept. Jobs in flight are discarded, so both table banks are idle unless active. Inputs stop accepting at once. The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Then the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
      - Register accesses are served throughout. An antenna sample offered in the first cycle after ``SOFT_RESET`` reads 0 is accepted.
 
 Where requests meet

@@ -160,10 +160,10 @@ Counters and interrupts are fed by one-cycle pulses: ``sched_regs_drop``, ``sche
 MON4 combiner and DMA
 ---------------------
 
-These two units are not built yet. The rules they must follow are fixed here so that the rest of the design and the tests can rely on them.
+The combiner takes the selector's place in MON4, behind the same loader, and the DMA master takes the stream output's place. Three rules shape them beyond their unit notes.
 
-- The combiner trains on a reference built from the antenna channels after whitening with the channel estimator's covariance, not from the channel of one raw antenna. A raw antenna channel carries the interferer's projection onto the training columns, which costs nearly 3 dB of SINR on the two-wave case. The reference model uses two power iterations on the whitened channel with diagonal loading of a quarter of the mean diagonal, and meets the 0.5 dB target at SNR 10 dB with the reset forgetting factor.
-- The combiner instantiates the prefilter's ``pyr_dfe_solver`` again. Its 1,120 cycles for both halves must fit the 4,000-cycle stage budget together with the recursion and the recombination.
+- The combiner trains on a reference built from the antenna channels after whitening with the channel estimator's covariance, not from the channel of one raw antenna. A raw antenna channel carries the interferer's projection onto the training columns, which costs nearly 3 dB of SINR on the two-wave case. ``pyr_comb_ref`` uses two power iterations on the whitened channel with diagonal loading of a quarter of the mean diagonal, as the reference model does.
+- The combiner instantiates the prefilter's ``pyr_dfe_solver`` again. Its 1,120 cycles fit the 4,000-cycle stage budget only because the recursion accepts an update every 17 cycles and the next job's reference and power and the last job's recombination overlap the current job.
 - The DMA master advances a ring's head, and clears its overrun count, only when the descriptor write returns OKAY. After an error response or a soft reset between the writes of one record, the next record reuses the unfinished slot and carries the count. Head, tail and overrun counts survive the soft reset.
 
 Units
