@@ -233,3 +233,37 @@ Simulation speed
 ----------------
 
 Verilator runs the MON1 top at 11,800 cycles a second with an idle datapath and 8,000 to 17,000 cycles a second in the tests, so a TDMA frame (1.66 million cycles) takes two to three minutes. The scheduler's AGC, window and frame blocks and the memory models take about 40% of that time. We size every CI test at 1.6 frames or less, and start each case with a commit of disabled carriers, which is taken within a few thousand cycles, so no frame is spent before the first window.
+
+MON4 top-level tests
+====================
+
+``tb_mon4`` drives ``pyr_mon4_top`` through its ports: four antenna sources, the AXI4-Lite master and ``pyr_axi_mem_bfm``, a write-only AXI4 memory with random ready and response delays, chosen error responses and a sparse store. The testbench plays ring software. It polls each ring's descriptor at the head, checks it, clears it and moves ``RING_TAIL``, and it watches every write for the AXI rules and for writes outside a slot. ``gen_mon4.py`` builds the cases from ``top_model.py`` with the model in its MON4 configuration (four antennas, the QR-RLS combiner), and the record checks, tolerances and loop rebuild are those of MON1 above. The MON4 ``noise`` field is compared with the mean noise of the eight streams, referred to the input like ``power``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 30 10
+
+   * - test
+     - stimulus
+     - checks
+     - result
+   * - ``mon4_directed``
+     - four carriers on four rings (one base above 4 GB), GMSK and 8PSK at different angles, Eb/N0 20 dB, a frame number that wraps, 600 Hz removed by ``SET_NCO``, memory busy 10 %
+     - every record field, hard bits against the sent bits, descriptors, AXI rules. Also run in the four-state simulator (``mon4_directed_4state``)
+     - pass, 11 records
+   * - ``mon4_rings``
+     - eight carriers on four rings, a 2-slot ring held by slow software, SLVERR on a body and DECERR on a descriptor of another ring with clears, a ring enabled late, memory busy 30 %
+     - full bit, ``RING_FULL``, ``RING_DROPS``, stop bit, ``DMA_ERROR``, exact overrun counts, slot and head reused after a clear, no drops on the other rings
+     - pass, 20 records, 12 dropped and counted
+   * - ``mon4_reset``
+     - ``rst_n`` during a DMA burst, then a soft reset during a burst with a full ring, then a drained segment
+     - first-cycle register read and antenna sample after each reset, antenna alignment, nothing outstanding after the soft reset, heads, tails and counts kept
+     - pass, 20 records in 3 segments
+   * - ``mon4_interferer``
+     - five carriers, an equal-power co-channel interferer at −40° on another TSC, Eb/N0 9 dB
+     - records decoded, bit errors at most 1.4 times the model's plus 16
+     - pass, 53 block and 28 model errors in 2,320 bits
+
+In ``mon4_interferer`` the block makes 1.9 times the model's bit errors and passes through the allowance of 16. On the back-end chain (``make ber-mon4-tap``) the RTL's combiner, prefilter, equalizer and demapper make no more errors than the model's back end on the same loaded burst, so the difference comes from upstream of the combiner and from scoring the block's soft signs against the model's decisions.
+
+The descriptor sequence number continues across a soft reset, and dropped records are counted in ``RECORD_COUNT``.
