@@ -186,3 +186,29 @@ Open items
 - The port reset reaches data pins through the assertion path of the reset synchronizer, which ready terms use. Its latest path (through the input handshake to the 64-bit input counter of the channelizer) has 40 ps.
 - ``doc/known_issues.rst`` still lists many small macros as an issue, ``doc/units/prefilter.rst`` still gives 12 register files of 32x46 for the burst buffer (now 3 of 128x64), and the flow check in ``tools/README.rst`` gives the old shape for a 4,096 x 96 RAM (now 6 macros of 2048x39).
 - No test configuration of the wrappers now picks the 64x256 RAM or the 64x64 register file.
+
+Synthesis of MON4
+-----------------
+
+``make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4`` synthesizes the MON4 build the same way. It took 218 s of CPU on two threads and 3.8 GB of memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - figure
+     - MON4
+   * - cells
+     - 1,261,755
+   * - registers
+     - 223,013
+   * - area, µm²
+     - 355,764
+   * - memory macros
+     - 55 (42 fakeram7_2048x39, 13 fakeram7_256x32)
+   * - verdict at 2,778 ps
+     - met with 14 ps to spare
+   * - latest path by ideal clocks
+     - ``u_combiner.u_seq.z_next`` to the bypass register of the combiner's input buffer
+
+The combiner alone (``pyr_combiner`` with its recursion, reference and solver) is 589,568 cells and 77,221 registers, met with 46 ps to spare. Most of its area is in flop arrays with wide read multiplexers: the recursion's factor and pipeline, the reference unit's work store and the stage's sample rings. Moving these into macros is the first step to take for area.
