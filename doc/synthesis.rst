@@ -211,4 +211,4 @@ Synthesis of MON4
    * - latest path by ideal clocks
      - ``u_combiner.u_seq.z_next`` to the bypass register of the combiner's input buffer
 
-The combiner alone (``pyr_combiner`` with its recursion, reference and solver) is 589,568 cells and 77,221 registers, met with 46 ps to spare. Most of its area is in flop arrays with wide read multiplexers: the recursion's factor and pipeline, the reference unit's work store and the stage's sample rings. Moving these into macros is the first step to take for area.
+The combiner alone (``pyr_combiner`` with its recursion, reference and solver) is 589,568 cells and 77,221 registers, met with 46 ps to spare. We have not broken its area down by module. The 95,274 AO32 cells of that run point to wide multiplexers, which the flop-based work stores of the recursion and the reference unit would give.
