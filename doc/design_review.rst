@@ -51,7 +51,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - A DMA error on one ring stalls the whole output or loses records uncounted, and a full ring with writes in flight puts the overrun count on the wrong record.
      - medium
      - A stopped ring never stalls the output. Its records are dropped and counted until software clears the error. The count is latched when a slot is allocated.
-     - DMA unit test (not yet built).
+     - ``dma_error`` (other rings finish with memory frozen for the stopped ring), ``dma_full``, ``dma_random``, ``mon4_rings``.
    * - DR-9
      - A 175-symbol window misses the prefilter's span for a burst at the +8-symbol edge.
      - medium
@@ -65,8 +65,8 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - R2-1
      - The combiner trains on one raw antenna's channel, which carries the interferer's projection onto the training columns, so trained C/I is about 9 dB and the SINR misses the target by nearly 3 dB.
      - high
-     - The reference channel is taken from the antenna channels after whitening with the estimator's covariance. To be confirmed in the double-precision model before the combiner RTL.
-     - Model check of the two-wave case, then the combiner testbench (not yet built).
+     - The reference channel is taken from the antenna channels after whitening with the estimator's covariance (``pyr_comb_ref``: Cholesky with diagonal loading, two power iterations). Confirmed in the double-precision model first.
+     - ``comb_ref_main`` against the model, ``combiner_two_wave`` (two of four cells 0.52 dB from Wiener, listed in the known issues), ``mon4_interferer``.
    * - R2-2
      - With the strobe at quarter symbol 600, a gain raised for an empty next slot lands on the last samples of a burst with 5 symbols of delay spread.
      - high
@@ -76,7 +76,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - A DMA error or soft reset between the writes of one record leaves a ring slot without a descriptor, and software waits on it.
      - high
      - The head advances and the overrun count clears only when the descriptor write returns OKAY. The unfinished slot is reused. Head and count survive the soft reset.
-     - Rule in the interface document. DMA unit test (not yet built).
+     - ``dma_error`` and ``dma_reset`` (an error on a body beat and on a descriptor, a soft reset between the bursts of one record), ``dma_smoke``, ``mon4_rings``, ``mon4_reset``.
    * - R2-4
      - The 33 correlation lags end at +8 symbols, so a late burst whose main tap comes 5 symbols after a weak leading tap is never correlated on its main path.
      - high

@@ -1,0 +1,1 @@
+dv/unit/dma/tb_dma.sv
