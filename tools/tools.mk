@@ -68,3 +68,29 @@ tool-versions:
 	@$(LAYPNR) -version 2>/dev/null | head -n 1
 	@$(POPPY) --version 2>/dev/null | head -n 1
 	@$(EQCHECK) --version 2>/dev/null | head -n 1
+
+# LAYOUT
+# make pnr lays out every unit of PNR_UNITS (syn/pnr/units.mk) in turn and make
+# pnr-<unit> one of them: gatesyn, the stock flow on laypnr with syn/pnr/config.mk,
+# sign-off figures at both corners, and eqcheck of the routed netlist. Each run
+# keeps to three cores because the machine is shared.
+-include syn/pnr/units.mk
+PNR_CORES         ?= 3
+PNR_SYNTH_TIMEOUT ?= 1800
+PNR_FLOW_TIMEOUT  ?= 7200
+PNR_EQUIV_BUDGET  ?= 3600
+export LAYPNR EQCHECK PNR_CORES PNR_SYNTH_TIMEOUT PNR_FLOW_TIMEOUT PNR_EQUIV_BUDGET
+
+pnr_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(PNR_UNITS))))
+pnr_names = $(foreach entry,$(PNR_UNITS),$(word 1,$(subst :, ,$(entry))))
+
+.PHONY: pnr
+pnr:
+	@rm -rf $(BUILD)/pnr/results
+	@for unit in $(pnr_names); do $(MAKE) --no-print-directory pnr-$$unit || true; done
+	@$(ROOT)/syn/pnr/table.sh $(pnr_names)
+	@RESULTS_DIR=$(BUILD)/pnr/results KNOWN_FAILURES=/dev/null SUMMARY_LABEL=pnr \
+	  $(ROOT)/dv/scripts/summary.sh $(pnr_names)
+
+pnr-%:
+	@$(ROOT)/tools/pnr.sh $* "$(call pnr_field,$*,2)" "$(subst $(comma), ,$(call pnr_field,$*,3))"
