@@ -1,0 +1,77 @@
+# Layout of one unit on ASAP7. The unit's name, top, netlist, macros, cell
+# count, area and port bits come from the environment of the run (PNR_UNIT,
+# PNR_TOP, PNR_NETLIST, PNR_MACROS, PNR_CELLS, PNR_AREA, PNR_PORTS).
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+export VERILOG_FILES       = $(PNR_NETLIST)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(ROOT)/syn/constraints.sdc
+
+# CORNERS
+# Setup and hold are reported at both corners. Optimization times the slow one.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# The platform has one Liberty view of each fakeram and fakeregfile macro, and
+# both corners take it.
+export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+
+# The register-file pins sit on every third M4 track along one edge. A halo of
+# 2 um left the router over 2,000 violations at those edges in the equalizer,
+# and 10 um less than half of that.
+export MACRO_PLACE_HALO = 10 10
+
+# DIE AND DENSITY
+# The die follows the netlist's area (PNR_AREA, macros included). Larger units
+# carry more registers and long nets to the macros, so they get a looser core
+# and a lower density.
+size_class = $(shell n=$(PNR_CELLS); \
+  if [ -z "$$n" ]; then echo none; \
+  elif [ $$n -lt 20000 ]; then echo small; \
+  elif [ $$n -lt 60000 ]; then echo medium; \
+  else echo large; fi)
+ifeq ($(size_class),small)
+utilization = 50
+export PLACE_DENSITY = 0.62
+else ifeq ($(size_class),medium)
+utilization = 45
+export PLACE_DENSITY = 0.58
+else ifeq ($(size_class),large)
+utilization = 40
+export PLACE_DENSITY = 0.55
+else
+$(error PNR_CELLS is not set)
+endif
+
+# A unit with very wide ports (the register block has some 10,000 port bits)
+# is sized by its pins instead. The pin placer fits about ten pins per um of
+# perimeter, and we keep a tenth spare.
+pin_side  = $(shell awk -v ports=$(PNR_PORTS) 'BEGIN { printf "%d", ports / 37 + 1 }')
+area_side = $(shell awk -v area=$(PNR_AREA) -v share=$(utilization) \
+  'BEGIN { printf "%d", sqrt(area * 100 / share) + 1 }')
+ifeq ($(shell [ $(pin_side) -gt $(area_side) ] && echo pins),pins)
+die_side = $(shell echo $$(( $(pin_side) + 4 )))
+export DIE_AREA  = 0 0 $(die_side) $(die_side)
+export CORE_AREA = 2 2 $(shell echo $$(( $(die_side) - 2 ))) $(shell echo $$(( $(die_side) - 2 )))
+else
+export CORE_UTILIZATION = $(utilization)
+endif
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+
+# TIMING
+# Hold is repaired with a small margin at the fast corner, where the early
+# port delays (35 ps in, -15 ps out) bind.
+export HOLD_SLACK_MARGIN  = 10
+export SETUP_SLACK_MARGIN = 0
+export TNS_END_PERCENT    = 100
+
+# SIGN-OFF REPORT
+export POST_FINAL_REPORT_TCL = $(ROOT)/syn/pnr/signoff.tcl

@@ -1,0 +1,48 @@
+# Sign-off figures of the routed unit, one "name value" a line, at each corner.
+set summary [open $::env(REPORTS_DIR)/signoff.txt w]
+
+# SLACK BY CORNER
+foreach corner $::env(CORNERS) {
+  foreach {kind delay} {setup max hold min} {
+    set report $::env(REPORTS_DIR)/signoff_${corner}_${kind}.rpt
+    report_checks -path_delay $delay -corner $corner -group_path_count 5 -sort_by_slack \
+      -format full_clock_expanded -fields {slew capacitance fanout} -digits 1 > $report
+    set slack [sta::worst_slack_scene [sta::find_scene $corner] $delay]
+    puts $summary "${kind}_slack_$corner [format %.1f [expr {$slack * 1e12}]]"
+    set tns [sta::total_negative_slack_scene_cmd [sta::find_scene $corner] $delay]
+    puts $summary "${kind}_tns_$corner [format %.1f [expr {$tns * 1e12}]]"
+  }
+}
+
+# UNROUTED NETS
+# A signal net with two or more pins and no wire is counted as unrouted.
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $summary "unrouted_nets $unrouted"
+
+# AREA
+set block [ord::get_db_block]
+set cells 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP" || [$master getType] eq "ENDCAP"} {
+    continue
+  }
+  incr cells
+}
+set die [$block getDieArea]
+set dbu [$block getDbUnitsPerMicron]
+puts $summary "cells $cells"
+set width [expr {([$die xMax] - [$die xMin]) / double($dbu)}]
+set height [expr {([$die yMax] - [$die yMin]) / double($dbu)}]
+puts $summary "die_um [format %.1f $width]x[format %.1f $height]"
+puts $summary "design_area_um2 [format %.1f [expr {[rsz::design_area] * 1e12}]]"
+close $summary

@@ -1,0 +1,16 @@
+#!/usr/bin/env bash
+# Print one row of layout figures for each named unit from its summary.txt.
+set -u
+columns="result synth_cells cells design_area_um2 setup_slack_WC hold_slack_WC setup_slack_BC hold_slack_BC drc_violations unrouted_nets equivalence run_time_s"
+printf '%-12s' unit
+for column in $columns; do printf ' %-15s' "$column"; done
+echo
+for unit in "$@"; do
+  summary=$BUILD/pnr/$unit/summary.txt
+  printf '%-12s' "$unit"
+  for column in $columns; do
+    value=$(awk -v key="$column" '$1 == key { $1 = ""; sub(/^ /, ""); print; exit }' "$summary" 2>/dev/null)
+    printf ' %-15s' "${value:--}"
+  done
+  echo
+done
