@@ -47,12 +47,13 @@ Missed targets and weaknesses
 - **Large frame moves.** A commit that moves the frame offset by more than about ±550 quarter symbols repeats or skips the strobes of the last slot of the old frame.
 - **No synchronous clear in the common FIFO.** Units that must flush on the soft reset carry their own queues.
 
-Not yet built
--------------
+Not yet built or not yet measured
+---------------------------------
 
-- **MON4.** The space-time combiner, the DMA master and ``pyr_mon4_top`` are not built, so ``pyr_rx_core`` elaborates only the MON1 configuration. The rules for them are in the specification and the interface document, and their tests are in the test plan.
-- **Combiner budget.** The prefilter's solver takes 1,120 cycles for both halves, so the combiner's estimate of about 3,500 cycles grows to about 4,100, over the 4,000-cycle stage budget. The combiner will need a faster solve or overlap.
-- **Combiner forgetting factor.** In the reference model the two-wave case at SNR 20 dB misses the 0.5 dB SINR target by 0.04 dB with the reset forgetting factor (about 0.99) and meets it with 1.0.
-- **BER targets.** Raw BER against the double-precision model and against AWGN theory with array gain has not been measured on the RTL.
-- **Coverage and layout.** Line and branch coverage and ``make pnr`` are not set up. The SymbiYosys proof of the region rules runs with ``make formal`` and is not yet part of CI, and its sample-index property did not finish in ten minutes.
-- **CI time.** ``.ci/run`` took 11 to 14 minutes on eight cores, over the ten-minute aim. Most of it is the Verilator builds of the unit and top-level tests and of the mutant copies.
+- **Layout.** ``make pnr`` lays out units one at a time (``doc/layout.rst``). Of seven units run, ``stream_out`` and ``dma`` pass every check. The equalizer, prefilter and register block end with router DRC violations at the pins of their 128x64 register-file macros, and the demapper and NCO route clean and meet timing at both corners but the equivalence check gives no answer within its budget. Six units have not been run, and neither build has been placed and routed whole.
+- **BER against AWGN theory.** On the back-end chain (``make ber``) 8PSK on a flat channel reaches 1e-2 at 5.23 dB, 3.96 dB above single-antenna AWGN theory with the 6 dB array gain (the model is 3.62 dB above). The gap to the model's decisions on the flat channel is 0.34 dB, over the 0.3 dB target, while the gap to the model's own soft signs is 0.00 dB. The multipath curves meet the target (0.12 dB GMSK, 0.18 dB 8PSK).
+- **BER at ±1 kHz.** With ±1 kHz left at the back-end input both block and model are near a BER of 0.3, because nothing inside a burst corrects the offset. The offset condition of the BER target therefore rests on the frequency loop, and the top-level BER with the loop running has not been measured at 1e-2.
+- **Combiner area.** The combiner is 589,568 cells of MON4's 1,261,755 (``make synth``), more than the whole MON1 build. Its area has not been broken down or reduced.
+- **Combiner forgetting factor.** In the reference model the two-wave case at SNR 20 dB misses the 0.5 dB SINR target by 0.04 dB with the reset forgetting factor (about 0.99) and meets it with 1.0. At 1.0 two cells miss by 0.02 dB (``combiner_two_wave``).
+- **Interferer bursts at the MON4 top.** ``mon4_interferer`` makes 1.9 times the model's bit errors and passes through its allowance. The back-end chain is no worse than the model on the same loaded burst, so the difference lies upstream of the combiner (loaded burst or channel estimate) and has not been found.
+- **Formal index bound.** The sample-index property of the region proof does not close and stays outside the formal stage (``make formal-index``).
