@@ -127,7 +127,7 @@ def expand_lines(spec, fallback):
 # EXCLUSIONS
 class Exclusion:
     """One line of the exclusion list: a whole file, a line range, one line found by a regular
-    expression, or the body of a named function."""
+    expression, the body of a named function, or a cover property of a checker."""
 
     def __init__(self, number, path, selector, reason, lines):
         self.number = number
@@ -137,9 +137,19 @@ class Exclusion:
         self.used = False
         self.whole = selector == "file"
         self.lines = set()
+        self.cover = None
         function = re.fullmatch(r"function (\w+)", selector)
+        cover = re.fullmatch(r"cover (\w+)", selector)
         if self.whole:
             pass
+        elif cover:
+            # the label must stand on its own line ahead of its cover property
+            label = re.compile(r"^\s*" + cover.group(1) + r"\s*:\s*$")
+            found = [n for n, text in enumerate(lines, 1) if label.search(text)]
+            if len(found) != 1 or "cover property" not in " ".join(lines[found[0]:found[0] + 2]):
+                raise ValueError(f"line {number}: no single cover property {cover.group(1)} in {path}")
+            module = os.path.splitext(os.path.basename(path))[0]
+            self.cover = (module, cover.group(1))
         elif selector.startswith("/") and selector.endswith("/") and len(selector) > 2:
             pattern = re.compile(selector[1:-1])
             found = [n for n, text in enumerate(lines, 1) if pattern.search(text)]
@@ -161,11 +171,11 @@ class Exclusion:
             self.lines = set(range(int(low), int(high or low) + 1))
         else:
             raise ValueError(f"line {number}: selector {selector!r} is not file, N, N-M, "
-                             "/regex/ or function NAME")
+                             "/regex/, function NAME or cover NAME")
 
     def matches(self, path, line, span):
         """A point is excluded by its own line, or when every line it counts is excluded."""
-        if path != self.path:
+        if path != self.path or self.cover:
             return False
         return self.whole or line in self.lines or span <= self.lines
 
@@ -221,20 +231,25 @@ def read_cover_table(path, section):
 
 
 def cover_status(counter, user_points):
-    """Hit count of the SVA cover properties named in one table cell, as module.name."""
+    """Hits of every SVA cover property named in one table cell, as module.name. A row with
+    several names is hit only when each of them is."""
     names = re.findall(r"``([^`]+)``", counter)
     if not names:
         return None, "no cover property"
-    total, known = 0, False
+    absent, missed = [], []
     for name in names:
         module, _, cover = name.rpartition(".")
-        for key, count in user_points.items():
-            if key[1] == cover and (not module or key[0] == module):
-                total += count
-                known = True
-    if not known:
-        return None, "not in the coverage data"
-    return total, ""
+        counts = [count for key, count in user_points.items()
+                  if key[1] == cover and (not module or key[0] == module)]
+        if not counts:
+            absent.append(name)
+        elif sum(counts) == 0:
+            missed.append(name)
+    if absent:
+        return None, "not in the coverage data: " + ", ".join(absent)
+    if missed:
+        return 0, ("missed " + ", ".join(missed)) if len(names) > 1 else ""
+    return 1, ""
 
 
 # REPORT
@@ -332,7 +347,7 @@ def main():
     unreached = [p for p in pointless if has_process(root, p)]
     structural = [p for p in pointless if not has_process(root, p)]
     # An entry is stale only when its file was counted and the entry matched none of its points.
-    stale = [e for e in exclusions if not e.used and e.path in reached]
+    stale = [e for e in exclusions if not e.used and e.path in reached and not e.cover]
 
     # per unit and per file
     per_file = defaultdict(lambda: [0, 0, 0, 0])
@@ -384,17 +399,28 @@ def main():
     if not table:
         problems.append(f"the test plan has no table under '{COVER_SECTION}'")
     else:
+        cover_exclusions = {e.cover: e for e in exclusions if e.cover}
         for row in table:
+            names = [n.rpartition(".")[::2] for n in re.findall(r"``([^`]+)``", row[1])]
+            excluded = [cover_exclusions[n] for n in names if n in cover_exclusions]
+            if excluded and len(excluded) == len(names):
+                # An excluded point is still counted, and a hit shows the exclusion is wrong.
+                for e in excluded:
+                    e.used = True
+                if any(user_points.get(e.cover, 0) for e in excluded):
+                    problems.append(f"excluded cover point was hit: {row[0]}")
+                    report.append(f"  {'hit':<9} {row[0]} (excluded as unreachable)")
+                else:
+                    covers_hit += 1
+                    report.append(f"  {'excluded':<9} {row[0]} ({excluded[0].reason})")
+                continue
             hits, why = cover_status(row[1], user_points)
-            if hits is None:
-                state = f"not hit ({why})"
-            else:
-                state = "hit" if hits > 0 else "not hit"
-            if state == "hit":
+            state = "hit" if hits else "not hit"
+            if hits:
                 covers_hit += 1
             else:
-                problems.append(f"cover point not hit: {row[0]}")
-            report.append(f"  {state:<36} {row[0]}")
+                problems.append(f"cover point not hit: {row[0]}" + (f" ({why})" if why else ""))
+            report.append(f"  {state:<9} {row[0]}" + (f" ({why})" if why else ""))
 
     # uncovered points, for the designers
     with open(os.path.join(out_dir, "uncovered.txt"), "w") as handle:
@@ -409,6 +435,10 @@ def main():
         problems.append(f"no counted test reaches {path}")
     for e in stale:
         problems.append(f"exclusion on line {e.number} of {args.exclusions} matches nothing")
+    for e in exclusions:
+        if e.cover and not e.used:
+            problems.append(f"exclusion on line {e.number} of {args.exclusions} names a cover "
+                            "property that no row of the test plan counts")
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
     if total[1] == 0:

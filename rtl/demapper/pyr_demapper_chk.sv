@@ -35,6 +35,8 @@ module pyr_demapper_chk
     input logic                          out_valid_q,
     input logic                          out_bank_q,
     input logic                          final_valid,
+    input logic         [           7:0] header_flags,
+    input logic         [           7:0] header_tsc_modulation,
     input logic                          final_start,
     input logic                          header_done,
     input logic                          body_done,
@@ -252,6 +254,63 @@ module pyr_demapper_chk
   else
     $error("pyr_demapper: job took more than %0d cycles outside symbols and stalls", JobCycleBound);
 
+  // RECORD COVER
+  // One property per modulation and per TSC, because the coverage file sums the instances of
+  // a generate loop into a single point.
+  localparam int unsigned ModBit = 4;
+
+  logic burst_header;
+
+  assign burst_header = final_valid && !header_flags[FlagNoBurst];
+
+  c_no_burst :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  final_valid && header_flags[FlagNoBurst]);
+
+  c_ambiguous :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  final_valid && header_flags[FlagAmbiguous]);
+
+  c_gmsk :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  burst_header && !header_tsc_modulation[ModBit]);
+
+  c_8psk :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  burst_header && header_tsc_modulation[ModBit]);
+
+  c_tsc0 :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  burst_header && header_tsc_modulation[TscW-1:0] == TscW'(0));
+
+  c_tsc1 :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  burst_header && header_tsc_modulation[TscW-1:0] == TscW'(1));
+
+  c_tsc2 :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  burst_header && header_tsc_modulation[TscW-1:0] == TscW'(2));
+
+  c_tsc3 :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  burst_header && header_tsc_modulation[TscW-1:0] == TscW'(3));
+
+  c_tsc4 :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  burst_header && header_tsc_modulation[TscW-1:0] == TscW'(4));
+
+  c_tsc5 :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  burst_header && header_tsc_modulation[TscW-1:0] == TscW'(5));
+
+  c_tsc6 :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  burst_header && header_tsc_modulation[TscW-1:0] == TscW'(6));
+
+  c_tsc7 :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  burst_header && header_tsc_modulation[TscW-1:0] == TscW'(7));
+
 endmodule
 
 bind pyr_demapper pyr_demapper_chk u_pyr_demapper_chk (
@@ -287,6 +346,8 @@ bind pyr_demapper pyr_demapper_chk u_pyr_demapper_chk (
     .out_valid_q                 (out_valid_q),
     .out_bank_q                  (out_bank_q),
     .final_valid                 (final_valid),
+    .header_flags                (header.flags),
+    .header_tsc_modulation       (header.tsc_modulation),
     .final_start                 (final_start),
     .header_done                 (header_done),
     .body_done                   (body_done),

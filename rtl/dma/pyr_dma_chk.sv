@@ -4,6 +4,7 @@ module pyr_dma_chk
 (
     input logic                           clk,
     input logic                           rst_n,
+    input logic                           regs_dp_drain,
     input logic                           regs_dp_clear,
     input logic                           dma_regs_idle,
     input logic                           demap_dma_rec_valid,
@@ -34,6 +35,8 @@ module pyr_dma_chk
     input logic      [         1:0]       desc_ptr_q,
     input logic      [         3:0]       ent_body_ok_q,
     input logic      [         3:0]       ent_dead_q,
+    input logic      [         3:0]       ent_valid_q,
+    input logic      [         3:0]       ent_started_q,
     input logic                           keep_fire,
     input logic                           alloc_half_q,
     input logic      [         1:0]       half_busy_q,
@@ -182,11 +185,16 @@ module pyr_dma_chk
       );
   end
 
+  // COVER
+  c_drain_mid_record :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_dp_drain && |(ent_valid_q & ent_started_q));
+
 endmodule
 
 bind pyr_dma pyr_dma_chk u_pyr_dma_chk (
     .clk                (clk),
     .rst_n              (rst_n),
+    .regs_dp_drain      (regs_dp_drain),
     .regs_dp_clear      (regs_dp_clear),
     .dma_regs_idle      (dma_regs_idle),
     .demap_dma_rec_valid(demap_dma_rec_valid),
@@ -217,6 +225,8 @@ bind pyr_dma pyr_dma_chk u_pyr_dma_chk (
     .desc_ptr_q         (desc_ptr_q),
     .ent_body_ok_q      (ent_body_ok_q),
     .ent_dead_q         (ent_dead_q),
+    .ent_valid_q        (ent_valid_q),
+    .ent_started_q      (ent_started_q),
     .keep_fire          (keep_fire),
     .alloc_half_q       (alloc_half_q),
     .half_busy_q        (half_busy_q),

@@ -190,6 +190,10 @@ module pyr_nco_chk
   else $error("pyr_nco: output active in reset");
   /* verilator lint_on SYNCASYNCNET */
 
+  // COVER
+  c_late :
+  cover property (@(posedge clk) disable iff (!rst_n) nco_regs_late);
+
 endmodule
 
 bind pyr_nco pyr_nco_chk #(

@@ -14,8 +14,19 @@ module pyr_regs_chk (
     input logic [31:0] s_axil_rdata,
     input logic [ 1:0] s_axil_rresp,
     input logic        regs_dp_drain,
-    input logic        regs_dp_clear
+    input logic        regs_dp_clear,
+    input logic        ctrl_bank,
+    input logic [ 1:0] bank_idle
 );
+
+  localparam logic [1:0] RespSlverr = 2'b10;
+  localparam logic [1:0] RespDecerr = 2'b11;
+
+  logic b_fire;
+  logic r_fire;
+
+  assign b_fire = s_axil_bvalid && s_axil_bready;
+  assign r_fire = s_axil_rvalid && s_axil_rready;
 
   // RESPONSE CHANNELS HOLD UNTIL TAKEN
   property p_hold_b;
@@ -73,6 +84,21 @@ module pyr_regs_chk (
                                    !rst_n |-> !s_axil_awready 
                                               && !s_axil_arready && !s_axil_bvalid
                                               && !s_axil_rvalid);
+
+  // COVER
+  c_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  (b_fire && s_axil_bresp == RespSlverr) || (r_fire && s_axil_rresp == RespSlverr));
+
+  c_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  (b_fire && s_axil_bresp == RespDecerr) || (r_fire && s_axil_rresp == RespDecerr));
+
+  // The bank just left is idle only once its jobs have all released it.
+  c_bank_switch_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) (ctrl_bank != $past(
+      ctrl_bank
+  )) && !bank_idle[!ctrl_bank]);
 
 endmodule
 

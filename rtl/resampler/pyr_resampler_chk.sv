@@ -187,6 +187,10 @@ module pyr_resampler_chk
   else $error("pyr_resampler: output active in reset");
   /* verilator lint_on SYNCASYNCNET */
 
+  // COVER
+  c_late :
+  cover property (@(posedge clk) disable iff (!rst_n) resamp_regs_late);
+
 endmodule
 
 bind pyr_resampler pyr_resampler_chk #(

@@ -36,6 +36,9 @@ module pyr_sched_frame_chk
                    && regs_sched_commit_pending[idle_carrier])
   else $error("pyr_sched_frame: commit taken at once for an enabled carrier");
 
+  c_commit_take :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) take);
+
   // STROBES
   a_one_point :
   assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) valid_s5 |-> $onehot0(

@@ -12,7 +12,8 @@ module pyr_sched_window_chk
     input logic            [NumBuffers-1:0]                  win_disp_close_s7,
     input logic                                              win_disp_open_s7,
     input window_context_t                                   win_disp_open_context_s7,
-    input logic                                              sched_regs_drop
+    input logic                                              sched_regs_drop,
+    input logic                                              sched_regs_suppress
 );
 
   // REGION STATE CHANGES
@@ -66,6 +67,13 @@ module pyr_sched_window_chk
                    sched_regs_drop |-> !win_disp_open_s7)
   else $error("pyr_sched_window: one word both captured and dropped a window");
 
+  // COVER
+  c_drop :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) sched_regs_drop);
+
+  c_suppress :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) sched_regs_suppress);
+
   logic unused_context;
   assign unused_context = ^win_disp_open_context_s7;
 
@@ -81,5 +89,6 @@ bind pyr_sched_window pyr_sched_window_chk u_sched_window_chk (
     .win_disp_close_s7       (win_disp_close_s7),
     .win_disp_open_s7        (win_disp_open_s7),
     .win_disp_open_context_s7(win_disp_open_context_s7),
-    .sched_regs_drop         (sched_regs_drop)
+    .sched_regs_drop         (sched_regs_drop),
+    .sched_regs_suppress     (sched_regs_suppress)
 );

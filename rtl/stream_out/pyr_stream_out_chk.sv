@@ -127,6 +127,12 @@ module pyr_stream_out_chk
   assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) 32'(complete_q) <= BufWords / 4)
   else $error("pyr_stream_out: %0d complete records counted", complete_q);
 
+  // COVER
+  // Every beat on the port belongs to a record begun before the drain, because no record
+  // starts under the drain.
+  c_drain_mid_record :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_dp_drain && m_axis_rec_tvalid);
+
 endmodule
 
 bind pyr_stream_out pyr_stream_out_chk u_pyr_stream_out_chk (
