@@ -4,23 +4,27 @@ Pyrolusite-RX is a SystemVerilog IP block for a GSM-R monitoring receiver. It ta
 
 ```
  antenna AXIS --> channelizer --> NCO --> resampler --> scheduler / burst memory
-  12.8 MS/s       64-bin PFB,     35       Farrow,        frame model, windows,
-                  FFT, AGC        carriers 2 samples/sym  double buffers
+  1 or 4 x        64-bin PFB,     35       Farrow,        frame model, windows,
+  12.8 MS/s       FFT, AGC        carriers 2 samples/sym  double buffers
                       ^             ^          ^                 |
                       +-------------+----------+-- guard strobes | jobs
                                                                   v
- record AXIS <-- stream out <-- demapper <-- equalizer <-- prefilter <-- selector <-- channel est. <-- sync
-  (MON1)                        soft bits,   DDFSE 8/2     MMSE-DFE     stronger      LS taps,         midamble
-                                record       states        16 taps      T/2 phase     covariance       correlator
- AXI4-Lite --> registers, shadow sets, table banks, irq
+                                            sync --> channel est. --> loader --+--> selector (MON1)
+                                            midamble  LS taps,                  +--> combiner (MON4)
+                                            correlator covariance                    QR-RLS 4 x 2 taps
+                                                                                      |
+ record AXIS (MON1) <--+-- demapper <-- equalizer <-- prefilter <--------------------+
+ record DMA  (MON4) <--+   soft bits,   DDFSE 8/2     MMSE-DFE
+                           record       states        16 taps
+ AXI4-Lite --> registers, shadow sets, table banks, DMA rings, irq
 ```
 
 ## Builds
 
 | build | antennas | combining | output | state |
 |---|---|---|---|---|
-| MON1 | 1 | stronger T/2 phase | 64-bit AXI4-Stream records | built: `pyr_mon1_top`, `rtl/mon1.f` |
-| MON4 | 4 | inverse QR-RLS, 4 x 2 taps | 128-bit AXI4 DMA to descriptor rings | not built yet (see `doc/known_issues.rst`) |
+| MON1 | 1 | stronger T/2 phase | 64-bit AXI4-Stream records | `pyr_mon1_top`, `rtl/mon1.f` |
+| MON4 | 4 | inverse QR-RLS, 4 x 2 taps | 128-bit AXI4 DMA to descriptor rings | `pyr_mon4_top`, `rtl/mon4.f` |
 
 The units themselves take the antenna count as a parameter and are tested with one and four antennas.
 
@@ -31,8 +35,9 @@ The units themselves take the antenna count as a parameter and are tested with o
 - Quarter-symbol TDMA frame model per carrier, capture windows up to 188 symbols into double-buffered burst memory, frame-boundary commits of shadowed settings, drops counted when the back end falls behind.
 - Blind TSC and modulation detection by a sign-only sliding correlator over 46 lags, with sub-sample timing, no-burst and ambiguity decisions.
 - Least-squares channel estimate of up to 7 taps per T/2 stream from a loadable pseudo-inverse, residual covariance, SNR, C/I and a per-burst frequency estimate.
+- MON4 space-time combiner: inverse QR-RLS over 4 antennas x 2 T/2 taps with Givens rotations from prefix sums (17 cycles per update), trained on a reference built from the whitened antenna channels and continued decision-directed over both halves.
 - MMSE-DFE prefilter per burst half, solved by Cholesky, and a DDFSE equalizer (8 states for 8PSK, 2 for GMSK) with max-log soft output.
-- Records with 6-bit soft bits, timing, frequency, SNR, C/I, EVM, training errors, power and a 64-bit timestamp. Register map, record format and resets are in `doc/interface.rst`.
+- Records with 6-bit soft bits, timing, frequency, SNR, C/I, EVM, training errors, power and a 64-bit timestamp, sent as AXI4-Stream (MON1) or written by a 128-bit AXI4 master into four descriptor rings with overrun counts and error stop (MON4). Register map, record format, rings and resets are in `doc/interface.rst`.
 
 ## Measured results
 
@@ -52,26 +57,37 @@ Figures below were measured by the make target named with them. The full list of
 | MON1 top level, 280 slots a frame sustained | 4 frames, no dropped burst | no drop | `make top-rates` |
 | MON1 raw bit errors against the double-precision model, random traffic | 1.30 times the model's count | within 0.3 dB | `make test-top_random` |
 | MON1 synthesis at the slow corner, 2,778 ps | met by 16 ps on the layout estimate, 640,789 cells, 172 macros | met | `make synth` |
-
-BER in dB against the model, combiner SINR and layout have not been measured yet.
+| MON4 synthesis at the slow corner, 2,778 ps | met by 14 ps on the layout estimate, 1,261,755 cells, 55 macros | met | `make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f` |
+| combiner cycles per burst, back to back | 3,892 at most | 4,000 | `make test-comb_stage` |
+| combiner cycles from an empty stage (first job) | 4,466 (missed) | 4,000 | `make test-combiner_flow` |
+| combiner SINR against Wiener, two-wave case, λ = 1 | 0.28 to 0.52 dB (two of four cells missed, as in the model) | 0.5 dB | `make test-combiner_two_wave` |
+| MON4 back-end BER at 1e-2 against the model, multipath | GMSK +0.12 dB, 8PSK +0.18 dB | 0.3 dB | `make ber` |
+| same, 8PSK flat channel | +0.34 dB (missed) | 0.3 dB | `make ber` |
+| DMA: 35 records of 416 bytes back to back | 48,513 cycles worst | 207,690 | `make test-dma_backpressure` |
+| line and branch coverage of the RTL | 98.9 % and 97.9 % | 90 % | `make coverage` after `make test` |
+| layout, unit by unit | 2 of 7 units pass (stream output, DMA) | all | `make pnr` |
 
 ## Layout of the repository
 
-- `rtl/` one module per file, prefix `pyr_`, a folder per unit with `rtl.f` and `chk.f` (bound checkers), `rtl/mon1.f` for the MON1 build.
-- `dv/` unit testbenches (`dv/unit`), the top-level testbench (`dv/top`), bus-functional models (`dv/bfm`), the double-precision reference model (`dv/model`), mutants (`dv/mutants`).
-- `doc/` specification, interface, design review, test plan, known issues, synthesis notes.
-- `syn/` timing constraints. `tools/` everything specific to the team's synthesis, layout, simulation and equivalence tools, with their versions in `tools/README.rst`.
+- `rtl/` one module per file, prefix `pyr_`, a folder per unit with `rtl.f` and `chk.f` (bound checkers), `rtl/mon1.f` and `rtl/mon4.f` for the two builds.
+- `dv/` unit testbenches (`dv/unit`), the MON1 and MON4 top-level testbenches (`dv/top`), bus-functional models (`dv/bfm`), the double-precision reference model (`dv/model`), the back-end BER bench (`dv/ber`), coverage (`dv/coverage`), formal proofs (`dv/formal`), mutants (`dv/mutants`).
+- `doc/` specification, interface, design review, test plan, known issues, synthesis and layout notes.
+- `syn/` timing constraints and the layout settings (`syn/pnr`). `tools/` everything specific to the team's synthesis, layout, simulation and equivalence tools, with their versions in `tools/README.rst`.
 - `include/pyr_regs.h` the register header for software.
 
 ## Running
 
 ```
-make ci          # lint, elab, test and mutants, as CI runs them (.ci/run)
+make ci          # lint, elab, test, coverage, formal and mutants, as CI runs them (.ci/run)
 make test        # all tests; make test-<name> runs one, make list names them
 make lint        # Verilator -Wall and slang on each build and unit
 make elab        # synthesis in lint mode: no latch, loop, undriven or multiply driven net
-make synth       # MON1 at the slow corner and 360 MHz
+make coverage    # line, branch and cover-point counts of the tests that ran
+make formal      # SymbiYosys proofs
+make synth       # MON1 at the slow corner and 360 MHz (SYNTH_TOP, SYNTH_FLIST for MON4)
+make pnr         # layout of the units in syn/pnr/units.mk, outside CI
+make ber         # back-end bit error rate against the model, outside CI
 make sync-rates  # long detection-rate run
 ```
 
-The test command for CI is `make ci`. It needs Verilator 5.052, slang, Python 3 with NumPy, and the tools named in `tools/README.rst`.
+The test command for CI is `make ci`. It needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3 with NumPy, and the tools named in `tools/README.rst`.
