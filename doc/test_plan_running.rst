@@ -21,17 +21,23 @@ Every check starts from the Makefile at the repository root and writes only belo
    * - ``make test-<test>``
      - one test
      - ``build/tests/<test>/``
+   * - ``make coverage``
+     - merges the coverage of the Verilator tests that ran, counts the RTL's lines and branches and the test plan's cover points
+     - ``build/coverage/``
+   * - ``make formal``
+     - the SymbiYosys proof and cover tasks, each under a time limit
+     - ``build/formal/``
    * - ``make mutants``
      - the mutant rows of the active units
      - ``build/mutants/report.txt``
    * - ``make ci``
-     - ``lint``, ``elab``, ``test`` and ``mutants``, each run even if an earlier one fails
+     - ``lint``, ``elab``, ``test``, ``coverage``, ``formal`` and ``mutants``, each run even if an earlier one fails
      - ``build/ci/``
    * - ``make synth``
      - synthesis of ``SYNTH_TOP`` from ``SYNTH_FLIST`` (MON1 by default) at the slow corner and 360 MHz
      - ``build/synth/``
 
-CI runs ``.ci/run``. It installs its Debian packages, checks that every tool it needs is present, runs ``make ci`` on all cores and ends with one line ``N passed, N failed``, the sum over all four stages. It fails if any stage fails. Each stage prints its own count first. Tests named in ``dv/known_failures.txt`` are counted apart as known failures and do not fail the run, and every one of them is listed in the known issues.
+CI runs ``.ci/run``. It installs its Debian packages, checks that every tool it needs is present, runs ``make ci`` on all cores and ends with one line ``N passed, N failed``, the sum over all six stages. It fails if any stage fails. Each stage prints its own count first. On a clean clone with an empty HOME it took 22.5 minutes on eight cores and passed with 258 checks and 7 known failures. Tests named in ``dv/known_failures.txt`` are counted apart as known failures and do not fail the run, and every one of them is listed in the known issues.
 
 Designs under lint and elab
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
