@@ -211,4 +211,91 @@ Synthesis of MON4
    * - latest path by ideal clocks
      - ``u_combiner.u_seq.z_next`` to the bypass register of the combiner's input buffer
 
-The combiner alone (``pyr_combiner`` with its recursion, reference and solver) is 589,568 cells and 77,221 registers, met with 46 ps to spare. We have not broken its area down by module. The 95,274 AO32 cells of that run point to wide multiplexers, which the flop-based work stores of the recursion and the reference unit would give.
+Combiner area by module
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The combiner alone is ``pyr_combiner`` with its recursion, reference unit and the prefilter's solver. ``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f SYNTH_DIR=build/synth_comb`` synthesizes it flat like the builds. Before and after sharing the recursion's multipliers (see the recursion's document):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - before
+     - after
+   * - cells
+     - 584,387
+     - 504,594
+   * - registers
+     - 75,631
+     - 66,816
+   * - area, µm²
+     - 87,740
+     - 76,214
+   * - verdict at 2,778 ps
+     - met with 45 ps to spare
+     - met with 22 ps to spare
+
+For the breakdown we ran the same synthesis once more on each tree with every module of about 2,000 gates or more kept as its own module (no make target). Nothing is optimized across the kept borders, so these runs come out 3 % larger than the flat ones and miss the clock by about 200 ps. We use them for the shares only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - module
+     - cells before
+     - cells after
+     - registers before
+   * - recursion ``u_rls``
+     - 336,140
+     - 246,941
+     - 33,436
+   * - of which its multipliers
+     - 265,956
+     - 179,970
+     - 23,890
+   * - reference ``u_ref``
+     - 87,789
+     - 87,665
+     - 9,202
+   * - prefilter solver ``u_solver``
+     - 82,252
+     - 82,230
+     - 16,085
+   * - stage logic (job banks, arbiter, operand selection)
+     - 29,520
+     - 29,519
+     - 6,958
+   * - recursion side ``u_seq`` with its slicer
+     - 27,676
+     - 27,550
+     - 4,590
+   * - dot product engine ``u_dot``
+     - 27,499
+     - 27,453
+     - 3,133
+   * - recombination side ``u_recomb``
+     - 10,591
+     - 10,576
+     - 1,790
+   * - input power ``u_power``
+     - 1,640
+     - 1,619
+     - 254
+   * - input buffer, two ``pyr_ram_1r1w``
+     - 1,388
+     - 1,391
+     - 262
+   * - total
+     - 604,495
+     - 514,944
+     -
+
+The AO32 cells are mostly not multiplexers of work stores. Of the 101,564 in the kept run, 34,435 sit inside the recursion's multipliers, 15,318 in the solver, 14,126 in the stage logic (the two banks of job descriptors, sync and channel results and their three read ports), 11,855 in the recursion outside its multipliers (three column reads of the factor) and 11,714 in the reference unit.
+
+The recursion was 56 % of the combiner, and its multipliers 44 %. Three sets of its multipliers now take a second product in cycles that the factor loop leaves idle, which takes out 80 of 194 multiplier instances, bit for bit the same results, and 15 % of the combiner. The combiner is still 1.7 times the 300,000 cells we aim at. The larger steps left are these:
+
+- The weight step k conj(e) (32 products of 24 x 24 bits, four pieces each) runs once per update but sits in the cycle where the next update's conj(b) L products start, so it shares nothing yet.
+- Operands of 24 bits take two or four pieces. Narrower words for b, the factor and the error, derived from the model's error budget, would halve the pieces of most products.
+- The stage logic keeps both banks of the job's channel result (about 3,300 bits each) in flops behind three read ports.
+- The prefilter's solver is its own unit and was not changed.

@@ -192,35 +192,42 @@ Every multiplier has registered operands and a registered result. Operands of up
    :header-rows: 1
    :widths: 40 20 20
 
-   * - product
+   * - multipliers
+     - stage (cycles after accept)
      - real products
      - 18-bit pieces
-   * - conj(x) L, one column
+   * - conj(x) L, then w\ :sup:`H` x
+     - 1 (1 to 8), error 13
      - 32
      - 64
-   * - conj(b) L and \|b\|², one column
+   * - conj(b) L and \|b\|², then s ℓ
+     - 6 (6 to 13), 15 (15 to 22)
      - 34
      - 136
-   * - r T, one column
+   * - r T, then the gain r\ :sub:`0` ℓ\ :sub:`0`
+     - 13 (13 to 20), gain 23
      - 16
      - 32
-   * - c L − s ℓ, one column
-     - 48
-     - 96
+   * - c L
+     - 15 (15 to 22)
+     - 16
+     - 32
    * - scalars and Newton step
+     - 10 to 13
      - 8
      - 8
-   * - gain r\ :sub:`0` ℓ\ :sub:`0`
-     - 16
-     - 32
-   * - a priori error w\ :sup:`H` x
-     - 32
-     - 64
    * - weight step k conj(e)
+     - 26
      - 32
      - 128
 
-The column datapath is busy 8 cycles in 17. The gain, error and weight products run once per update, and could share one row per cycle at the cost of 7 cycles of ``upd_done`` latency.
+A column spends one cycle in each stage, so each column product keeps its multipliers busy 8 cycles in 17. Three sets of multipliers take a second product in their idle cycles:
+
+- The column read register takes the weights in cycle 12 after the accept, and the conj(x) L multipliers form the products of the a priori error w\ :sup:`H` x in cycle 13 (the imaginary part comes out negated and is negated back in the sum). The error is formed one cycle later than before, which still leaves it ready before the weight step in cycle 26.
+- The conj(b) L multipliers also form s\ :sub:`j` ℓ\ :sub:`j+1` of the rotation. Their operand registers take b\ :sub:`j` and column L\ :sub:`j` in stage 5, and s\ :sub:`j` and ℓ\ :sub:`j+1` in stage 14 (zero for the first column). The s operand is sign-extended to 24 bits, so these products take four pieces where they took two.
+- The r T multipliers form the gain r\ :sub:`0` ℓ\ :sub:`0` of the last column in its stage 16. Their T operand register takes ℓ\ :sub:`0` in stage 15, and the r operand is chosen between the root and the held y\ :sub:`0`.
+
+One update occupies the stage-6 set in cycles 6 to 13 and 15 to 22, the stage-1 set in 1 to 8 and 13, and the stage-13 set in 13 to 20 and 23. The next update comes 17 or more cycles later and starts with cycles 23, 18 and 30, so no two uses meet. The checker asserts it on every cycle (``share_clash``). The products and their rounding are those of the separate multipliers, so the results are unchanged bit for bit. This takes out 80 of the 194 multiplier instances.
 
 Synthesis
 ---------

@@ -48,11 +48,12 @@ module pyr_comb_rls
   localparam int unsigned LastStage = 21;
 
   // A column is written back in stage WriteStage, and the launch of the next update
-  // takes it from there in the same cycle. The error is formed after the previous
-  // weights are written in stage LastStage of its last column.
+  // takes it from there in the same cycle. The weights for the error are loaded into
+  // the column read register in the cycle after the previous update writes them in
+  // stage LastStage of its last column, and multiplied one cycle later.
   localparam int unsigned WriteStage = 17;
   localparam int unsigned MinGap = WriteStage;
-  localparam int unsigned ErrorStart = LastStage + M - MinGap;  // w^H x, cycles after accept
+  localparam int unsigned ErrorStart = LastStage + M - MinGap + 1;  // w^H x, cycles after accept
   localparam int unsigned ErrorStages = ErrorStart + 5;
 
   localparam logic [UW-1:0] SigmaOne = UW'(1) << 15;  // 1.0 in Q3.15
@@ -224,14 +225,18 @@ module pyr_comb_rls
     end
   end
 
+  // WEIGHTS, Q4.24
+  logic signed [WIW-1:0] w_re_q  [M];
+  logic signed [WIW-1:0] w_im_q  [M];
+
   // FACTOR
   // Entries above the diagonal are constant zero.
-  logic signed [LW-1:0] fac_re  [M] [M];
-  logic signed [LW-1:0] fac_im  [M] [M];
-  logic signed [LW-1:0] new_re  [M];
-  logic signed [LW-1:0] new_im  [M];
-  logic        [YW-1:0] rsqrt_y;
-  logic        [KW-1:0] rsqrt_k;
+  logic signed [ LW-1:0] fac_re  [M] [M];
+  logic signed [ LW-1:0] fac_im  [M] [M];
+  logic signed [ LW-1:0] new_re  [M];
+  logic signed [ LW-1:0] new_im  [M];
+  logic        [ YW-1:0] rsqrt_y;
+  logic        [ KW-1:0] rsqrt_k;
 
   for (genvar row = 0; row < M; row++) begin : g_fac_row
     for (genvar col = 0; col < M; col++) begin : g_fac_col
@@ -261,59 +266,75 @@ module pyr_comb_rls
   // S1 COLUMN READ
   // Back to back, column j of the next update is launched in the cycle that column j
   // of the current one is written, so the read takes the rotation's result directly.
-  logic signed [LW-1:0] col_re_s1 [M];
-  logic signed [LW-1:0] col_im_s1 [M];
-  logic                 write_hit;
+  // Between the launches the register takes the weights, so the a priori error uses
+  // the same multipliers. The two never meet because updates are 17 cycles apart.
+  logic signed [WIW-1:0] col_re_s1  [M];
+  logic signed [WIW-1:0] col_im_s1  [M];
+  logic                  write_hit;
+  logic                  error_load;
 
-  assign write_hit = tag_q[WriteStage].valid && tag_q[WriteStage].col == launch_tag.col;
+  assign write_hit  = tag_q[WriteStage].valid && tag_q[WriteStage].col == launch_tag.col;
+  assign error_load = accept_q[ErrorStart-1];
 
   always_ff @(posedge clk) begin
     if (launch_tag.valid) begin
       for (int unsigned row = 0; row < M; row++) begin
         if (write_hit) begin
-          col_re_s1[row] <= (ColW'(row) >= launch_tag.col) ? new_re[row] : '0;
-          col_im_s1[row] <= (ColW'(row) >= launch_tag.col) ? new_im[row] : '0;
+          col_re_s1[row] <= (ColW'(row) >= launch_tag.col) ? WIW'(new_re[row]) : '0;
+          col_im_s1[row] <= (ColW'(row) >= launch_tag.col) ? WIW'(new_im[row]) : '0;
         end else begin
-          col_re_s1[row] <= fac_re[row][launch_tag.col];
-          col_im_s1[row] <= fac_im[row][launch_tag.col];
+          col_re_s1[row] <= WIW'(fac_re[row][launch_tag.col]);
+          col_im_s1[row] <= WIW'(fac_im[row][launch_tag.col]);
         end
+      end
+    end else if (error_load) begin
+      for (int unsigned row = 0; row < M; row++) begin
+        col_re_s1[row] <= w_re_q[row];
+        col_im_s1[row] <= w_im_q[row];
       end
     end
   end
 
-  // S2-S3 ROW PRODUCTS conj(x_i) L_ij
+  // S2-S3 ROW PRODUCTS conj(x_i) L_ij, OR conj(w_i) x_i FOR THE ERROR
   localparam int unsigned XLW = XW + LW + 1;
+  localparam int unsigned XWW = XW + WIW + 1;
 
+  logic signed [XWW-1:0] xl_re_q [M];  // Re: x_re B_re + x_im B_im
+  logic signed [XWW-1:0] xl_im_q [M];  // x_re B_im - x_im B_re
   logic signed [XLW-1:0] xl_re_s3[M];
   logic signed [XLW-1:0] xl_im_s3[M];
 
   for (genvar row = 0; row < M; row++) begin : g_xl
     pyr_comb_rls_mul #(
         .A_W  (XW),
-        .B_W  (LW),
+        .B_W  (WIW),
         .TERMS(2)
     ) u_re (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[1].valid),
+        .in_valid(tag_q[1].valid || accept_q[ErrorStart]),
         .in_a    ({x_q[row].q, x_q[row].i}),
         .in_b    ({col_im_s1[row], col_re_s1[row]}),
-        .out_p   (xl_re_s3[row])
+        .out_p   (xl_re_q[row])
     );
 
     pyr_comb_rls_mul #(
         .A_W   (XW),
-        .B_W   (LW),
+        .B_W   (WIW),
         .TERMS (2),
         .NEGATE(2'b10)
     ) u_im (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[1].valid),
+        .in_valid(tag_q[1].valid || accept_q[ErrorStart]),
         .in_a    ({x_q[row].q, x_q[row].i}),
         .in_b    ({col_re_s1[row], col_im_s1[row]}),
-        .out_p   (xl_im_s3[row])
+        .out_p   (xl_im_q[row])
     );
+
+    // A factor entry is at most 24 bits, so its products fit the narrower sum.
+    assign xl_re_s3[row] = XLW'(xl_re_q[row]);
+    assign xl_im_s3[row] = XLW'(xl_im_q[row]);
   end
 
   // S4-S5 COLUMN SUM
@@ -340,33 +361,26 @@ module pyr_comb_rls
     end
   end
 
-  // S6 b_j = 2^-E sum, rounded to Q8.16
-  logic signed [BW-1:0] b_re_s6;
-  logic signed [BW-1:0] b_im_s6;
-  logic signed [LW-1:0] col_b_re_s6[M];
-  logic signed [LW-1:0] col_b_im_s6[M];
+  // S6 b_j = 2^-E sum, rounded to Q8.16, AND SHARED OPERANDS
+  // The conj(b_j) L_j products of stage 6 and the rotation's s_j l_j+1 products of
+  // stage 15 run on one set of multipliers. A column spends one cycle in each, so an
+  // update uses them in cycles 6 to 13 and 15 to 22 after its accept, and the next
+  // update, at least 17 cycles later, from cycle 23 on.
+  logic signed [BW-1:0] share_a_re_q;  // b_j in stage 6, s_j in stage 15
+  logic signed [BW-1:0] share_a_im_q;
+  logic signed [LW-1:0] share_b_re_q[M];  // L_j in stage 6, l_j+1 in stage 15
+  logic signed [LW-1:0] share_b_im_q[M];
 
-  always_ff @(posedge clk) begin
-    if (tag_q[5].valid) begin
-      b_re_s6 <= BW'(sat(round_shift(64'(sum_re_s5), 32'(exp_q) + LF - BF), BW));
-      b_im_s6 <= BW'(sat(round_shift(64'(sum_im_s5), 32'(exp_q) + LF - BF), BW));
-      for (int unsigned row = 0; row < M; row++) begin
-        col_b_re_s6[row] <= fac_re[row][tag_q[5].col];
-        col_b_im_s6[row] <= fac_im[row][tag_q[5].col];
-      end
-    end
-  end
-
-  // S7-S8 PRODUCTS |b|^2 AND conj(b) L
+  // S7-S8 PRODUCTS |b|^2 AND conj(b) L, S16-S17 s l
   localparam int unsigned BBW = 2 * BW;
   localparam int unsigned BLW = BW + LW;
 
   logic signed [BBW-1:0] bb_re_s8;
   logic signed [BBW-1:0] bb_im_s8;
-  logic signed [BLW-1:0] bl_rr_s8 [M];
-  logic signed [BLW-1:0] bl_ii_s8 [M];
-  logic signed [BLW-1:0] bl_ri_s8 [M];
-  logic signed [BLW-1:0] bl_ir_s8 [M];
+  logic signed [BLW-1:0] share_rr [M];
+  logic signed [BLW-1:0] share_ii [M];
+  logic signed [BLW-1:0] share_ri [M];
+  logic signed [BLW-1:0] share_ir [M];
 
   pyr_comb_rls_mul #(
       .A_W(BW),
@@ -375,8 +389,8 @@ module pyr_comb_rls
       .clk     (clk),
       .rst_n   (rst_n),
       .in_valid(tag_q[6].valid),
-      .in_a    (b_re_s6),
-      .in_b    (b_re_s6),
+      .in_a    (share_a_re_q),
+      .in_b    (share_a_re_q),
       .out_p   (bb_re_s8)
   );
 
@@ -387,8 +401,8 @@ module pyr_comb_rls
       .clk     (clk),
       .rst_n   (rst_n),
       .in_valid(tag_q[6].valid),
-      .in_a    (b_im_s6),
-      .in_b    (b_im_s6),
+      .in_a    (share_a_im_q),
+      .in_b    (share_a_im_q),
       .out_p   (bb_im_s8)
   );
 
@@ -399,10 +413,10 @@ module pyr_comb_rls
     ) u_rr (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[6].valid),
-        .in_a    (b_re_s6),
-        .in_b    (col_b_re_s6[row]),
-        .out_p   (bl_rr_s8[row])
+        .in_valid(tag_q[6].valid || tag_q[15].valid),
+        .in_a    (share_a_re_q),
+        .in_b    (share_b_re_q[row]),
+        .out_p   (share_rr[row])
     );
 
     pyr_comb_rls_mul #(
@@ -411,10 +425,10 @@ module pyr_comb_rls
     ) u_ii (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[6].valid),
-        .in_a    (b_im_s6),
-        .in_b    (col_b_im_s6[row]),
-        .out_p   (bl_ii_s8[row])
+        .in_valid(tag_q[6].valid || tag_q[15].valid),
+        .in_a    (share_a_im_q),
+        .in_b    (share_b_im_q[row]),
+        .out_p   (share_ii[row])
     );
 
     pyr_comb_rls_mul #(
@@ -423,10 +437,10 @@ module pyr_comb_rls
     ) u_ri (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[6].valid),
-        .in_a    (b_re_s6),
-        .in_b    (col_b_im_s6[row]),
-        .out_p   (bl_ri_s8[row])
+        .in_valid(tag_q[6].valid || tag_q[15].valid),
+        .in_a    (share_a_re_q),
+        .in_b    (share_b_im_q[row]),
+        .out_p   (share_ri[row])
     );
 
     pyr_comb_rls_mul #(
@@ -435,10 +449,10 @@ module pyr_comb_rls
     ) u_ir (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[6].valid),
-        .in_a    (b_im_s6),
-        .in_b    (col_b_re_s6[row]),
-        .out_p   (bl_ir_s8[row])
+        .in_valid(tag_q[6].valid || tag_q[15].valid),
+        .in_a    (share_a_im_q),
+        .in_b    (share_b_re_q[row]),
+        .out_p   (share_ir[row])
     );
   end
 
@@ -452,10 +466,10 @@ module pyr_comb_rls
       sq_s9 <= HW'(sat(round_shift(64'(bb_re_s8) + 64'(bb_im_s8), 2 * BF - HF), HW + 1));
       for (int unsigned row = 0; row < M; row++) begin
         tq_re_s9[row] <= TW'(sat(
-            round_shift(64'(bl_rr_s8[row]) + 64'(bl_ii_s8[row]), BF + LF - TF), TW
+            round_shift(64'(share_rr[row]) + 64'(share_ii[row]), BF + LF - TF), TW
         ));
         tq_im_s9[row] <= TW'(sat(
-            round_shift(64'(bl_ri_s8[row]) - 64'(bl_ir_s8[row]), BF + LF - TF), TW
+            round_shift(64'(share_ri[row]) - 64'(share_ir[row]), BF + LF - TF), TW
         ));
       end
     end
@@ -518,14 +532,14 @@ module pyr_comb_rls
   // b_j, T_j and the gamma check travel beside the root.
   logic signed [BW-1:0] b_re_d     [ 7:11];
   logic signed [BW-1:0] b_im_d     [ 7:11];
-  logic signed [TW-1:0] t_re_d     [11:13] [M];
-  logic signed [TW-1:0] t_im_d     [11:13] [M];
+  logic signed [TW-1:0] t_re_d     [11:12] [M];
+  logic signed [TW-1:0] t_im_d     [11:12] [M];
   logic                 gamma_ok_q;
 
   always_ff @(posedge clk) begin
     if (tag_q[6].valid) begin
-      b_re_d[7] <= b_re_s6;
-      b_im_d[7] <= b_im_s6;
+      b_re_d[7] <= share_a_re_q;
+      b_im_d[7] <= share_a_im_q;
     end
     for (int unsigned stage = 8; stage <= 11; stage++) begin
       if (tag_q[stage-1].valid) begin
@@ -537,11 +551,9 @@ module pyr_comb_rls
       t_re_d[11] <= t_re_s10;
       t_im_d[11] <= t_im_s10;
     end
-    for (int unsigned stage = 12; stage <= 13; stage++) begin
-      if (tag_q[stage-1].valid) begin
-        t_re_d[stage] <= t_re_d[stage-1];
-        t_im_d[stage] <= t_im_d[stage-1];
-      end
+    if (tag_q[11].valid) begin
+      t_re_d[12] <= t_re_d[11];
+      t_im_d[12] <= t_im_d[11];
     end
     // gamma = lambda / H_0 lies in (0, 1] when H_0 >= lambda.
     if (last_col[10]) begin
@@ -621,11 +633,22 @@ module pyr_comb_rls
     end
   end
 
-  // S14-S15 LEAD PRODUCTS y_j T_j
+  // S14-S15 LEAD PRODUCTS y_j T_j, S17-S18 GAIN PRODUCTS y_0 l_0
+  // The gain products of the last column run on the lead multipliers three cycles
+  // after its lead products, in a cycle that no column of this or the next update
+  // occupies.
+  logic                 gain_turn;
+  logic        [YW-1:0] y_s16;
+  logic signed [  YW:0] yt_a;
+  logic signed [TW-1:0] yt_b_re_q [M];  // T_j, or l_0 for the gain
+  logic signed [TW-1:0] yt_b_im_q [M];
   localparam int unsigned YTW = YW + 1 + TW;
 
   logic signed [YTW-1:0] yt_re_s15[M];
   logic signed [YTW-1:0] yt_im_s15[M];
+
+  assign gain_turn = last_col[16];
+  assign yt_a      = gain_turn ? $signed({1'b0, y_s16}) : $signed({1'b0, rsqrt_y});
 
   for (genvar row = 0; row < M; row++) begin : g_yt
     pyr_comb_rls_mul #(
@@ -634,9 +657,9 @@ module pyr_comb_rls
     ) u_re (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[13].valid),
-        .in_a    ($signed({1'b0, rsqrt_y})),
-        .in_b    (t_re_d[13][row]),
+        .in_valid(tag_q[13].valid || gain_turn),
+        .in_a    (yt_a),
+        .in_b    (yt_b_re_q[row]),
         .out_p   (yt_re_s15[row])
     );
 
@@ -646,17 +669,15 @@ module pyr_comb_rls
     ) u_im (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_valid(tag_q[13].valid),
-        .in_a    ($signed({1'b0, rsqrt_y})),
-        .in_b    (t_im_d[13][row]),
+        .in_valid(tag_q[13].valid || gain_turn),
+        .in_a    (yt_a),
+        .in_b    (yt_b_im_q[row]),
         .out_p   (yt_im_s15[row])
     );
   end
 
   // S15 c_j IN FIXED POINT, COLUMN READ FOR THE ROTATION
   logic signed [CW-1:0] c_s15;
-  logic signed [CW-1:0] s_re_s15;
-  logic signed [CW-1:0] s_im_s15;
   logic signed [LW-1:0] col_c_re_s15[M];
   logic signed [LW-1:0] col_c_im_s15[M];
   logic        [YW-1:0] y_s15;
@@ -664,11 +685,9 @@ module pyr_comb_rls
 
   always_ff @(posedge clk) begin
     if (tag_q[14].valid) begin
-      c_s15    <= CW'(sat(round_shift(64'(cm_s14), 32'(c_shift_s14)), CW));
-      s_re_s15 <= s_re_s14;
-      s_im_s15 <= s_im_s14;
-      y_s15    <= y_s14;
-      k_s15    <= k_s14;
+      c_s15 <= CW'(sat(round_shift(64'(cm_s14), 32'(c_shift_s14)), CW));
+      y_s15 <= y_s14;
+      k_s15 <= k_s14;
       for (int unsigned row = 0; row < M; row++) begin
         col_c_re_s15[row] <= fac_re[row][tag_q[14].col];
         col_c_im_s15[row] <= fac_im[row][tag_q[14].col];
@@ -679,13 +698,8 @@ module pyr_comb_rls
   // S16 LEAD VECTOR l_j = r_j T_j
   // l is handed to the next column. The last column's l is the gain numerator and
   // leaves zero for the first column of the next update.
-  logic signed [LW-1:0] lead_re_q  [M];
-  logic signed [LW-1:0] lead_im_q  [M];
-  logic signed [LW-1:0] lead_re    [M];
-  logic signed [LW-1:0] lead_im    [M];
-  logic signed [LW-1:0] gnum_re_s16[M];
-  logic signed [LW-1:0] gnum_im_s16[M];
-  logic        [YW-1:0] y_s16;
+  logic signed [LW-1:0] lead_re[M];
+  logic signed [LW-1:0] lead_im[M];
   logic        [KW-1:0] k_s16;
 
   always_comb begin
@@ -695,16 +709,34 @@ module pyr_comb_rls
     end
   end
 
+  // T_j for the lead products, or the gain numerator l_0 of the last column
   always_ff @(posedge clk) begin
-    if (init_capture_lambda) begin
+    if (tag_q[12].valid) begin
+      yt_b_re_q <= t_re_d[12];
+      yt_b_im_q <= t_im_d[12];
+    end else if (last_col[15]) begin
       for (int unsigned row = 0; row < M; row++) begin
-        lead_re_q[row] <= '0;
-        lead_im_q[row] <= '0;
+        yt_b_re_q[row] <= TW'(lead_re[row]);
+        yt_b_im_q[row] <= TW'(lead_im[row]);
       end
-    end else if (tag_q[15].valid) begin
+    end
+  end
+
+  // SHARED OPERAND LOAD
+  always_ff @(posedge clk) begin
+    if (tag_q[5].valid) begin
+      share_a_re_q <= BW'(sat(round_shift(64'(sum_re_s5), 32'(exp_q) + LF - BF), BW));
+      share_a_im_q <= BW'(sat(round_shift(64'(sum_im_s5), 32'(exp_q) + LF - BF), BW));
       for (int unsigned row = 0; row < M; row++) begin
-        lead_re_q[row] <= last_col[15] ? '0 : lead_re[row];
-        lead_im_q[row] <= last_col[15] ? '0 : lead_im[row];
+        share_b_re_q[row] <= fac_re[row][tag_q[5].col];
+        share_b_im_q[row] <= fac_im[row][tag_q[5].col];
+      end
+    end else if (tag_q[14].valid) begin
+      share_a_re_q <= BW'(s_re_s14);
+      share_a_im_q <= BW'(s_im_s14);
+      for (int unsigned row = 0; row < M; row++) begin
+        share_b_re_q[row] <= first_col[14] ? '0 : lead_re[row];
+        share_b_im_q[row] <= first_col[14] ? '0 : lead_im[row];
       end
     end
   end
@@ -714,10 +746,6 @@ module pyr_comb_rls
       y_s16 <= y_s15;
       k_s16 <= k_s15;
     end
-    if (last_col[15]) begin
-      gnum_re_s16 <= lead_re;
-      gnum_im_s16 <= lead_im;
-    end
   end
 
   // S16-S17 ROTATION, L'_j = c_j L_j - s_j l_j+1
@@ -725,10 +753,6 @@ module pyr_comb_rls
 
   logic signed [CLW-1:0] cl_re_s17[M];
   logic signed [CLW-1:0] cl_im_s17[M];
-  logic signed [CLW-1:0] sl_rr_s17[M];
-  logic signed [CLW-1:0] sl_ii_s17[M];
-  logic signed [CLW-1:0] sl_ri_s17[M];
-  logic signed [CLW-1:0] sl_ir_s17[M];
 
   for (genvar row = 0; row < M; row++) begin : g_rot
     pyr_comb_rls_mul #(
@@ -754,63 +778,15 @@ module pyr_comb_rls
         .in_b    (col_c_im_s15[row]),
         .out_p   (cl_im_s17[row])
     );
-
-    pyr_comb_rls_mul #(
-        .A_W(CW),
-        .B_W(LW)
-    ) u_sl_rr (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(tag_q[15].valid),
-        .in_a    (s_re_s15),
-        .in_b    (lead_re_q[row]),
-        .out_p   (sl_rr_s17[row])
-    );
-
-    pyr_comb_rls_mul #(
-        .A_W(CW),
-        .B_W(LW)
-    ) u_sl_ii (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(tag_q[15].valid),
-        .in_a    (s_im_s15),
-        .in_b    (lead_im_q[row]),
-        .out_p   (sl_ii_s17[row])
-    );
-
-    pyr_comb_rls_mul #(
-        .A_W(CW),
-        .B_W(LW)
-    ) u_sl_ri (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(tag_q[15].valid),
-        .in_a    (s_re_s15),
-        .in_b    (lead_im_q[row]),
-        .out_p   (sl_ri_s17[row])
-    );
-
-    pyr_comb_rls_mul #(
-        .A_W(CW),
-        .B_W(LW)
-    ) u_sl_ir (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(tag_q[15].valid),
-        .in_a    (s_im_s15),
-        .in_b    (lead_re_q[row]),
-        .out_p   (sl_ir_s17[row])
-    );
   end
 
   // S17 WRITE BACK
   always_comb begin
     for (int unsigned row = 0; row < M; row++) begin
-      new_re[row] = LW'(sat(round_shift(64'(cl_re_s17[row]) - 64'(sl_rr_s17[row]) +
-                                        64'(sl_ii_s17[row]), CF), LW));
-      new_im[row] = LW'(sat(round_shift(64'(cl_im_s17[row]) - 64'(sl_ri_s17[row]) -
-                                        64'(sl_ir_s17[row]), CF), LW));
+      new_re[row] = LW'(
+          sat(round_shift(64'(cl_re_s17[row]) - 64'(share_rr[row]) + 64'(share_ii[row]), CF), LW));
+      new_im[row] = LW'(
+          sat(round_shift(64'(cl_im_s17[row]) - 64'(share_ri[row]) - 64'(share_ir[row]), CF), LW));
     end
   end
 
@@ -825,29 +801,8 @@ module pyr_comb_rls
   logic signed [       LW-1:0] gain_im_s19 [M];
 
   for (genvar row = 0; row < M; row++) begin : g_gain
-    pyr_comb_rls_mul #(
-        .A_W(YW + 1),
-        .B_W(LW)
-    ) u_re (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(last_col[16]),
-        .in_a    ($signed({1'b0, y_s16})),
-        .in_b    (gnum_re_s16[row]),
-        .out_p   (gain_prod_re[row])
-    );
-
-    pyr_comb_rls_mul #(
-        .A_W(YW + 1),
-        .B_W(LW)
-    ) u_im (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(last_col[16]),
-        .in_a    ($signed({1'b0, y_s16})),
-        .in_b    (gnum_im_s16[row]),
-        .out_p   (gain_prod_im[row])
-    );
+    assign gain_prod_re[row] = GainProdW'(yt_re_s15[row]);
+    assign gain_prod_im[row] = GainProdW'(yt_im_s15[row]);
   end
 
   always_ff @(posedge clk) begin
@@ -868,12 +823,6 @@ module pyr_comb_rls
   // A PRIORI ERROR, e = d - w^H x, read after the previous weights are written
   localparam int unsigned WXW = XW + WIW;
 
-  logic signed [   WIW-1:0] w_re_q     [  M];
-  logic signed [   WIW-1:0] w_im_q     [  M];
-  logic signed [   WXW-1:0] wx_rr      [  M];
-  logic signed [   WXW-1:0] wx_ii      [  M];
-  logic signed [   WXW-1:0] wx_ri      [  M];
-  logic signed [   WXW-1:0] wx_ir      [  M];
   logic signed [   WXW+3:0] epair_re_q [M/2];
   logic signed [   WXW+3:0] epair_im_q [M/2];
   logic signed [   WXW+3:0] esum_re_q;
@@ -885,64 +834,13 @@ module pyr_comb_rls
   logic signed [    XW-1:0] eout_re_q;
   logic signed [    XW-1:0] eout_im_q;
 
-  for (genvar row = 0; row < M; row++) begin : g_wx
-    pyr_comb_rls_mul #(
-        .A_W(XW),
-        .B_W(WIW)
-    ) u_rr (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(accept_q[ErrorStart]),
-        .in_a    (x_q[row].i),
-        .in_b    (w_re_q[row]),
-        .out_p   (wx_rr[row])
-    );
-
-    pyr_comb_rls_mul #(
-        .A_W(XW),
-        .B_W(WIW)
-    ) u_ii (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(accept_q[ErrorStart]),
-        .in_a    (x_q[row].q),
-        .in_b    (w_im_q[row]),
-        .out_p   (wx_ii[row])
-    );
-
-    pyr_comb_rls_mul #(
-        .A_W(XW),
-        .B_W(WIW)
-    ) u_ri (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(accept_q[ErrorStart]),
-        .in_a    (x_q[row].q),
-        .in_b    (w_re_q[row]),
-        .out_p   (wx_ri[row])
-    );
-
-    pyr_comb_rls_mul #(
-        .A_W(XW),
-        .B_W(WIW)
-    ) u_ir (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(accept_q[ErrorStart]),
-        .in_a    (x_q[row].i),
-        .in_b    (w_im_q[row]),
-        .out_p   (wx_ir[row])
-    );
-  end
-
-  // conj(w) x = wr xr + wi xi + j (wr xi - wi xr)
+  // conj(w) x = wr xr + wi xi + j (wr xi - wi xr), the imaginary part negated from the
+  // column products
   always_ff @(posedge clk) begin
     if (accept_q[ErrorStart+2]) begin
       for (int unsigned pair = 0; pair < M / 2; pair++) begin
-        epair_re_q[pair] <= (WXW + 4)'(wx_rr[2*pair]) + (WXW + 4)'(wx_ii[2*pair])
-            + (WXW + 4)'(wx_rr[2*pair+1]) + (WXW + 4)'(wx_ii[2*pair+1]);
-        epair_im_q[pair] <= (WXW + 4)'(wx_ri[2*pair]) - (WXW + 4)'(wx_ir[2*pair])
-            + (WXW + 4)'(wx_ri[2*pair+1]) - (WXW + 4)'(wx_ir[2*pair+1]);
+        epair_re_q[pair] <= (WXW + 4)'(xl_re_q[2*pair]) + (WXW + 4)'(xl_re_q[2*pair+1]);
+        epair_im_q[pair] <= -((WXW + 4)'(xl_im_q[2*pair]) + (WXW + 4)'(xl_im_q[2*pair+1]));
       end
     end
     if (accept_q[ErrorStart+3]) begin
@@ -1094,10 +992,17 @@ module pyr_comb_rls
     end
   end
 
+  // Shared multipliers, watched by the checker
+  logic share_clash;
+
+  assign share_clash = (tag_q[6].valid && tag_q[15].valid)
+                    || (tag_q[1].valid && accept_q[ErrorStart])
+                    || (tag_q[13].valid && gain_turn);
+
   // Values the pipeline does not use.
   logic unused_bits;
 
-  assign unused_bits = ^{rsqrt_valid, first_col[LastStage:10], first_col[8:1], bt_re_prod,
+  assign unused_bits = ^{share_clash, rsqrt_valid, first_col[LastStage:10], first_col[8:1], bt_re_prod,
                          bt_im_prod, sigma_prod, s_re_prod, s_im_prod};
 
 endmodule

@@ -21,7 +21,8 @@ module pyr_comb_rls_chk
     input weights_t                rls_weights,
     input ch_iq_t                  rls_error,
     input logic                    rls_gamma_ok,
-    input logic                    rls_diag_ok
+    input logic                    rls_diag_ok,
+    input logic                    share_clash
 );
 
   localparam int unsigned InitCycles = 10;
@@ -132,6 +133,10 @@ module pyr_comb_rls_chk
   ) |-> upd_done || (init_q != '0))
   else $error("pyr_comb_rls: weights changed between updates");
 
+  a_share :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) !share_clash)
+  else $error("pyr_comb_rls: two stages on the shared multipliers in one cycle");
+
 endmodule
 
 bind pyr_comb_rls pyr_comb_rls_chk u_pyr_comb_rls_chk (
@@ -150,5 +155,6 @@ bind pyr_comb_rls pyr_comb_rls_chk u_pyr_comb_rls_chk (
     .rls_weights (rls_weights),
     .rls_error   (rls_error),
     .rls_gamma_ok(rls_gamma_ok),
-    .rls_diag_ok (rls_diag_ok)
+    .rls_diag_ok (rls_diag_ok),
+    .share_clash (share_clash)
 );

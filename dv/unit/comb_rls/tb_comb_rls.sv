@@ -55,7 +55,31 @@ module tb_comb_rls;
     real e_im;
     real e_tol;
     longint accepted;
+    int burst;
+    int step;
   } expect_t;
+
+  // A PRIORI ERROR POWER BY UPDATE WINDOW
+  // Windows of updates 1-4, 5-10, 11-20, 21-40, 41-80 and 81 on, RTL against the model.
+  localparam int unsigned Windows = 6;
+  localparam int unsigned CurveBursts = 64;
+  real curve_rtl[CurveBursts][Windows];
+  real curve_model[CurveBursts][Windows];
+  real curve_diff[CurveBursts][Windows];
+  int curve_count[CurveBursts][Windows];
+
+  function automatic int window_of(input int step);
+    if (step < 4) return 0;
+    if (step < 10) return 1;
+    if (step < 20) return 2;
+    if (step < 40) return 3;
+    if (step < 80) return 4;
+    return 5;
+  endfunction
+
+  function automatic real db10(input real value);
+    return (value > 0.0) ? 10.0 * $log10(value) : -999.0;
+  endfunction
 
   expect_t expect_q[$];
   longint cycle = 0;
@@ -140,6 +164,14 @@ module tb_comb_rls;
           real dim;
           dre = real'(rls_error.i) - clip16(exp.e_re);
           dim = real'(rls_error.q) - clip16(exp.e_im);
+          if (exp.burst < CurveBursts) begin
+            int win;
+            win = window_of(exp.step);
+            curve_rtl[exp.burst][win] += real'(rls_error.i) ** 2 + real'(rls_error.q) ** 2;
+            curve_model[exp.burst][win] += clip16(exp.e_re) ** 2 + clip16(exp.e_im) ** 2;
+            curve_diff[exp.burst][win] += dre ** 2 + dim ** 2;
+            curve_count[exp.burst][win]++;
+          end
           if ($sqrt(dre ** 2 + dim ** 2) / exp.e_tol > worst_e)
             worst_e = $sqrt(dre ** 2 + dim ** 2) / exp.e_tol;
           check($sqrt(dre ** 2 + dim ** 2) <= exp.e_tol, $sformatf(
@@ -312,6 +344,8 @@ module tb_comb_rls;
         end
         exp.e_re = model_e_re[index];
         exp.e_im = model_e_im[index];
+        exp.burst = b;
+        exp.step = n;
 
         // The error tolerance follows from the weight tolerance of the update before.
         x_abs = 0.0;
@@ -363,6 +397,19 @@ module tb_comb_rls;
              gaps);
     $display("latency from accept to upd_done: min %0d, max %0d", min_latency, max_latency);
     $display("worst error against tolerance: weights %.3f, a priori error %.3f", worst_w, worst_e);
+    for (int b = 0; b < bursts && b < CurveBursts; b++) begin
+      string line;
+      line = $sformatf("FIGURE a priori error power, burst %0d, lambda %04h, dB re 1 LSB^2:", b,
+                       burst_lambda[b]);
+      for (int win = 0; win < Windows; win++) begin
+        if (curve_count[b][win] == 0) continue;
+        line = {line, $sformatf(" [%0d] RTL %.2f model %.2f diff %.1f", win,
+                                db10(curve_rtl[b][win] / curve_count[b][win]),
+                                db10(curve_model[b][win] / curve_count[b][win]),
+                                db10(curve_diff[b][win] / curve_count[b][win]))};
+      end
+      $display("%s", line);
+    end
     if (errors == 0 && checks > 0 && gaps > 0) begin
       $display("TEST PASSED %0d checks, %0d updates, %0d cycles per update", checks, updates_done,
                max_gap);
