@@ -28,8 +28,8 @@ The read port and the dot product engine take one operation per cycle. The recur
 
 The recursion side runs these phases for a burst:
 
-#. Init. The recursion is started with λ and the prepared power, and the first training reference is formed during its eight init cycles.
-#. Training. For n from t + L − 1 to t + 25, d[n] = Σ h_ref[k] a[n − k] with the training points, and one update with x[n] and d[n]. Updates are offered back to back, so one is accepted every 19 cycles.
+#. Init. The recursion is started with λ and the prepared power P (see Recursion start), and the first training reference is formed during its eight init cycles.
+#. Training. For n from t + L − 1 to t + 25, d[n] = Σ h_ref[k] a[n − k] with the training points, and one update with x[n] and d[n]. Updates are offered back to back, so one is accepted every 17 cycles.
 #. Taps and residual. c_train = w\ :sup:`H` h for k < L and σ²_train = Σ \|z[n] − Σ c[k] a[n − k]\|² / (27 − 2L) over the training symbols, with z and c rounded to ``ch_iq_t``. The taps are issued in the cycle of the last training update's done.
 #. Solve. ``pyr_dfe_solver`` with c_train, L and σ²_train. Its result is held until both halves are done.
 #. Right half forward, then left half backward, as described below. The z values of the right half that need no update of the half are formed during the solve.
@@ -54,6 +54,255 @@ The update of decision j is applied D = 2 steps late (``UpdateLag``), so z[m] is
 The stage keeps its own copy of the weights, which the z operations read one cycle after their issue. The copy takes the recursion's weights in the cycle of an update's done, unless a z that needs the held weights has still to be issued. In that case it waits, which is safe because the weights of one update stay on the recursion's output for at least 19 cycles. A z is issued only when the copy will hold exactly the updates it needs. Updates are counted over both halves, so the left half starts on the weights after the last update of the right half.
 
 The four operations of a decision are issued in the order feedback, reference of older decisions, feedforward taps 0 to 7 and feedforward taps 8 to 15. The last is issued once z[j + 15] leaves the engine, and its result starts the slicer.
+
+Recursion start
+---------------
+
+Every burst starts the recursion from w = 0 and the inverse factor L\ :sub:`0` = I / √(δ P), where P is the mean \|x\|² per element over the 27 − L training vectors and δ = 2\ :sup:`−7`. The weights after n updates therefore solve the exponentially weighted least-squares problem with the load λ\ :sup:`n` δ P added to the diagonal of Σ λ\ :sup:`n−i` x[i] x[i]\ :sup:`H`. On the 148-symbol layout a burst has 149 − L updates (142 for L = 7). At λ = 1 and SNR 20 dB the load is about 1 % of the noise eigenvalue after a burst, so the solution is close to plain least squares.
+
+A larger load regularizes the weights of the short burst, and on the two-wave case below δ = 2 lowers the loss against the Wiener solution (0.18, 0.14, 0.25 and 0.14 dB against 0.23, 0.21, 0.39 and 0.21 dB in the four cells, 64 bursts a cell, seed 7001). We keep δ = 2\ :sup:`−7` because P contains the interferer. With an interferer 20 dB above the desired signal at SNR 20 dB the load 2P would be about 140 times the noise eigenvalue, and it would hide the interferer's weaker directions (its second T/2 phase, its own echoes) from the solve. A load tied to a noise estimate would avoid that, but the channel estimator's residual contains the interferer as well.
+
+``forget_lambda`` is Q0.16, and 0 means λ = 1. We recommend λ = 1 for static channels such as the two-wave case. The reset value 0xFD71 (0.990005) also meets the SINR target there. The recursion accepts λ above 0.25. A direction that the inputs never excite (a dead element) grows in the factor by λ\ :sup:`−1/2` per update, and from the start 16·y ≤ 16 it saturates at 32 after about 2 ln 2 / (−ln λ) updates, 138 at the reset value. Such a direction carries no gain, so the weights should not be affected, but the factor then departs from the model's. An input of zero power is taken as P = 1 by the recursion, and the weights stay zero. Neither case is in a test.
+
+Output SINR on the two-wave case
+--------------------------------
+
+The case is the reference documents' two-wave case: four λ/2 elements, the desired signal at 0°, an equal-power interferer at −40° with another training sequence and a timing offset within ±4 symbols, and white noise at SNR 10 or 20 dB per element. For each burst we form
+
+- H\ :sub:`d` and H\ :sub:`i`, the response of the desired and of the interfering emitter on the eight streams for symbol taps −6 to L + 5, at the receiver's own timing and scale,
+- R = H\ :sub:`d` H\ :sub:`d`\ :sup:`H` + H\ :sub:`i` H\ :sub:`i`\ :sup:`H` + σ² I, with σ² the white noise plus the rounding of the 12-bit samples and of the loader (1/6 LSB² each),
+- p = H\ :sub:`d`\ [taps 0 to L − 1] conj(h_ref), the correlation of x with the reference d = Σ h_ref[k] a[n − k],
+- SINR(w) = \|w\ :sup:`H` p\|² / (E\ :sub:`ref` w\ :sup:`H` R w − \|w\ :sup:`H` p\|²), with E\ :sub:`ref` = Σ \|h_ref[k]\|²,
+- the Wiener weights w\ :sub:`opt` = R\ :sup:`−1` p.
+
+SINR(w) is the power of the output's part along d over the power of the rest, and w\ :sub:`opt` maximizes it, so the loss of a burst, 10 log10 SINR(w\ :sub:`opt`) − 10 log10 SINR(w) for the final weights w, is never negative. A cell's figure is the mean loss over its bursts, with the 95 % confidence interval ±1.96 s / √N from the sample deviation s, and we also give the 95th percentile of the bursts' losses. The target is a mean loss of at most 0.5 dB in every cell. The testbench recovers the fixed-point weights from the recombined burst by least squares over the entries and applies the same formula.
+
+An earlier version of this measurement counted every tap of the desired signal (−6 to L + 5) as signal, SINR(w) = w\ :sup:`H` H\ :sub:`d` H\ :sub:`d`\ :sup:`H` w / w\ :sup:`H` (R − H\ :sub:`d` H\ :sub:`d`\ :sup:`H`) w. The Wiener weights do not maximize that ratio, because they also suppress the desired signal's taps outside the reference, and a larger load, which pushes w toward a matched filter, lowers the loss without a better estimate. Its losses can be negative. The testbench still prints it for the model.
+
+.. list-table:: Mean loss against the Wiener solution, λ = 1, dB
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - measurement
+     - GMSK 10 dB
+     - GMSK 20 dB
+     - 8PSK 10 dB
+     - 8PSK 20 dB
+   * - model, 256 bursts, seed 5301
+     - 0.24 ± 0.01
+     - 0.23 ± 0.01
+     - 0.38 ± 0.03
+     - 0.24 ± 0.01
+   * - model, 95th percentile
+     - 0.41
+     - 0.40
+     - 0.89
+     - 0.39
+   * - RTL, 48 bursts (``make test-combiner_two_wave``, seed 5201)
+     - 0.21
+     - 0.23
+     - 0.38
+     - 0.21
+   * - model, same 48 bursts, every tap counted as signal
+     - 0.28
+     - 0.52
+     - 0.52
+     - 0.45
+
+The RTL follows the model to 0.01 dB in every cell of the test. Three changes to the method, measured on 48 bursts a cell with the earlier measurement, did not lower the loss beyond their intervals: retraining toward the combined channel fitted to the training output, h_ref as the reference of the decision-directed halves, and error-free decisions. The last moved only 8PSK at 10 dB, so decision errors matter there alone.
+
+SNR sweep
+~~~~~~~~~
+
+``dv/unit/combiner/two_wave_figures.py 256`` runs the model over the same case at λ = 1 (seed 5301, 256 bursts a point, none missed by sync).
+
+.. list-table:: Model SINR against the Wiener solution, dB
+   :header-rows: 1
+   :widths: 10 15 15 15 15 15 15
+
+   * - SNR
+     - GMSK SINR
+     - GMSK Wiener
+     - GMSK loss
+     - 8PSK SINR
+     - 8PSK Wiener
+     - 8PSK loss
+   * - 0
+     - 5.91
+     - 6.42
+     - 0.51 ± 0.05
+     - 4.97
+     - 6.38
+     - 1.40 ± 0.08
+   * - 5
+     - 11.37
+     - 11.63
+     - 0.26 ± 0.01
+     - 10.50
+     - 11.57
+     - 1.06 ± 0.08
+   * - 10
+     - 16.31
+     - 16.55
+     - 0.24 ± 0.01
+     - 16.21
+     - 16.60
+     - 0.38 ± 0.03
+   * - 15
+     - 20.87
+     - 21.10
+     - 0.23 ± 0.01
+     - 20.95
+     - 21.18
+     - 0.23 ± 0.01
+   * - 20
+     - 24.58
+     - 24.81
+     - 0.23 ± 0.01
+     - 24.72
+     - 24.96
+     - 0.24 ± 0.01
+   * - 25
+     - 27.81
+     - 28.03
+     - 0.22 ± 0.01
+     - 28.03
+     - 28.26
+     - 0.22 ± 0.01
+   * - 30
+     - 30.37
+     - 30.57
+     - 0.20 ± 0.01
+     - 30.53
+     - 30.72
+     - 0.20 ± 0.01
+
+Above 10 dB the loss is the estimation loss of 149 − L samples for eight weights. Below it the decision-directed halves make errors, 8PSK more than GMSK. The Wiener SINR grows more slowly than the SNR above 20 dB, because the desired signal's taps outside the L-tap reference count against it.
+
+Beam pattern
+~~~~~~~~~~~~
+
+The pattern is the output energy of the desired signal's own response arriving from angle θ instead of 0°, Σ\ :sub:`k` \|w\ :sup:`H` H\ :sub:`d`\ (θ)[k]\|², relative to θ = 0°, where H\ :sub:`d`\ (θ) turns antenna a of H\ :sub:`d` by exp(−jπ a sin θ). It is the mean over the 256 GMSK bursts at 20 dB of the sweep, in dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 10 10 10 10 10 10
+
+   * - θ
+     - −90°
+     - −60°
+     - −50°
+     - −45°
+     - −40°
+     - −35°
+     - −30°
+     - −20°
+   * - dB
+     - −15.1
+     - −19.3
+     - −21.5
+     - −25.1
+     - −41.7
+     - −21.0
+     - −13.3
+     - −5.1
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 10 10 10 10 10 10
+
+   * - θ
+     - −10°
+     - 0°
+     - 10°
+     - 20°
+     - 30°
+     - 45°
+     - 60°
+     - 90°
+   * - dB
+     - −1.1
+     - 0.0
+     - −1.7
+     - −6.7
+     - −15.8
+     - −11.3
+     - −11.6
+     - −15.1
+
+The null sits at the interferer's −40°, 42 dB down.
+
+Array gain
+~~~~~~~~~~
+
+The reference documents expect four elements that null the interferer to gain 6 dB over one element that sees the desired signal alone. We compare the combiner's SINR on the two-wave case, here with every tap of the desired signal counted as signal as an element's SNR is, with the best SNR of antenna 0 alone (its two T/2 streams, the desired signal only, the same noise), over the same bursts.
+
+.. list-table:: Gain over one element, dB
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - cell
+     - combiner
+     - Wiener weights
+     - largest possible
+   * - GMSK 10 dB
+     - 5.31 ± 0.05
+     - 5.62
+     - 5.79
+   * - GMSK 20 dB
+     - 5.12 ± 0.09
+     - 5.61
+     - 5.78
+   * - 8PSK 10 dB
+     - 5.13 ± 0.07
+     - 5.65
+     - 5.79
+   * - 8PSK 20 dB
+     - 5.10 ± 0.10
+     - 5.59
+     - 5.78
+
+No weights reach 10 log10 4 = 6.02 dB, because the null at −40° also takes part of the desired signal's energy on four elements. The largest possible gain is 5.8 dB, and the combiner reaches 5.1 to 5.3 dB.
+
+Fixed point against floating point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-comb_rls_twowave`` runs the recursion on the update sequences of the model's two-wave bursts and prints the a priori error power of RTL and model by window of updates. The difference column is the power of the RTL's error minus the model's, which is the rounding of the 16-bit error output.
+
+.. list-table:: A priori error power, dB re 1 LSB², RTL / model / difference
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - updates
+     - SNR 10 dB, λ = 1, rms 1500 LSB
+     - SNR 20 dB, λ = 0.99, rms 11000 LSB
+     - SNR 10 dB, λ = 1, second burst
+   * - 1 to 4
+     - 59.15 / 59.15 / −9.1
+     - 77.36 / 77.36 / −5.3
+     - 57.20 / 57.20 / −7.8
+   * - 5 to 10
+     - 45.03 / 45.04 / −6.2
+     - 59.71 / 59.71 / −6.5
+     - 45.67 / 45.66 / −10.2
+   * - 11 to 20
+     - 47.14 / 47.14 / −9.4
+     - 50.79 / 50.79 / −7.9
+     - 44.12 / 44.12 / −6.4
+   * - 21 to 40
+     - 45.05 / 45.05 / −7.1
+     - 56.75 / 56.75 / −7.8
+     - 45.99 / 45.99 / −9.1
+   * - 41 to 80
+     - 46.06 / 46.06 / −8.2
+     - 54.33 / 54.33 / −7.5
+     - 46.96 / 46.96 / −8.0
+   * - 81 on
+     - 45.90 / 45.90 / −7.4
+     - 54.62 / 54.62 / −7.3
+     - 45.31 / 45.31 / −7.3
+
+The fixed point follows the double-precision recursion to within the output's own rounding over the whole burst. The error power stops falling once the training ends (update 21 for L = 7), because the decision-directed updates bring the noise of the data symbols, any decision errors and, at λ = 0.99, the forgetting. At 24 LSB rms (the smallest level the test drives) the error power is near 1 LSB² and the output rounding makes up most of it.
 
 Number formats
 --------------

@@ -63,7 +63,7 @@ package comb_tb_pkg;
   real sinr_wiener[MaxJobs];
   real sinr_model[MaxJobs];
   real sinr_train[MaxJobs];
-  real sinr_max[MaxJobs];
+  real sinr_all_taps_gap[MaxJobs];
   real a_sig_re[MaxJobs][Streams][Streams];
   real a_sig_im[MaxJobs][Streams][Streams];
   real a_in_re[MaxJobs][Streams][Streams];
@@ -216,7 +216,7 @@ package comb_tb_pkg;
           sinr_wiener[j],
           sinr_model[j],
           sinr_train[j],
-          sinr_max[j]
+          sinr_all_taps_gap[j]
       ));
       for (int r = 0; r < Streams; r++) begin
         for (int c = 0; c < Streams; c++)

@@ -386,6 +386,13 @@ def two_wave_sinr(job, snr_db):
     _, vecs = np.linalg.eigh(ci @ r_sig @ ci.conj().T)
     w_max = ci.conj().T @ vecs[:, -1]
 
+    # SINR against the reference: the output is split into its part along d = h_ref * a and
+    # the rest, so for weights w it is |w^H p|^2 / (|h_ref|^2 w^H R w - |w^H p|^2) with
+    # p = E[x d*] and R = E[x x^H]. The Wiener weights maximize it, so no loss is negative.
+    ref_energy = float(np.sum(np.abs(comb.h_ref) ** 2))
+    m_sig = np.outer(cross, np.conj(cross))
+    m_rest = ref_energy * (r_sig + r_in) - m_sig
+
     # z = v x with v = conj(w); the testbench finds v from its z by least squares over the
     # entries, and w^H R w = v^H conj(R) v.
     x = stream_matrix(job["buf"])
@@ -393,13 +400,18 @@ def two_wave_sinr(job, snr_db):
     g = np.linalg.inv(gram).T @ np.conj(x)
     figures = {
         "snr_db": snr_db,
-        "model": measure.db(measure.sinr(comb.weights, r_sig, r_in)),
-        "wiener": measure.db(measure.sinr(w_wiener, r_sig, r_in)),
-        "train": measure.db(measure.sinr(comb.trace["w_train"], r_sig, r_in)),
-        "max": measure.db(measure.sinr(w_max, r_sig, r_in)),
+        "model": measure.db(measure.sinr(comb.weights, m_sig, m_rest)),
+        "wiener": measure.db(measure.sinr(w_wiener, m_sig, m_rest)),
+        "train": measure.db(measure.sinr(comb.trace["w_train"], m_sig, m_rest)),
+        # The loss under the SINR that counts every tap of the desired signal, for reference
+        "all_taps": measure.db(measure.sinr(w_wiener, r_sig, r_in))
+        - measure.db(measure.sinr(comb.weights, r_sig, r_in)),
+        "all_taps_model": measure.db(measure.sinr(comb.weights, r_sig, r_in)),
+        "all_taps_max": measure.db(measure.sinr(w_max, r_sig, r_in)),
         "g": g,
-        "a_sig": np.conj(r_sig),
-        "a_in": np.conj(r_in),
+        "a_sig": np.conj(m_sig),
+        "a_in": np.conj(m_rest),
+        "r_sig": r_sig,
     }
 
     # The testbench's route from z back to the weights, on the model's own rounded z.
@@ -620,7 +632,7 @@ def expect_line(job):
 def sinr_lines(job):
     f = job["sinr"]
     lines = ["{:d} {:.6f} {:.6f} {:.6f} {:.6f}".format(job["cell"], f["wiener"], f["model"], f["train"],
-                                                          f["max"])]
+                                                          f["all_taps"])]
     for name in ("a_sig", "a_in"):
         lines.append(" ".join("{:.9e} {:.9e}".format(v.real, v.imag) for v in f[name].ravel()))
     for s in range(STREAMS):
@@ -683,12 +695,12 @@ def report(mode, jobs):
             rows = [j["sinr"] for j in jobs if j["cell"] == cell]
             gap = np.array([r["wiener"] - r["model"] for r in rows])
             print("cell {} {} SNR {:.0f} dB: {} bursts, model {:.2f} dB, Wiener {:.2f} dB, gap {:.2f} dB "
-                  "(std error {:.2f}), training only {:.2f} dB, largest {:.2f} dB".format(
+                  "(std error {:.2f}), training only {:.2f} dB, all-taps gap {:.2f} dB".format(
                       cell, jobs[[j["cell"] for j in jobs].index(cell)]["label"].split()[1],
                       rows[0]["snr_db"], len(rows), np.mean([r["model"] for r in rows]),
                       np.mean([r["wiener"] for r in rows]), float(np.mean(gap)),
                       float(np.std(gap) / math.sqrt(len(gap))), np.mean([r["train"] for r in rows]),
-                      np.mean([r["max"] for r in rows])))
+                      np.mean([r["all_taps"] for r in rows])))
 
 
 COUNTS = {"two_wave": 48, "model": 64, "invariants": 10, "flow": 100}

@@ -155,7 +155,7 @@ module tb_combiner
   real cell_wiener[Cells];
   real cell_model[Cells];
   real cell_train[Cells];
-  real cell_max[Cells];
+  real cell_all_taps_gap[Cells];
   int unsigned cell_count[Cells];
 
   function automatic void fail(input string message);
@@ -247,7 +247,8 @@ module tb_combiner
   endtask
 
   // The RTL weights are recovered from z by least squares over the input it was given (the
-  // generator's G), and their SINR is taken against the true signal and interference.
+  // generator's G), and their SINR is taken against the reference, with the generator's
+  // matrices for the part of the output along d and for the rest.
   function automatic real rtl_sinr(input int job, input capture_t cap);
     real v_re[Streams];
     real v_im[Streams];
@@ -469,7 +470,7 @@ module tb_combiner
       cell_wiener[cell_index] += sinr_wiener[job];
       cell_model[cell_index] += sinr_model[job];
       cell_train[cell_index] += sinr_train[job];
-      cell_max[cell_index] += sinr_max[job];
+      cell_all_taps_gap[cell_index] += sinr_all_taps_gap[job];
       cell_count[cell_index]++;
       $display("job %0d SINR %.2f dB, model %.2f dB, Wiener %.2f dB", job, sinr_db,
                sinr_model[job], sinr_wiener[job]);
@@ -679,11 +680,11 @@ module tb_combiner
         rtl = cell_rtl[c] / real'(cell_count[c]);
         wiener = cell_wiener[c] / real'(cell_count[c]);
         $display(
-            "FIGURE two-wave %s SNR %0d dB, %0d bursts: RTL %.2f dB, model %.2f dB, Wiener %.2f dB, gap %.2f dB (model gap %.2f dB), training only %.2f dB, largest %.2f dB",
+            "FIGURE two-wave %s SNR %0d dB, %0d bursts: RTL %.2f dB, model %.2f dB, Wiener %.2f dB, gap %.2f dB (model gap %.2f dB), training only %.2f dB, model gap counting every tap as signal %.2f dB",
             (c / 2) ? "8PSK" : "GMSK", (c % 2) ? 20 : 10, cell_count[c], rtl,
             cell_model[c] / real'(cell_count[c]), wiener, wiener - rtl,
             wiener - cell_model[c] / real'(cell_count[c]), cell_train[c] / real'(cell_count[c]),
-            cell_max[c] / real'(cell_count[c]));
+            cell_all_taps_gap[c] / real'(cell_count[c]));
         if (wiener - rtl > GapTarget) begin
           fail($sformatf(
                "two-wave %s SNR %0d dB: RTL %.2f dB below Wiener, target %.1f dB",
@@ -729,7 +730,7 @@ module tb_combiner
       cell_wiener[c] = 0.0;
       cell_model[c] = 0.0;
       cell_train[c] = 0.0;
-      cell_max[c] = 0.0;
+      cell_all_taps_gap[c] = 0.0;
       cell_count[c] = 0;
     end
     load_case();
