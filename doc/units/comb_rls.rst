@@ -284,8 +284,8 @@ Every update is sent back to back, after a random gap or after the previous ``up
      - six bursts from the urban6 profile with and without an interferer, GMSK and 8PSK, through the model's receiver
      - pass, 852 updates, 0.21 of tolerance
    * - ``comb_rls_random``
-     - nine bursts of 20 to 150 random vectors with unequal stream gains
-     - pass, 712 updates, 0.20 of tolerance
+     - nine bursts of 20 to 150 random vectors with unequal stream gains, three bursts of 142 with one element dead (λ of 1.0, 0.99 and 0.875) and one of 142 with no input at all
+     - pass, 1280 updates, 0.20 of tolerance
    * - ``comb_rls_events``
      - clear and reset a few cycles after an update in mid-burst, then a new init, init in the first cycle after reset
      - pass, 328 updates, no ``upd_done`` after the events

@@ -86,8 +86,10 @@ def multipath_runs(rng, count):
     return [(np.array(r["xs"]), np.array(r["ds"])) for r in cap.runs if r["xs"]]
 
 
-def random_run(rng, length):
+def random_run(rng, length, dead=None):
     gains = 10.0 ** (rng.uniform(-1.0, 0.3, SIZE))
+    if dead is not None:
+        gains[dead] = 0.0
     w_true = (rng.normal(size=SIZE) + 1j * rng.normal(size=SIZE)) * 0.3
     xs = (rng.normal(size=(length, SIZE)) + 1j * rng.normal(size=(length, SIZE))) * gains / math.sqrt(2)
     noise = (rng.normal(size=length) + 1j * rng.normal(size=length)) * 0.05
@@ -138,6 +140,15 @@ def bursts_for(mode, rng):
             xs, ds = random_run(rng, length)
             level = ("small", "mid", "full")[i % 3]
             yield lambdas[(i // 3) % 3], *to_ints(xs, ds, rms_levels[level]), 20, EVENT_NONE, 0
+        # A dead element at every lambda: its direction is never excited, so its factor grows
+        # by lambda^-1/2 an update and saturates in the fixed point, which must not reach
+        # the weights.
+        for lam in lambdas:
+            xs, ds = random_run(rng, 142, dead=3)
+            yield lam, *to_ints(xs, ds, rms_levels["mid"]), 20, EVENT_NONE, 0
+        # No input at all: the weights stay zero and the error is the reference.
+        ds = np.round((rng.normal(size=142) + 1j * rng.normal(size=142)) * rms_levels["mid"])
+        yield LAMBDA_SMALL, np.zeros((142, SIZE), dtype=complex), ds, 20, EVENT_NONE, 0
     elif mode == "events":
         runs = two_wave_runs(rng, 2, (20,))
         for i in range(8):
