@@ -290,4 +290,4 @@ Every update is sent back to back, after a random gap or after the previous ``up
      - clear and reset a few cycles after an update in mid-burst, then a new init, init in the first cycle after reset
      - pass, 328 updates, no ``upd_done`` after the events
 
-We did not test λ at or below 0.25, inputs that saturate b or the factor, a burst of more than 150 updates, or the four-state simulator.
+We did not test λ at or below 0.25, inputs that saturate b, a factor that saturates in an excited direction, a burst of more than 150 updates, or the four-state simulator.
