@@ -236,7 +236,7 @@ The combiner alone is ``pyr_combiner`` with its recursion, reference unit and th
      - met with 45 ps to spare
      - met with 22 ps to spare
 
-For the breakdown we ran the same synthesis once more on each tree with every module of about 2,000 gates or more kept as its own module (no make target). Nothing is optimized across the kept borders, so these runs come out 3 % larger than the flat ones and miss the clock by about 200 ps. We use them for the shares only.
+For the breakdown we ran the same synthesis once more on each tree with every module of about 2,000 gates or more kept as its own module (no make target). Nothing is optimized across the kept borders, so these runs come out 2 to 3 % larger than the flat ones and miss the clock by about 170 ps. Modules that were not changed differ by up to 2 % between the two runs. We use these runs for the shares only.
 
 .. list-table::
    :header-rows: 1
@@ -248,47 +248,47 @@ For the breakdown we ran the same synthesis once more on each tree with every mo
      - registers before
    * - recursion ``u_rls``
      - 336,140
-     - 246,941
+     - 247,653
      - 33,436
    * - of which its multipliers
      - 265,956
-     - 179,970
+     - 180,219
      - 23,890
    * - reference ``u_ref``
      - 87,789
-     - 87,665
+     - 89,261
      - 9,202
    * - prefilter solver ``u_solver``
      - 82,252
-     - 82,230
+     - 82,200
      - 16,085
    * - stage logic (job banks, arbiter, operand selection)
      - 29,520
-     - 29,519
+     - 29,998
      - 6,958
    * - recursion side ``u_seq`` with its slicer
      - 27,676
-     - 27,550
+     - 27,129
      - 4,590
    * - dot product engine ``u_dot``
      - 27,499
-     - 27,453
+     - 27,403
      - 3,133
    * - recombination side ``u_recomb``
      - 10,591
-     - 10,576
+     - 10,521
      - 1,790
    * - input power ``u_power``
      - 1,640
-     - 1,619
+     - 1,596
      - 254
    * - input buffer, two ``pyr_ram_1r1w``
      - 1,388
-     - 1,391
+     - 1,389
      - 262
    * - total
      - 604,495
-     - 514,944
+     - 517,150
      -
 
 The AO32 cells are mostly not multiplexers of work stores. Of the 101,564 in the kept run, 34,435 sit inside the recursion's multipliers, 15,318 in the solver, 14,126 in the stage logic (the two banks of job descriptors, sync and channel results and their three read ports), 11,855 in the recursion outside its multipliers (three column reads of the factor) and 11,714 in the reference unit.
