@@ -330,43 +330,30 @@ Number formats
 Cycles
 ------
 
-We measured the recursion side of an 8PSK burst with L = 7 (148 symbols, training from symbol 61) in ``comb_stage`` with the prefilter always free. Jobs that wait behind the previous one are offered one period apart, and that period is the stage time.
+We measured the stage in ``make test-comb_stage`` with the prefilter always free. Jobs that wait behind the previous one are offered one period apart, and that period is the stage time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 60 40
 
-   * - phase
+   * - burst (148-symbol layout)
      - cycles
-     - note
-   * - init to first training update
-     - 8
-     - recursion init
-   * - training, 20 updates
-     - 392
-     - 19 per update, 31 to the last done
-   * - taps, residual, scaling
-     - 61
-     -
-   * - solve
-     - 1,120
-     - fixed
-   * - right half, 61 updates
-     - 19 + 1,140
-     - decision 0, then 19 per update
-   * - left half, 61 updates
-     - 69 + 1,140 + 31
-     - restart on the final right weights, then 19 per update
-   * - release and next init
-     - 3
-     -
-   * - period, 8PSK and GMSK, L = 7
-     - 3,986
-     - budget 4,000
+   * - 8PSK, L = 7, behind the previous job
+     - 3,817
+   * - GMSK, L = 7, behind the previous job
+     - 3,750
+   * - 8PSK, L = 6, behind the previous job
+     - 3,819
+   * - GMSK, L = 3, behind the previous job
+     - 3,892
+   * - GMSK, L = 5, into an empty stage
+     - 4,484
+   * - 8PSK, L = 4, into an empty stage
+     - 4,419
 
-The recursion takes 142 updates at 19 cycles, so 2,698 of the period are the recursion and 1,120 the solve. The rest is the restart of the left half (50 cycles above one update), the taps and residual, and the done latency after training.
+With L = 7 the recursion takes 142 updates at 17 cycles, 2,414 cycles, and the solve 1,120. The rest of the period, about 280 cycles, is the restart of the left half, the taps and residual of the trained weights, and the done latency after the training and at the end. The training has 27 − L updates, so shorter channels take about 17 cycles more per tap removed.
 
-The training has 27 − L updates, so shorter channels take longer. A burst with L below 7 takes about 19 cycles more per tap removed and exceeds the budget. We measured 4,066 cycles for L = 3 on the 148-symbol layout, and expect about 4,100 for L = 1. A job that enters an empty stage is offered after its reference (393 cycles for L = 7), the recursion and the recombination, about 4,650 cycles.
+A job that enters an empty stage is offered after its reference (393 cycles for L = 7), the recursion and the recombination of 180 entries (about 260 cycles), which is more than the budget of 4,000 cycles. The reference cannot start before the transfer, which brings the channel result, and the recombination needs the final weights.
 
 Verification
 ------------
@@ -397,10 +384,10 @@ Verification
      - within
    * - cycles per burst, back to back
      - 4,000
-     - 3,983 to 3,986 for L = 7, 4,066 for L = 3, fails
+     - 3,750 to 3,817 for L = 7, 3,892 for L = 3
    * - latency from an empty stage
      - none
-     - 4,652
+     - 4,484
 
 The checker ``pyr_combiner_chk`` asserts the handshakes, writes only while ``comb_pre_free`` is high and never during the offer, the output buffer bound, the two sides on different banks, a hand-over only to an idle recombination side, a weight copy at most one update behind the recursion, room in the z ring, decisions only with the solver's result and one decision in the slicer at a time.
 
