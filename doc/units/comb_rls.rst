@@ -190,7 +190,7 @@ Every multiplier has registered operands and a registered result. Operands of up
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 34 26 20 20
 
    * - multipliers
      - stage (cycles after accept)
