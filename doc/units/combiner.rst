@@ -60,7 +60,7 @@ Recursion start
 
 Every burst starts the recursion from w = 0 and the inverse factor L\ :sub:`0` = I / √(δ P), where P is the mean \|x\|² per element over the 27 − L training vectors and δ = 2\ :sup:`−7`. The weights after n updates therefore solve the exponentially weighted least-squares problem with the load λ\ :sup:`n` δ P added to the diagonal of Σ λ\ :sup:`n−i` x[i] x[i]\ :sup:`H`. On the 148-symbol layout a burst has 149 − L updates (142 for L = 7). At λ = 1 and SNR 20 dB the load is about 1 % of the noise eigenvalue after a burst, so the solution is close to plain least squares.
 
-A larger load regularizes the weights of the short burst, and on the two-wave case below δ = 2 lowers the loss against the Wiener solution (0.18, 0.14, 0.25 and 0.14 dB against 0.23, 0.21, 0.39 and 0.21 dB in the four cells, 64 bursts a cell, seed 7001). We keep δ = 2\ :sup:`−7` because P contains the interferer. With an interferer 20 dB above the desired signal at SNR 20 dB the load 2P would be about 140 times the noise eigenvalue, and it would hide the interferer's weaker directions (its second T/2 phase, its own echoes) from the solve. A load tied to a noise estimate would avoid that, but the channel estimator's residual contains the interferer as well.
+A larger load regularizes the weights of the short burst, and in exploratory runs of the model (not kept in the repository) δ = 2 lowered the loss of the two-wave case below by 0.05 to 0.14 dB a cell. We keep δ = 2\ :sup:`−7` because P contains the interferer. With an interferer 20 dB above the desired signal at SNR 20 dB the load 2P would be about 140 times the noise eigenvalue, and it would hide the interferer's weaker directions (its second T/2 phase, its own echoes) from the solve. A load tied to a noise estimate would avoid that, but the channel estimator's residual contains the interferer as well.
 
 ``forget_lambda`` is Q0.16, and 0 means λ = 1. We recommend λ = 1 for static channels such as the two-wave case. The reset value 0xFD71 (0.990005) also meets the SINR target there. The recursion accepts λ above 0.25. A direction that the inputs never excite (a dead element) grows in the factor by λ\ :sup:`−1/2` per update, and from the start 16·y ≤ 16 it saturates at 32 after about 2 ln 2 / (−ln λ) updates, 138 at the reset value. Such a direction carries no gain, so the weights should not be affected, but the factor then departs from the model's. An input of zero power is taken as P = 1 by the recursion, and the weights stay zero. The recursion's test ``comb_rls_random`` drives both cases, a dead element at each of the three λ and a burst with no input, and the weights and errors follow the model.
 
@@ -109,7 +109,7 @@ An earlier version of this measurement counted every tap of the desired signal (
      - 0.52
      - 0.45
 
-The RTL follows the model to 0.01 dB in every cell of the test. Three changes to the method, measured on 48 bursts a cell with the earlier measurement, did not lower the loss beyond their intervals: retraining toward the combined channel fitted to the training output, h_ref as the reference of the decision-directed halves, and error-free decisions. The last moved only 8PSK at 10 dB, so decision errors matter there alone.
+The RTL follows the model to 0.01 dB in every cell of the test. In exploratory runs of the model we also tried retraining toward the combined channel fitted to the training output, h_ref as the reference of the decision-directed halves, and error-free decisions. None lowered the loss beyond its interval, except that error-free decisions helped 8PSK at 10 dB, the one cell where decision errors matter.
 
 SNR sweep
 ~~~~~~~~~
