@@ -62,7 +62,7 @@ Every burst starts the recursion from w = 0 and the inverse factor L\ :sub:`0` =
 
 A larger load regularizes the weights of the short burst, and in exploratory runs of the model (not kept in the repository) δ = 2 lowered the loss of the two-wave case below by 0.05 to 0.14 dB a cell. We keep δ = 2\ :sup:`−7` because P contains the interferer. With an interferer 20 dB above the desired signal at SNR 20 dB the load 2P would be about 140 times the noise eigenvalue, and it would hide the interferer's weaker directions (its second T/2 phase, its own echoes) from the solve. A load tied to a noise estimate would avoid that, but the channel estimator's residual contains the interferer as well.
 
-``forget_lambda`` is Q0.16, and 0 means λ = 1. We recommend λ = 1 for static channels such as the two-wave case. The reset value 0xFD71 (0.990005) also meets the SINR target there. The recursion accepts λ above 0.25. A direction that the inputs never excite (a dead element) grows in the factor by λ\ :sup:`−1/2` per update, and from the start 16·y ≤ 16 it saturates at 32 after about 2 ln 2 / (−ln λ) updates, 138 at the reset value. Such a direction carries no gain, so the weights should not be affected, but the factor then departs from the model's. An input of zero power is taken as P = 1 by the recursion, and the weights stay zero. The recursion's test ``comb_rls_random`` drives both cases, a dead element at each of the three λ and a burst with no input, and the weights and errors follow the model.
+``forget_lambda`` is Q0.16, and 0 means λ = 1. We recommend λ = 1 for static channels such as the two-wave case. The reset value 0xFD71 (0.990005) also meets the SINR target there (see below). The recursion accepts λ above 0.25. A direction that the inputs never excite (a dead element) grows in the factor by λ\ :sup:`−1/2` per update, and from the start 16·y ≤ 16 it saturates at 32 after about 2 ln 2 / (−ln λ) updates, 138 at the reset value. Such a direction carries no gain, so the weights should not be affected, but the factor then departs from the model's. An input of zero power is taken as P = 1 by the recursion, and the weights stay zero. The recursion's test ``comb_rls_random`` drives both cases, a dead element at each of the three λ and a burst with no input, and the weights and errors follow the model.
 
 Output SINR on the two-wave case
 --------------------------------
@@ -79,7 +79,7 @@ SINR(w) is the power of the output's part along d over the power of the rest, an
 
 An earlier version of this measurement counted every tap of the desired signal (−6 to L + 5) as signal, SINR(w) = w\ :sup:`H` H\ :sub:`d` H\ :sub:`d`\ :sup:`H` w / w\ :sup:`H` (R − H\ :sub:`d` H\ :sub:`d`\ :sup:`H`) w. The Wiener weights do not maximize that ratio, because they also suppress the desired signal's taps outside the reference, and a larger load, which pushes w toward a matched filter, lowers the loss without a better estimate. Its losses can be negative. The testbench still prints it for the model.
 
-.. list-table:: Mean loss against the Wiener solution, λ = 1, dB
+.. list-table:: Mean loss against the Wiener solution, λ = 1 unless given, dB
    :header-rows: 1
    :widths: 32 17 17 17 17
 
@@ -98,6 +98,11 @@ An earlier version of this measurement counted every tap of the desired signal (
      - 0.40
      - 0.89
      - 0.39
+   * - model, λ = 0xFD71, 256 bursts, seed 5301
+     - 0.27 ± 0.01
+     - 0.26 ± 0.01
+     - 0.43 ± 0.04
+     - 0.28 ± 0.01
    * - RTL, 48 bursts (``make test-combiner_two_wave``, seed 5201)
      - 0.21
      - 0.23
@@ -114,7 +119,7 @@ The RTL follows the model to 0.01 dB in every cell of the test. In exploratory r
 SNR sweep
 ~~~~~~~~~
 
-``dv/unit/combiner/two_wave_figures.py 256`` runs the model over the same case at λ = 1 (seed 5301, 256 bursts a point, none missed by sync).
+``dv/unit/combiner/two_wave_figures.py 256`` runs the model over the same case at λ = 1 (seed 5301, 256 bursts a point, none missed by sync). A third argument sets the λ code (``two_wave_figures.py 256 5301 0xFD71`` gave the row at the reset value above).
 
 .. list-table:: Model SINR against the Wiener solution, dB
    :header-rows: 1

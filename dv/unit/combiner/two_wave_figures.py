@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Two-wave figures of the combiner model: SNR sweep, beam pattern and array gain.
 
-usage: two_wave_figures.py [BURSTS [SEED]]
+usage: two_wave_figures.py [BURSTS [SEED [LAMBDA]]], LAMBDA as the register code (0 is 1.0)
 """
 
 import math
@@ -19,7 +19,7 @@ ANGLES = (-90, -70, -60, -50, -45, -40, -35, -30, -20, -10, 0, 10, 20, 30, 45, 6
 PATTERN_SNR = 20.0
 
 
-def two_wave_job(rng, banks, modulation, snr_db, index):
+def two_wave_job(rng, banks, modulation, snr_db, index, lambda_code):
     noise_var = 10.0 ** (-snr_db / 10.0)
     ebn0 = 10.0 * math.log10((2.0 / noise_var) / stimulus.BITS_PER_SYMBOL[modulation])
 
@@ -33,7 +33,7 @@ def two_wave_job(rng, banks, modulation, snr_db, index):
                           "timing": rng.uniform(-4.0, 4.0), "modulation": modulation}],
             noise="white")
 
-    settings = (G.LAMBDA_ONE, 7, 7, G.LOOP_QUALITY)
+    settings = (lambda_code, 7, 7, G.LOOP_QUALITY)
     job = G.burst_job(rng, banks, index, 0, int(rng.choice([0, 7])), settings, modulation, 300.0,
                       make, "two-wave")
     if "comb" not in job:
@@ -70,10 +70,11 @@ def interval(values):
 def main():
     bursts = int(sys.argv[1]) if len(sys.argv) > 1 else 64
     seed = int(sys.argv[2]) if len(sys.argv) > 2 else 5301
+    lambda_code = int(sys.argv[3], 0) if len(sys.argv) > 3 else G.LAMBDA_ONE
     rng = np.random.default_rng(seed)
     banks = G.Banks()
 
-    print("SNR sweep, lambda = 1, {} bursts a point".format(bursts))
+    print("SNR sweep, lambda code {:04x}, {} bursts a point".format(lambda_code, bursts))
     print("modulation SNR bursts missed model_dB wiener_dB loss_dB ci_dB p95_dB train_dB")
     gains = []
     patterns = {a: [] for a in ANGLES}
@@ -82,7 +83,7 @@ def main():
             rows, missed = [], 0
             for index in range(bursts):
                 try:
-                    job = two_wave_job(rng, banks, modulation, snr_db, index)
+                    job = two_wave_job(rng, banks, modulation, snr_db, index, lambda_code)
                 except G.NoWindow:
                     job = None
                 if job is None:
