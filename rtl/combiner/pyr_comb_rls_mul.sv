@@ -21,37 +21,17 @@ module pyr_comb_rls_mul #(
   localparam int unsigned TopMax = 18;
   localparam int unsigned PiecesA = (A_W <= TopMax) ? 1 : 1 + (A_W - TopMax + PieceW - 1) / PieceW;
   localparam int unsigned PiecesB = (B_W <= TopMax) ? 1 : 1 + (B_W - TopMax + PieceW - 1) / PieceW;
-  localparam int unsigned PartW = 2 * (TopMax + 1);
+  localparam int unsigned TopA = A_W - PieceW * (PiecesA - 1);
+  localparam int unsigned TopB = B_W - PieceW * (PiecesB - 1);
   localparam int unsigned SumW = OutW + 2;
 
-  logic signed [TopMax:0] piece_a[TERMS][PiecesA];
-  logic signed [TopMax:0] piece_b[TERMS][PiecesB];
-
-  for (genvar t = 0; t < TERMS; t++) begin : g_term
-    for (genvar pa = 0; pa < PiecesA; pa++) begin : g_piece_a
-      if (pa == PiecesA - 1) begin : g_top
-        assign piece_a[t][pa] = (TopMax + 1)'($signed(in_a[t][A_W-1:PieceW*pa]));
-      end else begin : g_low
-        assign piece_a[t][pa] = $signed(
-            {{(TopMax + 1 - PieceW) {1'b0}}, in_a[t][PieceW*pa+:PieceW]}
-        );
-      end
-    end
-
-    for (genvar pb = 0; pb < PiecesB; pb++) begin : g_piece_b
-      if (pb == PiecesB - 1) begin : g_top
-        assign piece_b[t][pb] = (TopMax + 1)'($signed(in_b[t][B_W-1:PieceW*pb]));
-      end else begin : g_low
-        assign piece_b[t][pb] = $signed(
-            {{(TopMax + 1 - PieceW) {1'b0}}, in_b[t][PieceW*pb+:PieceW]}
-        );
-      end
-    end
-  end
-
   // S1 PARTIAL PRODUCTS
-  logic                    valid_s1;
-  logic signed [PartW-1:0] part_s1  [TERMS][PiecesA][PiecesB];
+  // Every product is built at the exact width of its pieces. Two lower pieces
+  // multiply unsigned, any other pair signed with the lower piece given a zero
+  // sign bit. Sign bits copied up to a common width would not be pruned and
+  // would widen every product array.
+  logic                   valid_s1;
+  logic signed [SumW-1:0] term_s1  [TERMS][PiecesA][PiecesB];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,11 +44,46 @@ module pyr_comb_rls_mul #(
   for (genvar t = 0; t < TERMS; t++) begin : g_part_t
     for (genvar pa = 0; pa < PiecesA; pa++) begin : g_part_a
       for (genvar pb = 0; pb < PiecesB; pb++) begin : g_part_b
-        always_ff @(posedge clk) begin
-          if (in_valid) begin
-            part_s1[t][pa][pb] <= piece_a[t][pa] * piece_b[t][pb];
+        localparam bit TopPieceA = (pa == PiecesA - 1);
+        localparam bit TopPieceB = (pb == PiecesB - 1);
+        localparam int unsigned WidthA = TopPieceA ? TopA : PieceW;
+        localparam int unsigned WidthB = TopPieceB ? TopB : PieceW;
+        localparam int unsigned PartW = WidthA + WidthB;
+        localparam int unsigned Shift = PieceW * (pa + pb);
+
+        logic [WidthA-1:0] bits_a;
+        logic [WidthB-1:0] bits_b;
+        logic [ PartW-1:0] part_s1;
+        logic [  SumW-1:0] part_wide;
+
+        assign bits_a = in_a[t][PieceW*pa+:WidthA];
+        assign bits_b = in_b[t][PieceW*pb+:WidthB];
+
+        if (!TopPieceA && !TopPieceB) begin : g_unsigned
+          always_ff @(posedge clk) begin
+            if (in_valid) begin
+              part_s1 <= bits_a * bits_b;
+            end
           end
+
+          assign part_wide = SumW'(part_s1);
+        end else begin : g_signed
+          logic signed [WidthA:0] op_a;
+          logic signed [WidthB:0] op_b;
+
+          assign op_a = TopPieceA ? $signed({bits_a[WidthA-1], bits_a}) : $signed({1'b0, bits_a});
+          assign op_b = TopPieceB ? $signed({bits_b[WidthB-1], bits_b}) : $signed({1'b0, bits_b});
+
+          always_ff @(posedge clk) begin
+            if (in_valid) begin
+              part_s1 <= PartW'(op_a * op_b);
+            end
+          end
+
+          assign part_wide = SumW'($signed(part_s1));
         end
+
+        assign term_s1[t][pa][pb] = $signed(part_wide) <<< Shift;
       end
     end
   end
@@ -82,9 +97,9 @@ module pyr_comb_rls_mul #(
       for (int unsigned pa = 0; pa < PiecesA; pa++) begin
         for (int unsigned pb = 0; pb < PiecesB; pb++) begin
           if (NEGATE[t]) begin
-            sum = sum - (SumW'(part_s1[t][pa][pb]) <<< (PieceW * (pa + pb)));
+            sum = sum - term_s1[t][pa][pb];
           end else begin
-            sum = sum + (SumW'(part_s1[t][pa][pb]) <<< (PieceW * (pa + pb)));
+            sum = sum + term_s1[t][pa][pb];
           end
         end
       end
