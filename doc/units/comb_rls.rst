@@ -7,7 +7,7 @@ The unit contains:
 
 - ``pyr_comb_rls``, the update pipeline, the init sequence and the weights,
 - ``pyr_comb_rls_rsqrt``, a three-stage reciprocal square root (table seed and one Newton step),
-- ``pyr_comb_rls_mul``, a two-stage signed sum of one or two products that splits operands wider than 18 bits into 16-bit pieces,
+- ``pyr_comb_rls_mul``, a two-stage signed sum of one or two products that splits wide operands into 16-bit pieces,
 - ``pyr_comb_rls_chk``, the bound checker.
 
 Method
@@ -186,7 +186,7 @@ Limits
 Multipliers
 -----------
 
-Every multiplier has registered operands and a registered result. Operands of up to 18 bits are one piece, and wider ones are split into 16-bit pieces whose products are summed in a second stage. The scalar products (λ\ :sup:`−1/2` scaling, Newton step, c, s and √(H/λ)) are single 18-bit products in one stage.
+Every multiplier has registered operands and a registered result. The first operand is one piece up to 24 bits and the second up to 18 bits. Wider operands are split into unsigned 16-bit lower pieces and a signed top piece, so no piece product is larger than 24 x 18 bits. Each piece product is built at the width of its two pieces and registered, and the pieces are summed in a second stage. The scalar products (λ\ :sup:`−1/2` scaling, Newton step, c, s and √(H/λ)) are single 18-bit products in one stage.
 
 .. list-table::
    :header-rows: 1
@@ -195,7 +195,7 @@ Every multiplier has registered operands and a registered result. Operands of up
    * - multipliers
      - stage (cycles after accept)
      - real products
-     - 18-bit pieces
+     - piece products
    * - conj(x) L, then w\ :sup:`H` x
      - 1 (1 to 8), error 13
      - 32
@@ -203,7 +203,7 @@ Every multiplier has registered operands and a registered result. Operands of up
    * - conj(b) L and \|b\|², then s ℓ
      - 6 (6 to 13), 15 (15 to 22)
      - 34
-     - 136
+     - 68
    * - r T, then the gain r\ :sub:`0` ℓ\ :sub:`0`
      - 13 (13 to 20), gain 23
      - 16
@@ -219,12 +219,12 @@ Every multiplier has registered operands and a registered result. Operands of up
    * - weight step k conj(e)
      - 26
      - 32
-     - 128
+     - 64
 
 A column spends one cycle in each stage, so each column product keeps its multipliers busy 8 cycles in 17. Three sets of multipliers take a second product in their idle cycles:
 
 - The column read register takes the weights in cycle 12 after the accept, and the conj(x) L multipliers form the products of the a priori error w\ :sup:`H` x in cycle 13 (the imaginary part comes out negated and is negated back in the sum). The error is formed one cycle later than before, which still leaves it ready before the weight step in cycle 26.
-- The conj(b) L multipliers also form s\ :sub:`j` ℓ\ :sub:`j+1` of the rotation. Their operand registers take b\ :sub:`j` and column L\ :sub:`j` in stage 5, and s\ :sub:`j` and ℓ\ :sub:`j+1` in stage 14 (zero for the first column). The s operand is sign-extended to 24 bits, so these products take four pieces where they took two.
+- The conj(b) L multipliers also form s\ :sub:`j` ℓ\ :sub:`j+1` of the rotation. Their operand registers take b\ :sub:`j` and column L\ :sub:`j` in stage 5, and s\ :sub:`j` and ℓ\ :sub:`j+1` in stage 14 (zero for the first column). The s operand is sign-extended to 24 bits, which costs nothing because the 24-bit first operand is one piece.
 - The r T multipliers form the gain r\ :sub:`0` ℓ\ :sub:`0` of the last column in its stage 16. Their T operand register takes ℓ\ :sub:`0` in stage 15, and the r operand is chosen between the root and the held y\ :sub:`0`.
 
 One update occupies the stage-6 set in cycles 6 to 13 and 15 to 22, the stage-1 set in 1 to 8 and 13, and the stage-13 set in 13 to 20 and 23. The next update comes 17 or more cycles later and starts with cycles 23, 18 and 30, so no two uses meet. The checker asserts it on every cycle (``share_clash``). The products and their rounding are those of the separate multipliers, so the results are unchanged bit for bit. This takes out 80 of the 194 multiplier instances.

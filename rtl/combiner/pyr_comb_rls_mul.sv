@@ -16,11 +16,12 @@ module pyr_comb_rls_mul #(
 
   // PIECES
   // Lower pieces are 16 bits and unsigned. The top piece keeps the sign and may
-  // reach 18 bits, so an operand of up to 18 bits is one piece.
+  // reach 24 bits in a and 18 bits in b, so each product is at most 24 x 18.
   localparam int unsigned PieceW = 16;
-  localparam int unsigned TopMax = 18;
-  localparam int unsigned PiecesA = (A_W <= TopMax) ? 1 : 1 + (A_W - TopMax + PieceW - 1) / PieceW;
-  localparam int unsigned PiecesB = (B_W <= TopMax) ? 1 : 1 + (B_W - TopMax + PieceW - 1) / PieceW;
+  localparam int unsigned TopMaxA = 24;
+  localparam int unsigned TopMaxB = 18;
+  localparam int unsigned PiecesA = (A_W <= TopMaxA) ? 1 : 1 + (A_W - TopMaxA + PieceW - 1) / PieceW;
+  localparam int unsigned PiecesB = (B_W <= TopMaxB) ? 1 : 1 + (B_W - TopMaxB + PieceW - 1) / PieceW;
   localparam int unsigned TopA = A_W - PieceW * (PiecesA - 1);
   localparam int unsigned TopB = B_W - PieceW * (PiecesB - 1);
   localparam int unsigned SumW = OutW + 2;
