@@ -214,27 +214,34 @@ Synthesis of MON4
 Combiner area by module
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The combiner alone is ``pyr_combiner`` with its recursion, reference unit and the prefilter's solver. ``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f SYNTH_DIR=build/synth_comb`` synthesizes it flat like the builds. Before and after sharing the recursion's multipliers (see the recursion's document):
+The combiner alone is ``pyr_combiner`` with its recursion, reference unit and the prefilter's solver. ``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f SYNTH_DIR=build/synth_comb`` synthesizes it flat like the builds. The columns are the tree before the recursion's multipliers were shared, after the sharing, and after the change of their pieces (see the recursion's document). A repeated run on the shared tree gave its figures again to the cell.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - figure
-     - before
-     - after
+     - unshared
+     - shared
+     - two pieces
    * - cells
      - 584,387
      - 504,594
+     - 492,857
    * - registers
      - 75,631
      - 66,816
+     - 65,232
    * - area, µm²
      - 87,740
      - 76,214
+     - 74,620
    * - verdict at 2,778 ps
      - met with 45 ps to spare
      - met with 22 ps to spare
+     - met with 16 ps to spare
+
+The piece products used to be built on pieces sign-extended to 19 bits. Building each at its own width alone gave 503,595 cells and 58 ps to spare, so synthesis had already dropped most of the copied sign bits. Taking the 24-bit first operand as one piece then halved the piece products of every 24 x 24 product and saved 1,584 registers. Synthesis results move by up to about 2 % with the order in which gates are met, so the cell counts of the last two steps are near that noise. The register counts are not.
 
 For the breakdown we ran the same synthesis once more on each tree with every module of about 2,000 gates or more kept as its own module (no make target). Nothing is optimized across the kept borders, so these runs come out 2 to 3 % larger than the flat ones and miss the clock by about 170 ps. Modules that were not changed differ by up to 2 % between the two runs. We use these runs for the shares only.
 
@@ -293,9 +300,17 @@ For the breakdown we ran the same synthesis once more on each tree with every mo
 
 The AO32 cells are mostly not multiplexers of work stores. Of the 101,564 in the kept run, 34,435 sit inside the recursion's multipliers, 15,318 in the solver, 14,126 in the stage logic (the two banks of job descriptors, sync and channel results and their three read ports), 11,855 in the recursion outside its multipliers (three column reads of the factor) and 11,714 in the reference unit.
 
-The recursion was 56 % of the combiner, and its multipliers 44 %. Three sets of its multipliers now take a second product in cycles that the factor loop leaves idle, which takes out 80 of 194 multiplier instances, bit for bit the same results, and 15 % of the combiner. The combiner is still 1.7 times the 300,000 cells we aim at. The larger steps left are these:
+The breakdown above was not repeated for the two-piece tree. The change touches only the recursion's multipliers.
 
-- The weight step k conj(e) (32 products of 24 x 24 bits, four pieces each) runs once per update but sits in the cycle where the next update's conj(b) L products start, so it shares nothing yet.
-- Operands of 24 bits take two or four pieces. Narrower words for b, the factor and the error, derived from the model's error budget, would halve the pieces of most products.
+The recursion was 56 % of the combiner, and its multipliers 44 %. Three sets of its multipliers now take a second product in cycles that the factor loop leaves idle, which takes out 80 of 194 multiplier instances, bit for bit the same results, and 15 % of the combiner. The combiner is still 1.6 times the 300,000 cells we aim at. We also tried these steps, on copies of the tree and without a make target:
+
+- Whole products in the first stage of every recursion multiplier, with only the sum of the two terms in the second. This gave 479,839 cells and 62,560 registers but missed the clock by 53 ps, so it was not kept. Its 24 x 24 products end in 48-bit carry chains with about 30 ps to spare by the estimate.
+- The same synthesis without keeping the polarity of registers gave 503,333 cells against 503,595, so the inverters (about a fifth of all cells) are not caused by that rule.
+
+The larger steps left are these:
+
+- The reference unit runs in the first 393 cycles after a transfer. In a stream of jobs the previous job is then in its recursion, and its recombination and the recursion side keep the dot product engine busy, so neither has idle multipliers to lend. Only the first job into an empty stage finds them free.
+- The weight step k conj(e) (32 products of 24 x 24 bits) runs once per update but sits in the cycle where the next update's conj(b) L products start, so it shares nothing yet. Three products instead of four per weight would need k_re + k_im, one more add in the stage that rounds the gain, which has no time for it, or one more cycle in the decision-directed loop, which has none either.
+- Narrower words for b, the factor and the error, derived from the model's error budget, would shrink most products. This changes results against the model and needs the budget written first.
 - The stage logic keeps both banks of the job's channel result (about 3,300 bits each) in flops behind three read ports.
-- The prefilter's solver is its own unit and was not changed.
+- The prefilter's solver is its own unit and was not changed. It solves both halves at once in two lanes in 1,120 cycles, while the combiner needs the left half's filter only after the right half. One lane solving the halves in turn would take out a lane if the left solve fits in the right half's pass (about 1,100 cycles), but the solver's interface would change.
