@@ -232,32 +232,38 @@ One update occupies the stage-6 set in cycles 6 to 13 and 15 to 22, the stage-1 
 Synthesis
 ---------
 
-We synthesized ``pyr_comb_rls`` alone at 360 MHz against the slow ASAP7 corner (``make synth SYNTH_TOP=pyr_comb_rls``, see ``tools/``).
+We synthesized ``pyr_comb_rls`` alone at 360 MHz against the slow ASAP7 corner (``make synth SYNTH_TOP=pyr_comb_rls SYNTH_FLIST=rtl/combiner/synth.f``, see ``tools/``). The last column has the shared multipliers and the 24-bit first operand in one piece.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - figure
      - 19-cycle version
      - 17-cycle version
+     - shared, two pieces
    * - cells
      - 327,202
      - 321,389
+     - 228,399
    * - registers
      - 35,093
      - 33,503
+     - 23,104
    * - area (µm²)
      - 45,830
      - 44,988
+     - 31,850
    * - slack, layout estimate
      - −20 ps
      - +86 ps
+     - +46 ps
    * - worst slack, ideal clock before repair
      - −141 ps
      - −113 ps
+     - −296 ps
 
-The adders come out as carry chains, so the width of a sum sets a stage's delay more than the number of its operands. The layout estimate's latest path runs from the rotation factor s into the rotation's partial products, which fan out to 32 multipliers. The ideal-clock report also lists the error's pair sums and the column sum, both four-operand sums of about 44 bits.
+The adders come out as carry chains, so the width of a sum sets a stage's delay more than the number of its operands. In the 17-cycle version the layout estimate's latest path ran from the rotation factor s into the rotation's partial products, which fan out to 32 multipliers, and the ideal-clock report also listed the error's pair sums and the column sum, both four-operand sums of about 44 bits. In the last column the latest path, by both reports, runs from the shared operand registers of the conj(b) L set into its 24 x 17 piece products.
 
 Verification
 ------------
