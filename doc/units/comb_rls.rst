@@ -7,7 +7,7 @@ The unit contains:
 
 - ``pyr_comb_rls``, the update pipeline, the init sequence and the weights,
 - ``pyr_comb_rls_rsqrt``, a three-stage reciprocal square root (table seed and one Newton step),
-- ``pyr_comb_rls_mul``, a two-stage signed sum of one or two products that splits operands wider than 18 bits into 16-bit pieces,
+- ``pyr_comb_rls_mul``, a two-stage signed sum of one or two products that splits wide operands into 16-bit pieces,
 - ``pyr_comb_rls_chk``, the bound checker.
 
 Method
@@ -186,71 +186,84 @@ Limits
 Multipliers
 -----------
 
-Every multiplier has registered operands and a registered result. Operands of up to 18 bits are one piece, and wider ones are split into 16-bit pieces whose products are summed in a second stage. The scalar products (λ\ :sup:`−1/2` scaling, Newton step, c, s and √(H/λ)) are single 18-bit products in one stage.
+Every multiplier has registered operands and a registered result. The first operand is one piece up to 24 bits and the second up to 18 bits. Wider operands are split into unsigned 16-bit lower pieces and a signed top piece, so no piece product is larger than 24 x 18 bits. Each piece product is built at the width of its two pieces and registered, and the pieces are summed in a second stage. The scalar products (λ\ :sup:`−1/2` scaling, Newton step, c, s and √(H/λ)) are single 18-bit products in one stage.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 34 26 20 20
 
-   * - product
+   * - multipliers
+     - stage (cycles after accept)
      - real products
-     - 18-bit pieces
-   * - conj(x) L, one column
+     - piece products
+   * - conj(x) L, then w\ :sup:`H` x
+     - 1 (1 to 8), error 13
      - 32
      - 64
-   * - conj(b) L and \|b\|², one column
+   * - conj(b) L and \|b\|², then s ℓ
+     - 6 (6 to 13), 15 (15 to 22)
      - 34
-     - 136
-   * - r T, one column
+     - 68
+   * - r T, then the gain r\ :sub:`0` ℓ\ :sub:`0`
+     - 13 (13 to 20), gain 23
      - 16
      - 32
-   * - c L − s ℓ, one column
-     - 48
-     - 96
+   * - c L
+     - 15 (15 to 22)
+     - 16
+     - 32
    * - scalars and Newton step
+     - 10 to 13
      - 8
      - 8
-   * - gain r\ :sub:`0` ℓ\ :sub:`0`
-     - 16
-     - 32
-   * - a priori error w\ :sup:`H` x
+   * - weight step k conj(e)
+     - 26
      - 32
      - 64
-   * - weight step k conj(e)
-     - 32
-     - 128
 
-The column datapath is busy 8 cycles in 17. The gain, error and weight products run once per update, and could share one row per cycle at the cost of 7 cycles of ``upd_done`` latency.
+A column spends one cycle in each stage, so each column product keeps its multipliers busy 8 cycles in 17. Three sets of multipliers take a second product in their idle cycles:
+
+- The column read register takes the weights in cycle 12 after the accept, and the conj(x) L multipliers form the products of the a priori error w\ :sup:`H` x in cycle 13 (the imaginary part comes out negated and is negated back in the sum). The error is formed one cycle later than before, which still leaves it ready before the weight step in cycle 26.
+- The conj(b) L multipliers also form s\ :sub:`j` ℓ\ :sub:`j+1` of the rotation. Their operand registers take b\ :sub:`j` and column L\ :sub:`j` in stage 5, and s\ :sub:`j` and ℓ\ :sub:`j+1` in stage 14 (zero for the first column). The s operand is sign-extended to 24 bits, which costs nothing because the 24-bit first operand is one piece.
+- The r T multipliers form the gain r\ :sub:`0` ℓ\ :sub:`0` of the last column in its stage 16. Their T operand register takes ℓ\ :sub:`0` in stage 15, and the r operand is chosen between the root and the held y\ :sub:`0`.
+
+One update occupies the stage-6 set in cycles 6 to 13 and 15 to 22, the stage-1 set in 1 to 8 and 13, and the stage-13 set in 13 to 20 and 23. The next update comes 17 or more cycles later and starts with cycles 23, 18 and 30, so no two uses meet. The checker asserts it on every cycle (``share_clash``). The products and their rounding are those of the separate multipliers, so the results are unchanged bit for bit. This takes out 80 of the 194 multiplier instances.
 
 Synthesis
 ---------
 
-We synthesized ``pyr_comb_rls`` alone at 360 MHz against the slow ASAP7 corner (``make synth SYNTH_TOP=pyr_comb_rls``, see ``tools/``).
+We synthesized ``pyr_comb_rls`` alone at 360 MHz against the slow ASAP7 corner (``make synth SYNTH_TOP=pyr_comb_rls SYNTH_FLIST=rtl/combiner/synth.f``, see ``tools/``). The last column has the shared multipliers and the 24-bit first operand in one piece.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - figure
      - 19-cycle version
      - 17-cycle version
+     - shared, two pieces
    * - cells
      - 327,202
      - 321,389
+     - 228,399
    * - registers
      - 35,093
      - 33,503
+     - 23,104
    * - area (µm²)
      - 45,830
      - 44,988
+     - 31,850
    * - slack, layout estimate
      - −20 ps
      - +86 ps
+     - +46 ps
    * - worst slack, ideal clock before repair
      - −141 ps
      - −113 ps
+     - −296 ps
 
-The adders come out as carry chains, so the width of a sum sets a stage's delay more than the number of its operands. The layout estimate's latest path runs from the rotation factor s into the rotation's partial products, which fan out to 32 multipliers. The ideal-clock report also lists the error's pair sums and the column sum, both four-operand sums of about 44 bits.
+The adders come out as carry chains, so the width of a sum sets a stage's delay more than the number of its operands. In the 17-cycle version the layout estimate's latest path ran from the rotation factor s into the rotation's partial products, which fan out to 32 multipliers, and the ideal-clock report also listed the error's pair sums and the column sum, both four-operand sums of about 44 bits. In the last column the latest path, by both reports, runs from the shared operand registers of the conj(b) L set into its 24 x 17 piece products.
 
 Verification
 ------------
@@ -277,10 +290,10 @@ Every update is sent back to back, after a random gap or after the previous ``up
      - six bursts from the urban6 profile with and without an interferer, GMSK and 8PSK, through the model's receiver
      - pass, 852 updates, 0.21 of tolerance
    * - ``comb_rls_random``
-     - nine bursts of 20 to 150 random vectors with unequal stream gains
-     - pass, 712 updates, 0.20 of tolerance
+     - nine bursts of 20 to 150 random vectors with unequal stream gains, three bursts of 142 with one element dead (λ of 1.0, 0.99 and 0.875) and one of 142 with no input at all
+     - pass, 1280 updates, 0.20 of tolerance
    * - ``comb_rls_events``
      - clear and reset a few cycles after an update in mid-burst, then a new init, init in the first cycle after reset
      - pass, 328 updates, no ``upd_done`` after the events
 
-We did not test λ at or below 0.25, inputs that saturate b or the factor, a burst of more than 150 updates, or the four-state simulator.
+We did not test λ at or below 0.25, inputs that saturate b, a factor that saturates in an excited direction, a burst of more than 150 updates, or the four-state simulator.
