@@ -66,9 +66,12 @@ Rates
    * - every back-end stage per burst, worst case
      -
      - 4,000 at most
-   * - equalizer per 8PSK burst
+   * - equalizer per 8PSK burst, longer half at most 96 data symbols
      -
      - 3,000 at most
+   * - equalizer per 8PSK burst, longer half 97 to 122 data symbols
+     -
+     - 3,520 at most
 
 Unit interfaces
 ---------------

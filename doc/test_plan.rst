@@ -44,8 +44,8 @@ Unit tests
      - ``prefilter_{solver,bursts,flow}`` and a four-state run
      - bit-exact solver and filter, accuracy against double precision, leading-tap energy, cycle count
    * - equalizer
-     - ``equalizer_{gmsk,8psk,stress,flow}`` and a four-state run
-     - bit-exact metrics and decisions on profiles up to 5 symbols, the path-metric bound, cycles per 8PSK burst against 3,000
+     - ``equalizer_{gmsk,8psk,lopsided,stress,flow}`` and a four-state run
+     - bit-exact metrics and decisions on profiles up to 5 symbols, the path-metric bound, metric 0 at every decision, cycles per 8PSK burst against 3,000, and against the unit document's bound for lopsided layouts
    * - demapper, stream_out
      - ``demapper_{gmsk,8psk,flow}``, ``stream_out_flow`` and four-state runs
      - every record byte against the model, sequence numbers, a soft reset in mid-record that still ends with ``tlast`` (DR-7)
@@ -65,8 +65,8 @@ Measured targets
      - measured by
    * - timing within half a sample and modulation right on 99.5 % of bursts at Eb/N0 3 dB
      - ``make sync-rates`` (unit), ``sync_rate_*`` in CI
-   * - equalizer at most 3,000 cycles per 8PSK burst
-     - ``equalizer_8psk``
+   * - equalizer at most 3,000 cycles per 8PSK burst, for layouts whose longer half has at most 96 data symbols
+     - ``equalizer_8psk``, ``equalizer_lopsided``
    * - every back-end stage at most 4,000 cycles per burst
      - ``sync_cycles_a4``, ``chanest_budget4``, ``selector_cycles``, ``prefilter_bursts``, ``demapper_8psk``
    * - all 280 timeslots sustained with no dropped burst

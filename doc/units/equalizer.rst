@@ -142,9 +142,22 @@ A step of a half at symbol n works on the survivors after symbol n − 1 (right 
 
 The first step of a half has a single source, the training symbol at the midamble edge, with metric 0. Its history is the next five training symbols into the midamble. For the right half that is symbol t\ :sub:`0` + 25 with t\ :sub:`0` + 24 down to t\ :sub:`0` + 20, and for the left half symbol t\ :sub:`0` with t\ :sub:`0` + 1 up to t\ :sub:`0` + 5.
 
-Hypothesis metrics are max-log with one step of look-ahead. The metric of hypothesis x for symbol n is the row of source x in the step at n + 1 (in the half's direction), less that step's best, so the best hypothesis is 0. The last symbol of a half has no later step, and its hypothesis metrics are the final state metrics. The first step's row is not used, because its previous symbol is a training symbol.
-
 Decisions come from the survivor of the best end state, which is the lowest state whose final metric is 0. We keep per symbol the survivor pointer of every state and trace back from the end of each half. The error of a symbol is the branch metric of the branch that the decided path took into it, that is the squared magnitude of y\ :sub:`n` − Σ b\ :sub:`k`\ x̂\ :sub:`n−k` over the path's own decisions, shifted right by 10 and saturated like every branch metric.
+
+Soft output
+-----------
+
+The hypothesis metrics start from max-log rows with one step of look-ahead. The row r\ :sub:`n`\ [x] of symbol n is the row of source x in the step at n + 1 (in the half's direction), less that step's best, so it has a zero and stays within 2 · (2\ :sup:`19` − 1). The last symbol of a half has no later step, and its row is the final state metrics. The first step's row is not used, because its previous symbol is a training symbol.
+
+The minimum of a row can name another symbol than the traced-back decision d. We therefore send the metrics relative to the decision:
+
+- m[d] = 0,
+- m[x] = max(0, r\ :sub:`n`\ [x] − r\ :sub:`n`\ [d]) for every other hypothesis x of the modulation,
+- entries 2 to 7 stay at 2\ :sup:`20` − 1 for GMSK.
+
+A competitor that the row prefers to the decision is clamped to 0 and never made better than the decision. With the demapper's rule for Δ, the minimum on the side of the decided bit is then 0 and the other is at least 0, so the sign of Δ never contradicts the decision. For a training slice and for the last symbol of a half, r\ :sub:`n`\ [d] is already 0, so their metrics are the rows themselves.
+
+Note that Δ is 0 for a bit whose competitor is clamped, and a small Δ also rounds to a soft value of 0 in the demapper. A 0 carries no sign and is read as bit 0, so for the record's signs to match the decisions exactly the demapper must give such a data bit the value +1 or −1 by the decided bit. On the flat 8PSK scene of ``make ber`` at Eb/N0 5 dB (4 antennas, 40 bursts, 13,920 bits, model) 0.5 % of bits had Δ = 0. With 0 read as bit 0 the record's signs made 146 errors against 123 for the decisions (161 with the rows used as they are). With a 0 read as the decided bit they made the decisions' 123.
 
 Training slices
 ---------------
@@ -180,7 +193,7 @@ A burst job then gives one symbol per burst symbol, 148 for the standard layout,
    * - ``decision``
      - point (8PSK) or d (GMSK, bit 0)
    * - ``metric[x]``
-     - hypothesis metric of state x. GMSK fills entries 2 to 7 with 2\ :sup:`20` − 1
+     - hypothesis metric of state x relative to the decision (see `Soft output`_). GMSK fills entries 2 to 7 with 2\ :sup:`20` − 1
    * - ``error``
      - branch metric of the decided branch, zero-extended
 
@@ -218,6 +231,8 @@ Each issue cycle takes one source state and one group of four hypotheses. A step
    * - write-back
      - survivor state of the half, survivor and hypothesis store
 
+The output side reads one symbol per cycle from the stores: the read and traceback, then a register stage, then the metrics relative to the decision (an 8 to 1 select of r[d] and eight clamped 20-bit subtractions) into a four-entry output queue. A symbol read in cycle t enters the queue in cycle t + 3, so a read is issued only while the queued symbols and those issued in the two cycles before (read, not yet queued) are fewer than four. ``pyr_eq_store_chk`` asserts that the queue never holds more than four and is never written full.
+
 A step's result is written back 11 cycles after its last issue cycle, and the half can issue its next step in the cycle after that. The sequencer takes the training slices first and then alternates between the halves whenever both are ready. An 8PSK step of one half covers the latency of the other, so the pair takes 32 cycles. A half with no partner runs at 27 cycles per 8PSK step and 13 per GMSK step.
 
 .. list-table::
@@ -240,7 +255,30 @@ A step's result is written back 11 cycles after its last issue cycle, and the ha
      - 148
      - one symbol per cycle when the demapper is ready
 
-The measured time from the job transfer to the last symbol of an 8PSK burst with the standard layout and no output backpressure is 2,167 cycles, within the budget of 3,000. A layout with the midamble at one edge leaves one half to run alone, which takes 3,503 cycles in all for 122 8PSK symbols. Normal bursts have the midamble in the middle, so this case is outside the budget. The checker asserts that set-up, training slices and trellis finish within 128 + 28 cycles per data symbol.
+The time from the job transfer to the last symbol of an 8PSK burst depends on the layout, because a half without a partner runs at 27 cycles per step instead of 16. Without output backpressure we measured:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 16 18
+
+   * - data symbols in the left and right half
+     - cycles
+     - bound
+     - test
+   * - 61 and 61 (standard layout)
+     - 2,168
+     - 3,000
+     - ``equalizer_8psk``
+   * - 26 and 96
+     - 2,927
+     - 3,000
+     - ``equalizer_lopsided``
+   * - 0 and 122 (midamble at the burst start)
+     - 3,504
+     - 3,520
+     - ``equalizer_lopsided``
+
+The time grows with both halves, so the 3,000-cycle budget of an 8PSK burst covers every layout whose longer half has at most 96 data symbols. That includes every layout with the midamble in the middle third of a 148-symbol burst. A layout with a longer half of 97 to 122 symbols takes up to 3,504 cycles, which is outside the budget but within the 4,000 cycles of a back-end stage. The checker asserts that set-up, training slices and trellis finish within 128 + 28 cycles per data symbol.
 
 Memories
 --------
@@ -290,7 +328,10 @@ The testbench ``tb_equalizer`` in ``dv/unit/equalizer`` drives the prefilter sid
      - pass, 3,528 symbols
    * - ``equalizer_8psk``
      - the same for 8PSK at 35, 20, 12 and 6 dB. Cycles per burst are printed and checked against 3,000.
-     - pass, worst 2,167 cycles
+     - pass, worst 2,168 cycles
+   * - ``equalizer_lopsided``
+     - 8PSK on every profile at 20 and 35 dB, with a lone 122-symbol right half (bound 3,520 cycles) and with halves of 26 and 96 symbols (bound 3,000)
+     - pass, 3,504 and 2,927 cycles
    * - ``equalizer_stress``
      - −10 to 0 dB and channels up to 7 times the normal level, so branch metrics saturate (599 saturated values), a layout with the midamble at the start (one 122-symbol half), 60 % output ``ready``
      - pass, metric assertions silent
@@ -301,6 +342,6 @@ The testbench ``tb_equalizer`` in ``dv/unit/equalizer`` drives the prefilter sid
      - the flow case in the four-state simulator, every register without reset starting at x
      - pass
 
-Run them with ``make test-equalizer_gmsk`` (and ``_8psk``, ``_stress``, ``_flow``, ``_flow_4state``). The bound checkers are on in every test. Synthesis of the unit alone at the slow corner meets the 360 MHz clock by the layout estimate, with 463 ps to spare (about 37,600 cells, 9,400 of them registers).
+Run them with ``make test-equalizer_gmsk`` (and ``_8psk``, ``_lopsided``, ``_stress``, ``_flow``, ``_flow_4state``). The bound checkers are on in every test, and ``pyr_eq_store_chk`` asserts that every symbol sent has metric 0 at its decision. Synthesis of the unit alone at the slow corner meets the 360 MHz clock by the layout estimate, with 463 ps to spare (about 37,600 cells, 9,400 of them registers).
 
-We did not test a layout with an empty right half, a table bank rewritten during a job (the register block refuses it), or samples that break the left/right placement rule above. The soft output is only compared bit for bit with the model. Its effect on the bit error rate is left to the top-level tests.
+We did not test a layout with an empty right half, a table bank rewritten during a job (the register block refuses it), or samples that break the left/right placement rule above. The soft output is compared bit for bit with the model here, and its effect on the bit error rate is measured by ``make ber`` (see the test plan).

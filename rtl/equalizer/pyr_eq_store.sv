@@ -105,12 +105,14 @@ module pyr_eq_store
   logic                   credit_ok;
   logic [QueueCountW-1:0] queue_count_q;
   logic                   rd1_valid_q;
+  logic                   rd2_valid_q;
   logic                   seg_end;
   logic                   more_right;
   logic                   more_left;
   logic                   last_read;
 
-  assign credit_ok = (CreditW'(queue_count_q) + CreditW'(rd1_valid_q)) < CreditW'(QueueDepth);
+  assign credit_ok = (CreditW'(queue_count_q) + CreditW'(rd1_valid_q) + CreditW'(rd2_valid_q))
+      < CreditW'(QueueDepth);
   assign rd_en = active_q && credit_ok;
   assign rd_addr = addr_q;
   assign seg_end = (seg_remain_q == SymW'(1));
@@ -202,6 +204,50 @@ module pyr_eq_store
     out_sym.error = MetricW'(surv_rd_data.bm[decision]);
   end
 
+  // METRICS AGAINST THE DECISION
+  eq_symbol_t                              rd2_sym_q;
+  logic                                    rd2_last_q;
+  logic       [  MetricW-1:0]              rd2_ref;
+  logic       [MaxStates-1:0][MetricW-1:0] rel_metric;
+  eq_symbol_t                              rel_sym;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd2_valid_q <= 1'b0;
+    end else if (clear) begin
+      rd2_valid_q <= 1'b0;
+    end else begin
+      rd2_valid_q <= rd1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd1_valid_q) begin
+      rd2_sym_q  <= out_sym;
+      rd2_last_q <= rd1_last_q;
+    end
+  end
+
+  // Rows never reach the unused value, so unused GMSK entries pass through unchanged.
+  assign rd2_ref = rd2_sym_q.metric[rd2_sym_q.decision];
+
+  always_comb begin
+    for (int x = 0; x < MaxStates; x++) begin
+      if (rd2_sym_q.metric[x] == MetricUnused) begin
+        rel_metric[x] = MetricUnused;
+      end else if (rd2_sym_q.metric[x] > rd2_ref) begin
+        rel_metric[x] = rd2_sym_q.metric[x] - rd2_ref;
+      end else begin
+        rel_metric[x] = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    rel_sym        = rd2_sym_q;
+    rel_sym.metric = rel_metric;
+  end
+
   // OUTPUT QUEUE
   eq_symbol_t [QueueDepth-1:0] queue_sym_q;
   logic       [QueueDepth-1:0] queue_last_q;
@@ -221,24 +267,24 @@ module pyr_eq_store
       queue_head_q  <= '0;
       queue_tail_q  <= '0;
     end else begin
-      if (rd1_valid_q) begin
+      if (rd2_valid_q) begin
         queue_tail_q <= queue_tail_q + 1'b1;
       end
       if (out_fire) begin
         queue_head_q <= queue_head_q + 1'b1;
       end
-      if (rd1_valid_q && !out_fire) begin
+      if (rd2_valid_q && !out_fire) begin
         queue_count_q <= queue_count_q + 1'b1;
-      end else if (out_fire && !rd1_valid_q) begin
+      end else if (out_fire && !rd2_valid_q) begin
         queue_count_q <= queue_count_q - 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd1_valid_q) begin
-      queue_sym_q[queue_tail_q]  <= out_sym;
-      queue_last_q[queue_tail_q] <= rd1_last_q;
+    if (rd2_valid_q) begin
+      queue_sym_q[queue_tail_q]  <= rel_sym;
+      queue_last_q[queue_tail_q] <= rd2_last_q;
     end
   end
 

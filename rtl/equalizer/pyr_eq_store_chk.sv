@@ -8,6 +8,7 @@ module pyr_eq_store_chk
     input logic             res_valid,
     input logic             rd_en,
     input logic             rd1_valid_q,
+    input logic             rd2_valid_q,
     input logic       [2:0] queue_count_q,
     input logic             active_q,
     input logic             drain_start,
@@ -38,7 +39,7 @@ module pyr_eq_store_chk
 
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-                   rd1_valid_q |-> (32'(queue_count_q) < QueueDepth) || out_fire)
+                   rd2_valid_q |-> (32'(queue_count_q) < QueueDepth) || out_fire)
   else $error("pyr_eq_store: read data with a full queue");
 
   a_sym_hold :
@@ -60,6 +61,12 @@ module pyr_eq_store_chk
                    eq_demap_sym_valid |-> 32'(eq_demap_sym.index) < BurstSymbols)
   else $error("pyr_eq_store: symbol index %0d outside the burst", eq_demap_sym.index);
 
+  // SOFT OUTPUT
+  a_decision_metric_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   eq_demap_sym_valid |-> eq_demap_sym.metric[eq_demap_sym.decision] == '0)
+  else $error("pyr_eq_store: symbol %0d not zero at its decision", eq_demap_sym.index);
+
   // STORE ACCESS
   a_no_read_during_run :
   assert property (@(posedge clk) disable iff (!rst_n || clear) !(res_valid && rd_en))
@@ -67,7 +74,7 @@ module pyr_eq_store_chk
 
   a_drain_from_idle :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-                   drain_start |-> !active_q && !rd1_valid_q && (queue_count_q == '0))
+                   drain_start |-> !active_q && !rd1_valid_q && !rd2_valid_q && (queue_count_q == '0))
   else $error("pyr_eq_store: drain started before the last one ended");
 
 endmodule
@@ -79,6 +86,7 @@ bind pyr_eq_store pyr_eq_store_chk u_pyr_eq_store_chk (
     .res_valid         (res_valid),
     .rd_en             (rd_en),
     .rd1_valid_q       (rd1_valid_q),
+    .rd2_valid_q       (rd2_valid_q),
     .queue_count_q     (queue_count_q),
     .active_q          (active_q),
     .drain_start       (drain_start),

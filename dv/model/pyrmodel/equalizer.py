@@ -87,4 +87,7 @@ def ddfse(y, b, known, modulation):
         prev = back[n, state]
         errs[n] = branch_err[n, prev, state]
         state = prev
+
+    # Soft output relative to the decided path, a competitor the look-ahead prefers clamped to 0.
+    hyp = np.maximum(0.0, hyp - hyp[np.arange(steps), path][:, None])
     return HalfResult(decisions=pts[path], metrics=hyp, errors=errs, final_metrics=pm)

@@ -91,7 +91,7 @@ class Burst:
             low = min(bms)
             decision = bms.index(low)
             metric = [m - low for m in bms]
-            out.append((n, decision, self.pad(metric), bms[decision]))
+            out.append((n, decision, self.relative(self.pad(metric), decision), bms[decision]))
         return out
 
     def pad(self, metric):
@@ -145,8 +145,14 @@ class Burst:
         path = survivors[end][2]
         out = []
         for n, (state, bm) in zip(symbols, path):
-            out.append((n, state, hyp[n], bm))
+            out.append((n, state, self.relative(hyp[n], state), bm))
         return out
+
+    def relative(self, metric, decision):
+        """Metrics against the decision, a competitor the look-ahead row prefers clamped to 0."""
+        ref = metric[decision]
+        out = [max(0, m - ref) for m in metric[: self.num_states]]
+        return self.pad(out)
 
     def equalize(self):
         """Symbols in the order the equalizer emits them."""

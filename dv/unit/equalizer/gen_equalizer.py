@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Stimulus and expected symbols for the equalizer testbench.
 
-usage: gen_equalizer.py CASE OUTDIR, CASE one of gmsk, 8psk, stress, flow.
+usage: gen_equalizer.py CASE OUTDIR, CASE one of gmsk, 8psk, stress, flow, lopsided.
 """
 
 import math
@@ -34,6 +34,8 @@ PROFILES = {
 }
 
 DEFAULT_LAYOUT = (3, 58, 61, 87, 58, 148)
+CYCLE_BUDGET = 3000  # per 8PSK burst
+LONE_HALF_BOUND = 3520  # 8PSK burst whose 122 data symbols lie in one half
 # Resets placed by the testbench: a number of cycles after the job's output job transfer, while
 # its trellis runs, or after a number of its symbols have left.
 EVENT_NONE, EVENT_CLEAR_RUN, EVENT_RESET_RUN, EVENT_CLEAR_OUT, EVENT_RESET_OUT = 0, 1, 2, 3, 4
@@ -135,7 +137,7 @@ class Case:
         self.jobs = []
         self.ready_pct = 100
         self.gap_max = 0
-        self.check_cycles = 0
+        self.cycle_bound = [0, 0]  # per table bank, for 8PSK bursts with the output always ready
         self.min_saturated = 0
 
     def add(self, gmsk, profile, snr_db, bank=0, tsc=None, amplitude=1.0, no_burst=False,
@@ -171,8 +173,8 @@ class Case:
                     word = sum(bit << k for k, bit in enumerate(self.midambles[tsc]))
                     f.write(f"{word}\n")
         with open(os.path.join(outdir, "jobs.txt"), "w") as f:
-            f.write(f"{len(self.jobs)} {self.ready_pct} {self.gap_max} {self.check_cycles} "
-                    f"{self.min_saturated}\n")
+            f.write(f"{len(self.jobs)} {self.ready_pct} {self.gap_max} {self.cycle_bound[0]} "
+                    f"{self.cycle_bound[1]} {self.min_saturated}\n")
             for job in self.jobs:
                 burst = job["burst"]
                 f.write(f"{int(job['no_burst'])} {int(job['gmsk'])} {job['tsc']} {job['bank']} "
@@ -206,7 +208,22 @@ def case_modulation(gmsk, seed):
     for profile in ("urban", "weak_lead"):
         case.add(gmsk, profile, snrs[0], bank=1, check_tx=True)
         case.add(gmsk, profile, snrs[2], bank=1)
-    case.check_cycles = 0 if gmsk else 1
+    if not gmsk:
+        case.cycle_bound[0] = CYCLE_BUDGET
+    return case
+
+
+def case_lopsided(seed):
+    case = Case("lopsided", seed)
+    # Bank 0 runs one 122-symbol half alone, bank 1 has the most lopsided layout the budget covers.
+    case.layouts[0] = (0, 0, 0, 26, 122, 148)
+    case.layouts[1] = (0, 26, 26, 52, 96, 148)
+    for profile in PROFILES:
+        case.add(False, profile, 20, bank=0)
+        case.add(False, profile, 20, bank=1)
+    case.add(False, "urban", 35, bank=0, check_tx=True)
+    case.add(False, "urban", 35, bank=1, check_tx=True)
+    case.cycle_bound = [LONE_HALF_BOUND, CYCLE_BUDGET]
     return case
 
 
@@ -273,6 +290,7 @@ def main():
         "8psk": lambda: case_modulation(False, 3102),
         "stress": lambda: case_stress(3103),
         "flow": lambda: case_flow(3104),
+        "lopsided": lambda: case_lopsided(3105),
     }
     if name not in builders:
         raise SystemExit(f"unknown case {name}")

@@ -5,7 +5,6 @@ module tb_equalizer;
   localparam int unsigned MaxJobs = 64;
   localparam int unsigned MaxSyms = BurstSymbols;
   localparam int unsigned BufEntries = ZLen;
-  localparam int unsigned CycleBudget = 3000;
   localparam int unsigned BmMax = (1 << (MetricW - 1)) - 1;
   localparam int EventClearRun = 1;
   localparam int EventResetRun = 2;
@@ -74,7 +73,7 @@ module tb_equalizer;
   int num_jobs;
   int ready_pct;
   int gap_max;
-  int check_cycles;
+  int cycle_bound[2];  // per table bank, 0 when not timed
   int min_saturated;
   int job_no_burst[MaxJobs];
   int job_gmsk[MaxJobs];
@@ -130,7 +129,7 @@ module tb_equalizer;
     num_jobs      = int'(read_int(fd, "job count"));
     ready_pct     = int'(read_int(fd, "ready percentage"));
     gap_max       = int'(read_int(fd, "gap"));
-    check_cycles  = int'(read_int(fd, "cycle check"));
+    for (int bank = 0; bank < 2; bank++) cycle_bound[bank] = int'(read_int(fd, "cycle bound"));
     min_saturated = int'(read_int(fd, "saturation count"));
     if (num_jobs < 1 || num_jobs > MaxJobs) $fatal(1, "job count %0d out of range", num_jobs);
     for (int j = 0; j < num_jobs; j++) begin
@@ -186,9 +185,9 @@ module tb_equalizer;
   longint start_cycle[MaxJobs];
   longint transfer_cycle[MaxJobs];
   longint last_done_cycle = 0;
-  longint worst_cycles = 0;
-  longint sum_cycles = 0;
-  int timed_bursts = 0;
+  longint worst_cycles[2] = '{0, 0};
+  longint sum_cycles[2] = '{0, 0};
+  int timed_bursts[2] = '{0, 0};
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -203,15 +202,14 @@ module tb_equalizer;
     spent = cycle - ((transfer_cycle[j] > last_done_cycle) ? transfer_cycle[j] : last_done_cycle);
     last_done_cycle = cycle;
     $display("%0d: job %0d done, %0d cycles", cycle, j, spent);
-    if (!job_no_burst[j] && !job_gmsk[j] && ready_pct == 100 && job_bank[j] == 0) begin
-      timed_bursts++;
-      sum_cycles += spent;
-      if (spent > worst_cycles) worst_cycles = spent;
-      if (check_cycles != 0) begin
-        checks++;
-        if (spent > CycleBudget) begin
-          fail($sformatf("job %0d: 8PSK burst took %0d cycles, budget %0d", j, spent, CycleBudget));
-        end
+    if (!job_no_burst[j] && !job_gmsk[j] && ready_pct == 100 && cycle_bound[job_bank[j]] != 0) begin
+      timed_bursts[job_bank[j]]++;
+      sum_cycles[job_bank[j]] += spent;
+      if (spent > worst_cycles[job_bank[j]]) worst_cycles[job_bank[j]] = spent;
+      checks++;
+      if (spent > cycle_bound[job_bank[j]]) begin
+        fail($sformatf("job %0d: 8PSK burst of bank %0d took %0d cycles, bound %0d", j, job_bank[j],
+                       spent, cycle_bound[job_bank[j]]));
       end
     end
   endtask
@@ -557,9 +555,12 @@ module tb_equalizer;
              ));
       end
     end
-    if (timed_bursts > 0) begin
-      $display("8PSK burst cycles: worst %0d, mean %0d over %0d bursts (budget %0d)", worst_cycles,
-               sum_cycles / timed_bursts, timed_bursts, CycleBudget);
+    for (int bank = 0; bank < 2; bank++) begin
+      if (timed_bursts[bank] > 0) begin
+        $display("8PSK burst cycles, bank %0d: worst %0d, mean %0d over %0d bursts (bound %0d)", bank,
+                 worst_cycles[bank], sum_cycles[bank] / timed_bursts[bank], timed_bursts[bank],
+                 cycle_bound[bank]);
+      end
     end
     if (checks == 0) $fatal(1, "no checks ran");
     if (errors == 0) begin

@@ -17,6 +17,7 @@ $(eval $(call vl_test,equalizer_gmsk,tb_equalizer,$(EQ_FLISTS),,equalizer-gen-gm
 $(eval $(call vl_test,equalizer_8psk,tb_equalizer,$(EQ_FLISTS),,equalizer-gen-8psk))
 $(eval $(call vl_test,equalizer_stress,tb_equalizer,$(EQ_FLISTS),,equalizer-gen-stress))
 $(eval $(call vl_test,equalizer_flow,tb_equalizer,$(EQ_FLISTS),,equalizer-gen-flow))
+$(eval $(call vl_test,equalizer_lopsided,tb_equalizer,$(EQ_FLISTS),,equalizer-gen-lopsided))
 
 # The flow case again in four states, every datapath register starting at x.
 $(eval $(call fourstate_test,equalizer_flow_4state,tb_equalizer,$(EQ_FLISTS),,equalizer-gen-flow-4state,))
