@@ -204,7 +204,11 @@ The covariance is averaged over the residual's degrees of freedom, N − L = 27 
 Coherent interference
 ~~~~~~~~~~~~~~~~~~~~~
 
-The counted pairs (i, j), i < j, are the cross terms that white noise leaves at zero. With more than one antenna they are the pairs of the same T/2 phase on two different antennas, 12 pairs in MON4. With one antenna the only cross term, (0, 1) between the two phases, is counted. Note that the receive filter correlates white noise between the two phases as well, so with one antenna I also holds part of the noise and C/I reads high when there is no interferer.
+The counted pairs (i, j), i < j, are the cross terms that white noise leaves at zero. With more than one antenna they are the pairs of the same T/2 phase on two different antennas, 12 pairs in MON4.
+
+With one antenna (MON1) no pair is counted. The only cross term is the one between the two T/2 phases, and the receive filter correlates noise between the phases just as it correlates an interferer, so that term cannot tell interference from noise. Telling them apart by the residual's deviation from white noise does not work per burst either: over 13 to 25 degrees of freedom the correlation coefficient of the residual scatters by about ±0.2, and its value for noise depends on the loaded prototype filter. MON1 therefore reports the carrier to interference-plus-noise ratio of the residual, defined below. With an interferer that dominates the residual it reads the C/I, and without one it reads the SNR.
+
+Note that in both builds an interferer carrying the same midamble within the tap span is fitted into the taps, so it leaves no residual and C/I does not see it. On our generator with an equal-power GMSK interferer of the same midamble, aligned within half a symbol, MON1 C/I reads 27.7 dB on average (17.5 to 36.2 dB over 8 bursts) at an SNR of 30 dB.
 
 The magnitude of a pair goes through the normalizer and the CORDIC. The normalizer takes the smallest shift s (0 to 16) that brings both parts of a 40-bit signed value into 24 signed bits, so the magnitude of a pair is mag(avg\ :sub:`I` >> s, avg\ :sub:`Q` >> s) · 2\ :sup:`s`. The CORDIC magnitude is within one step plus 2\ :sup:`−18` of the exact magnitude, as the common blocks' document states.
 
@@ -214,7 +218,8 @@ SNR and C/I
 Both are in 1/64 dB. dB(x) is the ``pyr_log2db`` output for x (IN_W 48, no fraction bits), which is within 0.57 steps of 640 · log10(x).
 
 - ``snr_db`` = sat16(dB(E) − dB(N\ :sub:`tot`)). This is the total channel energy over the total residual noise, which equals the mean per-stream channel energy over the mean per-stream noise.
-- ``cir_db`` = sat16(dB(E) − dB(I) + C), with C = round(640 · log10(P / S)) for P counted pairs and S streams. C is +113 in MON4 (P = 12, S = 8) and −193 in MON1 (P = 1, S = 2), so that C/I is the mean per-stream channel energy over the mean magnitude of a counted pair.
+- ``cir_db`` = sat16(dB(E) − dB(I) + C) with more than one antenna, with C = round(640 · log10(P / S)) for P counted pairs and S streams. C is +113 in MON4 (P = 12, S = 8), so that C/I is the mean per-stream channel energy over the mean magnitude of a counted pair.
+- ``cir_db`` = ``snr_db`` with one antenna, that is C/(I+N) from the same two logarithms.
 
 Frequency error
 ~~~~~~~~~~~~~~~
@@ -317,7 +322,7 @@ Special cases
 -------------
 
 - A no-burst job has every tap, noise and covariance entry 0, ``snr_db`` and ``cir_db`` at the floor −32768, and ``freq_error`` 0. It reads neither burst memory nor the pseudo-inverse and sends no loop estimate.
-- If E is 0, ``snr_db`` and ``cir_db`` are −32768. Otherwise a zero N\ :sub:`tot` gives ``snr_db`` = 32767 and a zero I gives ``cir_db`` = 32767.
+- If E is 0, ``snr_db`` and ``cir_db`` are −32768. Otherwise a zero N\ :sub:`tot` gives ``snr_db`` = 32767 and a zero I gives ``cir_db`` = 32767 (with one antenna, ``cir_db`` follows ``snr_db``).
 - Saturation of y − r, of r for the frequency pass and of the taps is defined above. It only occurs for windows that are far from the model, such as a wrong placement or a full-scale square wave.
 
 Cycle count
@@ -374,6 +379,8 @@ Taps, noise and covariance entries are compared exactly. SNR and C/I are compare
      - 32 bursts at +1, −1, +5 and −5 kHz, L = 5, against the model and against the true offset within 0.4 times the offset plus 150 Hz
    * - ``chanest_reset4``, ``chanest_reset1``
      - 12 resets each, a soft reset and ``rst_n`` in each of fetch, passes and output wait, a job offered in the first cycle after every reset, the aborted job never delivered
+   * - ``chanest_cir1``
+     - 40 jobs, 1 antenna, L = 5, SNR 30 dB: 16 without an interferer, 16 with a random-data co-channel interferer at C/I 10 dB and 8 with an equal-power interferer carrying the same midamble. Besides the model, C/I is held within 4 dB of the true C/(I+N) (30 dB and 9.96 dB) on every burst of the first two groups, and the model's mean error over each group within 0.75 dB (measured +0.19 dB with a standard deviation of 0.71 dB, and +0.26 dB with 0.84 dB). The third group is held to the model only.
    * - ``chanest_budget4``
      - 40 jobs with L = 7 and 4 antennas, memory ready 25 % and latency 8, every job within 4,000 cycles
    * - ``chanest_reset4_4state``
@@ -381,10 +388,10 @@ Taps, noise and covariance entries are compared exactly. SNR and C/I are compare
 
 Every test also checks a job offered in the first cycle after the initial reset, the descriptor and sync result passed on unchanged, the region and bank of every read, and that a burst expected to steer the loop sent exactly one estimate and no other burst sent one. Jobs whose SNR is too close to the loop quality to tell are not held to either.
 
-The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job writes exactly 2N samples, that the passes and measurements finish within 600 cycles, that no tap is written while a later op reads the taps, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, and that taps beyond L are 0, the covariance diagonal is real and a no-burst result is the floor result.
+The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job writes exactly 2N samples, that the passes and measurements finish within 600 cycles, that no tap is written while a later op reads the taps, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, and that taps beyond L are 0, the covariance diagonal is real, a no-burst result is the floor result and, in MON1, ``cir_db`` equals ``snr_db``.
 
 Not covered:
 
 - The frequency estimate is not tested against the true offset for L other than 5, nor above 5 kHz. Its bias is a property of the method and is described above.
-- C/I against a true carrier-to-interference ratio. The tests hold C/I to its definition only.
+- MON4 C/I against a true carrier-to-interference ratio. The tests hold it to its definition only. Note that the magnitude of an estimated cross term is not zero for white noise, so MON4 reads about 7 dB above the SNR when there is no interferer.
 - A change of ``loop_quality`` during a job, and tables rewritten during a job, which the bank rules exclude.

@@ -225,6 +225,13 @@ module pyr_chanest_chk
                    est_load_job_valid && est_load_job_sync.no_burst |-> zero_result)
   else $error("pyr_chanest: no-burst job has a result");
 
+  if (NumAnt == 1) begin : g_single_cir
+    a_single_cir :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     est_load_job_valid |-> est_load_job_chan.cir_db == est_load_job_chan.snr_db)
+    else $error("pyr_chanest: one-antenna C/I differs from SNR");
+  end
+
 endmodule
 
 bind pyr_chanest pyr_chanest_chk #(

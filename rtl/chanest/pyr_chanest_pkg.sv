@@ -108,18 +108,20 @@ package pyr_chanest_pkg;
   // round(64 * 10 log10(pairs / streams)) in 1/64 dB.
   function automatic logic signed [DbW-1:0] cir_offset(input int unsigned num_ant);
     case (num_ant)
-      1, 2: return -16'sd193;
+      1: return 16'sd0;
+      2: return -16'sd193;
       3: return 16'sd0;
       default: return 16'sd113;
     endcase
   endfunction
 
   // Pairs of streams whose covariance counts as coherent interference: the same T/2 phase on
-  // two antennas, or both phases of a single antenna.
+  // two antennas. The two phases of one antenna see noise and interference through the same
+  // filter, so a single antenna counts no pair and reports C/I as C/(I+N).
   function automatic logic pair_counted(input int unsigned num_ant, input logic [RowW-1:0] row,
                                         input logic [RowW-1:0] col);
     if (num_ant == 1) begin
-      return (row == 3'd0) && (col == 3'd1);
+      return 1'b0;
     end
     return (row < col) && (row[0] == col[0]) && (row[2:1] != col[2:1]);
   endfunction

@@ -31,6 +31,7 @@ module pyr_chanest_post
 
   localparam int unsigned NumShifts = NormShiftMax + 1;
   localparam logic signed [DbW-1:0] CirOffset = cir_offset(NumAnt);
+  localparam bit SingleAnt = (NumAnt == 1);
 
   // NORMALIZER INPUT
   // The sequencer spaces the half correlations and the covariance pairs, so the two never come
@@ -439,7 +440,11 @@ module pyr_chanest_post
         cir_q <= DbFloor;
       end else begin
         snr_q <= zero_noise_q ? DbMax : sat_db(snr_wide);
-        cir_q <= zero_interf_q ? DbMax : sat_db(cir_wide);
+        if (SingleAnt) begin
+          cir_q <= zero_noise_q ? DbMax : sat_db(snr_wide);
+        end else begin
+          cir_q <= zero_interf_q ? DbMax : sat_db(cir_wide);
+        end
       end
     end
   end

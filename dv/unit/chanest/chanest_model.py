@@ -57,13 +57,15 @@ def freq_gain(taps):
 
 
 def cir_offset(num_ant):
-    pairs = 1 if num_ant == 1 else num_ant * (num_ant - 1)
+    if num_ant == 1:
+        return 0
+    pairs = num_ant * (num_ant - 1)
     return int(math.floor(DB_STEPS * 10 * math.log10(pairs / (2 * num_ant)) + 0.5))
 
 
 def pair_counted(num_ant, row, col):
     if num_ant == 1:
-        return row == 0 and col == 1
+        return False
     return row < col and (row & 1) == (col & 1) and (row >> 1) != (col >> 1)
 
 
@@ -191,7 +193,10 @@ def estimate(window_i, window_q, mid_start, modulation, num_taps, midamble, pinv
     else:
         snr = db64(energy) - db64(noise_total)
         snr_tol = 1.2
-    if energy == 0:
+    if num_ant == 1:
+        # One antenna reports C/(I+N), the same converter results as the SNR.
+        cir, cir_tol = snr, snr_tol
+    elif energy == 0:
         cir, cir_tol = DB_FLOOR, 0.0
     elif interference == 0.0:
         cir, cir_tol = DB_MAX, 0.0

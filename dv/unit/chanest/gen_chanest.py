@@ -19,6 +19,10 @@ SYMBOL_RATE = 1625000.0 / 6.0
 NCO_HZ = 400e3 / 2.0**32  # Hz per NCO word step
 ROTATION = (math.pi / 2, 3 * math.pi / 8)
 LOOP_QUALITY = 40  # 10 dB in 1/4 dB
+CIR_SNR_DB = 30.0
+CIR_INTERFERER_DB = 10.0
+CIR_BOUND_DB = 4.0  # one burst against the true C/(I+N), about four standard deviations
+CIR_MEAN_BOUND_DB = 0.75  # mean of 16 bursts
 
 # LINEARIZED GMSK PULSE
 BT = 0.3
@@ -200,6 +204,7 @@ class Job:
 def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
     job = Job()
     job.index = index
+    job.kind = kind
     job.carrier = int(rng.integers(0, 35))
     job.buffer = int(rng.integers(0, 2))
     job.frame = int(rng.integers(0, 1 << 22))
@@ -215,6 +220,7 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
     job.region_energy = int(rng.integers(0, 1 << 40))
     job.desc_fill = int(rng.integers(0, 1 << 62))
     job.freq_true = None
+    job.cir_true = None
     taps = M.taps_used(job.num_taps)
     word = tables.midambles[job.bank][job.tsc]
 
@@ -230,6 +236,22 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
     if kind == "freq":
         snr, spread, weak, level = 30.0, float(rng.choice([0.0, 1.0])), False, 600.0
         job.modulation = int(index % 2)
+    if kind in ("clean", "cochannel", "samemid"):
+        snr, spread, weak, level, freq = CIR_SNR_DB, float(rng.choice([0.0, 1.0])), False, 600.0, 0.0
+        job.modulation = int(index % 2)
+        job.cir_true = snr
+        if kind == "cochannel":
+            isyms = (1 - 2 * rng.integers(0, 2, BURST_SYMBOLS)).astype(complex)
+            interferer = (isyms, random_paths(rng, num_ant, 1.0, False), CIR_INTERFERER_DB)
+            job.cir_true = -10 * math.log10(10 ** (-CIR_INTERFERER_DB / 10) + 10 ** (-snr / 10))
+        if kind == "samemid":
+            # An equal-power interferer with the same midamble, aligned within the taps, is fitted
+            # into the channel estimate, so C/I reads the SNR as if the channel were clean.
+            isyms = (1 - 2 * rng.integers(0, 2, BURST_SYMBOLS)).astype(complex)
+            isyms[TRAIN_START : TRAIN_START + 26] = [1 - 2 * ((word >> b) & 1) for b in range(26)]
+            job.modulation = 0  # the generator's interferer is GMSK
+            job.cir_true = None
+            interferer = (isyms, random_paths(rng, num_ant, 0.0, False), 0.0)
     if kind == "strong":
         level, snr = 1900.0, 40.0
     if kind == "weak":
@@ -283,6 +305,8 @@ def job_plan(case, num_ant, rng):
         return plan
     if case.startswith("budget"):
         return [(str(rng.choice(["plain", "interferer"])), None) for _ in range(40)]
+    if case.startswith("cir"):
+        return [("clean", None), ("cochannel", None)] * 16 + [("samemid", None)] * 8
     count = 90 if num_ant == 4 else 140
     if case.startswith("reset"):
         count = 60
@@ -314,7 +338,7 @@ def write_case(case, folder):
     case = case.split("_")[0]
     num_ant = 1 if case.endswith("1") else 4
     seed = {"mon4": 4101, "mon1": 4102, "freq4": 4201, "freq1": 4202, "reset4": 4301, "reset1": 4302,
-            "budget4": 4401}[case]
+            "budget4": 4401, "cir1": 4501}[case]
     rng = np.random.default_rng(seed)
     streams = 2 * num_ant
 
@@ -322,7 +346,7 @@ def write_case(case, folder):
     plan = job_plan(case, num_ant, rng)
     jobs = []
     for index, (kind, freq) in enumerate(plan):
-        if case.startswith("freq"):
+        if case.startswith("freq") or case.startswith("cir"):
             num_taps = 5
         elif case.startswith("budget"):
             num_taps = int(rng.choice([0, 7]))
@@ -364,11 +388,16 @@ def write_case(case, folder):
             if job.freq_true is not None:
                 truth = int(round(job.freq_true / NCO_HZ))
                 truth_tol = int(round(freq_bound(job.freq_true) / NCO_HZ))
-            f.write("%d %d %d %s %d %s %d %s %d %d\n" % (
+            cir_truth = 0
+            cir_truth_tol = 0
+            if job.cir_true is not None:
+                cir_truth = int(round(job.cir_true * 64))
+                cir_truth_tol = int(round(CIR_BOUND_DB * 64))
+            f.write("%d %d %d %s %d %s %d %s %d %d %d %d\n" % (
                 job.index, loop_expect(job, num_ant),
                 int(round(r["snr"])) if r["snr_tol"] else int(r["snr"]), fmt_tol(r["snr_tol"]),
                 int(round(r["cir"])) if r["cir_tol"] else int(r["cir"]), fmt_tol(r["cir_tol"]),
-                int(round(r["freq"])), fmt_tol(r["freq_tol"]), truth, truth_tol))
+                int(round(r["freq"])), fmt_tol(r["freq_tol"]), truth, truth_tol, cir_truth, cir_truth_tol))
             for s in range(M.MAX_STREAMS):
                 vals = []
                 for k in range(M.MAX_TAPS):
@@ -378,6 +407,20 @@ def write_case(case, folder):
             f.write(" ".join("%d %d" % c for c in r["cov"]) + "\n")
 
     # Statistics for the log
+    if case.startswith("cir"):
+        for kind in ("clean", "cochannel", "samemid"):
+            if kind == "samemid":
+                reads = [job.result["cir"] / 64 for job in jobs if job.kind == kind]
+                print("samemid: model C/I reads %.1f dB mean, %.1f to %.1f dB, true C/I 0 dB, SNR %.0f dB" % (
+                    np.mean(reads), min(reads), max(reads), CIR_SNR_DB))
+                continue
+            errs = [job.result["cir"] / 64 - job.cir_true for job in jobs if job.kind == kind]
+            print("%s: model C/I error against C/(I+N) mean %+.2f dB, std %.2f dB, max %.2f dB, bound %.1f dB" % (
+                kind, np.mean(errs), np.std(errs), max(abs(e) for e in errs), CIR_BOUND_DB))
+            # The testbench holds every burst to the model, so the mean holds for the block too.
+            if abs(np.mean(errs)) > CIR_MEAN_BOUND_DB:
+                raise SystemExit("%s: mean C/I error %+.2f dB beyond %.2f dB" % (kind, np.mean(errs),
+                                                                                CIR_MEAN_BOUND_DB))
     if case.startswith("freq"):
         for f in sorted({job.freq_true for job in jobs}):
             errs = [job.result["freq"] * NCO_HZ - f for job in jobs if job.freq_true == f]

@@ -106,6 +106,8 @@ module tb_chanest
   longint exp_freq_tol[MaxJobs];
   longint exp_truth[MaxJobs];
   longint exp_truth_tol[MaxJobs];
+  int exp_cir_truth[MaxJobs];
+  int exp_cir_truth_tol[MaxJobs];
   int exp_h[MaxJobs][MaxStreams][MaxTaps][2];
   longint exp_noise[MaxJobs][MaxStreams];
   int exp_cov[MaxJobs][CovEntries][2];
@@ -159,7 +161,7 @@ module tb_chanest
     for (int j = 0; j < num_jobs; j++) begin
       void'($fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d",
           unused_index,
           loop_exp,
           exp_snr[j],
@@ -169,7 +171,9 @@ module tb_chanest
           exp_freq[j],
           exp_freq_tol[j],
           exp_truth[j],
-          exp_truth_tol[j]
+          exp_truth_tol[j],
+          exp_cir_truth[j],
+          exp_cir_truth_tol[j]
       ));
       exp_loop[j] = loop_exp;
       for (int s = 0; s < MaxStreams; s++) begin
@@ -432,6 +436,10 @@ module tb_chanest
     if (exp_truth_tol[job] != 0) begin
       check_value("freq_error against the true offset", job, longint'(chan.freq_error),
                   exp_truth[job], exp_truth_tol[job]);
+    end
+    if (exp_cir_truth_tol[job] != 0) begin
+      check_value("cir_db against the true C/(I+N)", job, longint'(chan.cir_db), exp_cir_truth[job],
+                  exp_cir_truth_tol[job]);
     end
     checks++;
     if (exp_loop[job] == 1 && !nco_seen[job]) fail($sformatf("job %0d sent no loop estimate", job));
