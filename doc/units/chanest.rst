@@ -3,7 +3,7 @@ Channel estimator
 
 The channel estimator takes one job at a time from sync, reads the midamble region of every antenna from burst memory through the shared derotator, and forms a least-squares (LS) estimate of L taps for every stream. A stream is one antenna at one T/2 phase (stream 2a + p), so MON4 has 8 streams and MON1 has 2. From the residual of the fit we form the stream covariance, the noise per stream, SNR and C/I, and from the correlation of the samples with the reconstructed training signal we estimate the burst's frequency error. The job leaves with its descriptor, the sync result and a ``chan_result_t``, and a burst that may steer the carrier loop also sends one ``freq_estimate_t`` to the NCO.
 
-The datapath has one lane per stream. A lane holds its taps, rebuilds the training signal from them, forms the residual and owns one complex multiplier with an accumulator. A sequencer issues one op per cycle to all lanes together, in four passes over a small sample RAM: the LS pass, the tap energy pass, the frequency pass and one covariance pass per stream. Nothing stalls the passes, so their length depends only on L and the stream count.
+The datapath has one lane per stream. A lane holds its taps, rebuilds the training signal from them, forms the residual and owns one complex multiplier with an accumulator. A sequencer issues one op per cycle to all lanes together, in passes over a small sample RAM: the LS pass, the tap energy pass, the frequency pass and one covariance pass per stream, then three refinements of the frequency estimate. A refinement derotates the samples in the RAM by the estimate so far, fits the taps again and measures the rotation that is left. Only the refinements wait, each for the step of the pass before, so the length of a job depends only on L and the stream count.
 
 The unit is ``pyr_chanest #(NumAnt)`` in ``rtl/chanest``. It contains:
 
@@ -14,7 +14,7 @@ The unit is ``pyr_chanest #(NumAnt)`` in ``rtl/chanest``. It contains:
 - ``pyr_chanest_cov``, the reciprocal scaling of the covariance rows, the noise and the C/I pairs,
 - ``pyr_chanest_post``, the normalizer, ``pyr_cordic_vec``, ``pyr_log2db`` and the final SNR, C/I and frequency.
 
-``pyr_derotator`` and its package come from ``rtl/sync`` and must be compiled before ``rtl/chanest/rtl.f``. Our test lists name them in ``dv/unit/chanest/derot.f``.
+``pyr_derotator`` and its package come from ``rtl/sync`` and must be compiled before ``rtl/chanest/rtl.f``. Two ``pyr_nco_sincos`` (with ``pyr_nco_sincos_rom``) come from ``rtl/nco`` and give the refinements' rotation. Our test lists name them in ``dv/unit/chanest/derot.f``.
 
 Ports
 -----
@@ -92,7 +92,7 @@ Job flow
 
 ``sync_est_job_ready`` is high only while the unit is idle, which is after the previous job has left. The accepted descriptor and sync result are held until the job leaves, together with L and the job's training word ``regs_est_midambles[table_bank][tsc]``. L is the descriptor's ``num_taps``, and a value of 0 is taken as 7.
 
-A burst job runs the fetch, the four passes and the measurements, and then shows ``est_load_job_valid``. Its results stay in the output registers until ``est_load_job_ready`` takes them. A no-burst job reads nothing and goes straight to the output with the floor result given under `Special cases`_. An ambiguous burst is processed in full.
+A burst job runs the fetch, the passes and the measurements, and then shows ``est_load_job_valid``. Its results stay in the output registers until ``est_load_job_ready`` takes them. A no-burst job reads nothing and goes straight to the output with the floor result given under `Special cases`_. An ambiguous burst is processed in full.
 
 In the first cycle of the output, a good burst pulses ``est_nco_freq_valid`` with the carrier, frame and slot of the descriptor and the frequency error. A burst is good when it is neither no-burst nor ambiguous and ``snr_db`` ≥ 16 · ``loop_quality`` (1/64 dB against 1/4 dB).
 
@@ -136,13 +136,27 @@ Every op multiplies an operand a by the conjugate of an operand b in every lane 
      - S · N (row i outer)
      - e\ :sub:`i`\ [n], e\ :sub:`s`\ [n]
      - row i of the covariance, one entry per lane
+   * - wait, setup
+     - until the step is known, then 5 cycles
+     -
+     - rotation step and starting phases
+   * - derotate
+     - N
+     - y\ :sub:`s`\ [n], (cos, sin) of phase p
+     - y\ :sub:`s`\ [n] rotated back, written to its row in stage 9
+   * - LS, gap, frequency
+     - L · N, 8, N
+     - as above, on the derotated y and the refitted taps
+     - refitted taps g\ :sub:`s`, two half correlations
+
+The wait to frequency passes run three times. The first fit's taps stay in the lane for the output, and the refits go to a second tap set that only the refinements' reconstruction reads. Nothing reads the original y after the first derotate op, because the energy, first frequency and covariance passes are all issued before it. A derotate op writes row n of both sample RAMs in stage 9, and the LS pass that follows first reads row n at least N − 9 cycles later.
 
 In a covariance pass the residual of stream i is sent to every lane. The row is then copied to a hold register and scaled there one column at a time, from column i on, while the next row accumulates. Entries left of the diagonal are not formed.
 
 Measurements
 ~~~~~~~~~~~~
 
-The two half correlations and the counted covariance pairs go through one normalizer and one ``pyr_cordic_vec`` (24-bit input, 16-bit angle, 16 iterations). The half correlations give two angles and the pairs give magnitudes, which are summed. After the last pass the tap energy, the total noise and the interference sum go through one ``pyr_log2db`` in consecutive cycles, and SNR and C/I are formed from the three results. The frequency word is formed from the two angles in parallel.
+The two half correlations and the counted covariance pairs go through one normalizer and one ``pyr_cordic_vec`` (24-bit input, 16-bit angle, 16 iterations). The half correlations give two angles and the pairs give magnitudes, which are summed. After the last pass the tap energy, the total noise and the interference sum go through one ``pyr_log2db`` in consecutive cycles, and SNR and C/I are formed from the three results. Each pair of angles gives a frequency step four cycles after the second one, which goes to the sequencer and is added to the estimate.
 
 Number formats
 --------------
@@ -226,7 +240,7 @@ Frequency error
 
 The angles a\ :sub:`1` and a\ :sub:`2` of X\ :sub:`1` and X\ :sub:`2` are taken from the CORDIC after the same normalization, in 1/65536 turn. The common blocks' document bounds their error by 1 + 3,687 / \|z\| steps, which is about one step once a correlation needs a shift. A zero correlation is given angle 0. With Δ = (a\ :sub:`2` − a\ :sub:`1`) as a 16-bit signed value and Dc = N − H symbols between the half centres,
 
-``freq_error`` = (Δ · K[L] + 4) >> 3, K[L] = round(2\ :sup:`19` · 65 / (96 · Dc)).
+f = (Δ · K[L] + 4) >> 3, K[L] = round(2\ :sup:`19` · 65 / (96 · Dc)).
 
 This is Δ / 65536 turns in Dc symbols, turned into NCO words of 2\ :sup:`32` per 400 kHz (one symbol is 65/96 of a 400 kHz sample). A positive value means that the burst's phase advances, so its carrier lies above the NCO frequency. The word is unambiguous up to half a turn between the halves, ±10.4 kHz for L = 1 and 2 and ±13.5 kHz for L = 7.
 
@@ -292,31 +306,42 @@ This is Δ / 65536 turns in Dc symbols, turned into NCO words of 2\ :sup:`32` pe
 
 For odd N the middle sample belongs to neither half.
 
+Each of the four frequency passes gives a step f\ :sub:`i` (i = 1 to 4), and ``freq_error`` = f\ :sub:`1` + f\ :sub:`2` + f\ :sub:`3` + f\ :sub:`4`. The sum cannot overflow, since each step is at most 2\ :sup:`15` · K[L] / 8. After pass i (i = 1 to 3) the samples are derotated by f\ :sub:`i`, so that the next fit sees the rotation that the estimate so far has missed. The derotation turns sample n of phase p back by the angle of f over its distance from the centre of the observation, so the refit taps keep their phase:
+
+- s = ((f · 48396 + 2\ :sup:`15`) >> 16) mod 2\ :sup:`32`, the phase of one half symbol in 2\ :sup:`−32` turn (48396 = round(2\ :sup:`16` · 48 / 65), because one half symbol is 48/65 of a 400 kHz sample),
+- θ = (2n + p − (N − 1)) · s mod 2\ :sup:`32`,
+- c, s' = the cosine and sine of the 13-bit phase ((θ + 2\ :sup:`18`) mod 2\ :sup:`32`) >> 19, from the NCO's first-octant table (amplitude 32767, sampled at half-step centres),
+- y ← (sat16((y\ :sub:`I` c + y\ :sub:`Q` s' + 2\ :sup:`14`) >> 15), sat16((y\ :sub:`Q` c − y\ :sub:`I` s' + 2\ :sup:`14`) >> 15)).
+
+The sequencer forms s from two 16-bit partial products and keeps one phase accumulator per T/2 phase, which starts at (p − (N − 1)) · s and adds 2s per row. A refinement's angles stay well inside the CORDIC's range (about 4,300 steps at most at 5 kHz with L = 7).
+
 Accuracy of the frequency estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The estimate is biased towards zero. The LS fit has L free taps, and a rotation across the midamble can be partly described by them, so the reconstructed signal r follows part of the rotation and the phase step between the halves shrinks. The effect grows with L and with the offset. Channel energy outside the L taps adds scatter, more for 8PSK. We measured the model on bursts from our generator (30 dB SNR, delay spread of 0 or 1 symbol, GMSK and 8PSK, 80 bursts per cell, both signs of the offset). The error is given towards zero as positive.
+The range of the estimate is ±5 kHz, five times the carrier loop's ±1 kHz pull-in. A single LS fit describes part of a rotation across the midamble with its L taps, so the reconstructed signal follows part of the rotation and the first step reads low (a quarter to a third of a 5 kHz offset for L = 7). Each refinement leaves about that fraction of what it sees, so three leave well under 1 %. Beyond the range the first estimate is too far off for the refinements to converge, and at 12 kHz even its sign was right on only 22 to 38 % of bursts. The loop must not rely on estimates there.
+
+We measured a double-precision form of the method on bursts from our generator (30 dB SNR, delay spread of 0 or 1 symbol, GMSK and 8PSK, 60 bursts per cell, both signs of the offset). The error is given towards zero as positive, first for the single fit and then after the three refinements.
 
 .. list-table::
    :header-rows: 1
 
    * - antennas, L
-     - 1 kHz: mean, std, max (Hz)
-     - 5 kHz: mean, std, max (Hz)
+     - 1 kHz: mean, std (Hz)
+     - 5 kHz: mean, std (Hz)
    * - 4, L = 5
-     - 59, 57, 221
-     - 390, 357, 1624
+     - 72, 60 → 0, 12
+     - 621, 336 → 3, 13
    * - 4, L = 7
-     - 140, 79, 364
-     - 1214, 568, 2501
+     - 181, 82 → −1, 14
+     - 1384, 487 → 19, 30
    * - 1, L = 5
-     - 48, 70, 292
-     - 478, 445, 1780
+     - 80, 78 → 1, 27
+     - 609, 353 → −2, 27
    * - 1, L = 7
-     - 149, 107, 429
-     - 1222, 603, 2616
+     - 179, 94 → 0, 33
+     - 1390, 499 → 24, 47
 
-The estimate is therefore good for the ±1 kHz range of the carrier loop, where it reads 5 to 15 % low, and only coarse at 5 kHz. The bound used by the tests is an error of at most 0.4 times the offset plus 150 Hz for L = 5 and a spread of up to one symbol.
+The mean error is inside the standard deviation in every cell. Each refinement divides what it measures by the fraction that it sees, so the noise of the estimate grows. At 1 kHz and 3 dB SNR the standard deviation grows from 246 to 283 Hz (4 antennas, L = 5) and from 243 to 362 Hz (4 antennas, L = 7), and the loop gains see this noise.
 
 Special cases
 -------------
@@ -328,7 +353,7 @@ Special cases
 Cycle count
 -----------
 
-The passes take L · N + 8 + L + N + S · N cycles. Before them the fetch takes 2N requests plus the memory latency and 3 cycles of derotation, and after them about 30 cycles drain the pipeline and run the logarithms. For MON4 with L = 7 and a memory latency of 3 this is 48 + 335 + 28 cycles. We measured, from the job transfer in to the first cycle of the output:
+The first passes take L · N + 8 + L + N + S · N cycles and each refinement about 5 + N + L · N + 8 + N more, plus a wait for the step of the pass before (about 30 cycles, hidden behind the covariance passes for the first refinement). Before the passes the fetch takes 2N requests plus the memory latency and 3 cycles of derotation, and after them about 30 cycles drain the pipeline and run the logarithms. We measured, from the job transfer in to the first cycle of the output:
 
 .. list-table::
    :header-rows: 1
@@ -338,20 +363,20 @@ The passes take L · N + 8 + L + N + S · N cycles. Before them the fetch takes 
      - cycles
    * - MON4, L = 7
      - always ready, latency 3
-     - 411
+     - 1,096 at most (``chanest_freq4``)
    * - MON4, L = 7
      - ready 25 % of cycles, latency 8
-     - 569 at most over 40 jobs
-   * - MON1, any L
+     - 1,236 at most over 40 jobs (``chanest_budget4``)
+   * - MON1, L = 5 and 7
      - always ready, latency 3
-     - 296 at most
+     - 976 at most (``chanest_freq1``)
 
 The stage budget is 4,000 cycles. The next job can be taken in the cycle after the output transfer.
 
 Timing
 ------
 
-We synthesized the MON4 estimator alone at the slow corner with the project's constraints. By the estimate of the layout the 2,778 ps clock is met with 22 ps to spare, and the critical path is the 16x16 product in the lanes. The unit has about 22,000 registers, of which 6,656 hold the two sample RAMs.
+We synthesized the MON4 estimator alone at the slow corner with the project's constraints and the layout flow's synthesis settings. By the estimate of the layout the 2,778 ps clock is met with 9 ps to spare, and the critical path is the 16x16 product in the lanes. The unit has 123,442 cells, 24,661 of them registers, of which 6,656 hold the two sample RAMs. The rotation step is formed from two 16-bit partial products over two cycles to keep it off the critical path.
 
 Resets
 ------
@@ -376,7 +401,7 @@ Taps, noise and covariance entries are compared exactly. SNR and C/I are compare
    * - ``chanest_mon1``
      - the same for 1 antenna with 145 jobs, memory latency 6, memory ready 50 %, output ready 40 %
    * - ``chanest_freq4``, ``chanest_freq1``
-     - 32 bursts at +1, −1, +5 and −5 kHz, L = 5, against the model and against the true offset within 0.4 times the offset plus 150 Hz
+     - 8 bursts at each of +1, −1, +5 and −5 kHz for L = 5 and again for L = 7, 30 dB SNR, spread 0 or 1 symbol, against the model and against the true offset within 0.05 times the offset plus 150 Hz (L = 5) or 200 Hz (L = 7). The generator also requires the model's mean error of each cell to lie within the cell's standard deviation. 8 more bursts at ±1 kHz and 3 dB SNR are held to the model only.
    * - ``chanest_reset4``, ``chanest_reset1``
      - 12 resets each, a soft reset and ``rst_n`` in each of fetch, passes and output wait, a job offered in the first cycle after every reset, the aborted job never delivered
    * - ``chanest_cir1``
@@ -388,10 +413,10 @@ Taps, noise and covariance entries are compared exactly. SNR and C/I are compare
 
 Every test also checks a job offered in the first cycle after the initial reset, the descriptor and sync result passed on unchanged, the region and bank of every read, and that a burst expected to steer the loop sent exactly one estimate and no other burst sent one. Jobs whose SNR is too close to the loop quality to tell are not held to either.
 
-The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job writes exactly 2N samples, that the passes and measurements finish within 600 cycles, that no tap is written while a later op reads the taps, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, and that taps beyond L are 0, the covariance diagonal is real, a no-burst result is the floor result and, in MON1, ``cir_db`` equals ``snr_db``.
+The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job fetches exactly 2N samples, that the passes and measurements finish within 1,200 cycles, that no tap is written while a later op reads the taps, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, and that taps beyond L are 0, the covariance diagonal is real, a no-burst result is the floor result and, in MON1, ``cir_db`` equals ``snr_db``.
 
 Not covered:
 
-- The frequency estimate is not tested against the true offset for L other than 5, nor above 5 kHz. Its bias is a property of the method and is described above.
+- The frequency estimate is not tested against the true offset for L other than 5 and 7, nor beyond ±5 kHz.
 - MON4 C/I against a true carrier-to-interference ratio. The tests hold it to its definition only. Note that the magnitude of an estimated cross term is not zero for white noise, so MON4 reads about 7 dB above the SNR when there is no interferer.
 - A change of ``loop_quality`` during a job, and tables rewritten during a job, which the bank rules exclude.

@@ -120,13 +120,17 @@ module pyr_chanest
 
   assign seq_start = (state_q == ST_FETCH) && fetch_done;
 
+  // OP PIPELINE STATE
+  logic    [      Stages:1] valid_q;
+  op_tag_t                  tag_q       [Stages+1];
+
   // SAMPLE FETCH
-  logic                    ram_wr_en   [2];
-  logic   [      ObsW-1:0] ram_wr_addr;
-  ch_iq_t [    NumAnt-1:0] ram_wr_data;
-  logic   [  WinAddrW-1:0] fetch_base;
-  logic   [ReadCountW-1:0] fetch_count;
-  logic                    fetch_busy;
+  logic                     ram_wr_en   [       2];
+  logic    [      ObsW-1:0] ram_wr_addr;
+  ch_iq_t  [    NumAnt-1:0] ram_wr_data;
+  logic    [  WinAddrW-1:0] fetch_base;
+  logic    [ReadCountW-1:0] fetch_count;
+  logic                     fetch_busy;
 
   assign fetch_base  = job_sync_q.mid_start;
   assign fetch_count = {ObsW'(MidambleLen + 1) - ObsW'(job_taps_q), 1'b0};
@@ -156,20 +160,41 @@ module pyr_chanest
   );
 
   // SAMPLE RAMS
-  // One RAM per T/2 phase, so that a read of row n gives every stream's sample n.
-  logic                    seq_ram_rd_en;
-  logic [        ObsW-1:0] seq_ram_rd_addr;
-  logic [NumAnt*2*ChW-1:0] ram_rd_data     [2];
+  // One RAM per T/2 phase, so that a read of row n gives every stream's sample n. The fetch
+  // fills them, and a derotate op writes its row back in stage 9.
+  logic                      seq_ram_rd_en;
+  logic   [        ObsW-1:0] seq_ram_rd_addr;
+  logic   [NumAnt*2*ChW-1:0] ram_rd_data     [         2];
+  logic                      derot_wr_s9;
+  ch_iq_t                    lane_derot_s9   [NumStreams];
+  ch_iq_t [      NumAnt-1:0] derot_row_s9    [         2];
+
+  assign derot_wr_s9 = valid_q[9] && (tag_q[9].op == OP_DEROT);
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumStreams; lane++) begin
+      derot_row_s9[lane%2][lane/2] = lane_derot_s9[lane];
+    end
+  end
 
   for (genvar phase = 0; phase < 2; phase++) begin : g_ram
+    logic                    port_wr_en;
+    logic [        ObsW-1:0] port_wr_addr;
+    logic [NumAnt*2*ChW-1:0] port_wr_data;
+
+    assign port_wr_en = ram_wr_en[phase] || derot_wr_s9;
+    assign port_wr_addr = derot_wr_s9 ? tag_q[9].obs : ram_wr_addr;
+    assign port_wr_data = derot_wr_s9 ? (NumAnt * 2 * ChW)'(derot_row_s9[phase]) :
+        (NumAnt * 2 * ChW)'(ram_wr_data);
+
     pyr_ram_1r1w #(
         .DEPTH(ObsDepth),
         .WIDTH(NumAnt * 2 * ChW)
     ) u_samples (
         .clk    (clk),
-        .wr_en  (ram_wr_en[phase]),
-        .wr_addr(ram_wr_addr),
-        .wr_data((NumAnt * 2 * ChW)'(ram_wr_data)),
+        .wr_en  (port_wr_en),
+        .wr_addr(port_wr_addr),
+        .wr_data(port_wr_data),
         .rd_en  (seq_ram_rd_en),
         .rd_addr(seq_ram_rd_addr),
         .rd_data(ram_rd_data[phase])
@@ -177,9 +202,11 @@ module pyr_chanest
   end
 
   // OP SEQUENCER
-  logic    op_valid;
-  op_tag_t op_tag;
-  logic    seq_busy;
+  logic                   op_valid;
+  op_tag_t                op_tag;
+  logic                   seq_busy;
+  logic                   freq_step_valid;
+  logic signed [NcoW-1:0] freq_step;
 
   pyr_chanest_seq #(
       .NumAnt(NumAnt)
@@ -192,6 +219,8 @@ module pyr_chanest
       .ctl_seq_bank         (job_desc_q.table_bank),
       .ctl_seq_tsc          (job_sync_q.tsc),
       .ctl_seq_midamble     (job_midamble_q),
+      .post_seq_freq_valid  (freq_step_valid),
+      .post_seq_freq_step   (freq_step),
       .seq_ctl_busy         (seq_busy),
       .seq_ctl_done         (seq_done),
       .seq_ctl_op_valid     (op_valid),
@@ -203,8 +232,6 @@ module pyr_chanest
   );
 
   // OP PIPELINE
-  logic    [Stages:1] valid_q;
-  op_tag_t            tag_q   [Stages+1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,6 +266,29 @@ module pyr_chanest
         pinv_q[stage] <= pinv_q[stage-1];
       end
     end
+  end
+
+  // DEROTATION FACTORS
+  // The phase of each T/2 phase enters the table in stage 2, and cos and sin reach the lanes
+  // in stage 5 with the sample.
+  ch_iq_t rot_s5[2];
+
+  for (genvar phase = 0; phase < 2; phase++) begin : g_rot
+    logic signed [ChW-1:0] cos_s5;
+    logic signed [ChW-1:0] sin_s5;
+
+    pyr_nco_sincos u_sincos (
+        .clk    (clk),
+        .load_s3(valid_q[2]),
+        .load_s4(valid_q[3]),
+        .load_s5(valid_q[4]),
+        .phase  (tag_q[2].rot[phase]),
+        .cos_s5 (cos_s5),
+        .sin_s5 (sin_s5)
+    );
+
+    assign rot_s5[phase].i = cos_s5;
+    assign rot_s5[phase].q = sin_s5;
   end
 
   // LANES
@@ -278,19 +328,24 @@ module pyr_chanest
         .ctl_lane_tap_clear   (job_fire),
         .ctl_lane_valid       (valid_q[8:1]),
         .ctl_lane_train_s2    (tag_q[2].train),
+        .ctl_lane_refine_s2   (tag_q[2].refine),
         .ctl_lane_op_s5       (tag_q[5].op),
         .ctl_lane_tap_s5      (tag_q[5].tap),
         .ctl_lane_pinv_s5     (pinv_q[5]),
         .ctl_lane_bcast_s5    (bcast_s5),
+        .ctl_lane_rot_s5      (rot_s5[Phase]),
+        .ctl_lane_derot_s8    (valid_q[8] && (tag_q[8].op == OP_DEROT)),
         .ctl_lane_first_s8    (tag_q[8].first),
         .ctl_lane_round_s8    (tag_q[8].op == OP_LS),
         .ctl_lane_dump_s9     (dump_s9),
         .ctl_lane_ls_write_s10(ls_write_s10),
         .ctl_lane_tap_s10     (tag_q[10].tap),
+        .ctl_lane_refine_s10  (tag_q[10].refine),
         .ram_lane_sample_s1   (lane_sample_s1),
         .lane_ctl_resid_s5    (lane_resid_s5[lane]),
         .lane_ctl_acc_re      (lane_acc_re[lane]),
         .lane_ctl_acc_im      (lane_acc_im[lane]),
+        .lane_ctl_derot_s9    (lane_derot_s9[lane]),
         .lane_ctl_taps        (lane_taps[lane])
     );
   end
@@ -400,7 +455,9 @@ module pyr_chanest
       .post_ctl_done         (post_done),
       .post_ctl_snr_db       (snr_db),
       .post_ctl_cir_db       (cir_db),
-      .post_ctl_freq_error   (freq_error)
+      .post_ctl_freq_error   (freq_error),
+      .post_seq_freq_valid   (freq_step_valid),
+      .post_seq_freq_step    (freq_step)
   );
 
   // OUTPUT

@@ -43,7 +43,14 @@ module pyr_chanest_chk
     input logic                          seq_busy,
     input logic                          post_busy,
     input logic                          cov_overrun,
-    input logic                          post_collide
+    input logic                          post_collide,
+    input logic                          op_issue,
+    input op_e                           op_issue_op,
+    input logic                          op_issue_refine,
+    input logic                          ram_rd_en,
+    input logic         [      ObsW-1:0] ram_rd_addr,
+    input logic         [      Stages:1] pipe_valid,
+    input op_tag_t                       pipe_tag           [Stages+1]
 );
 
   localparam int unsigned NumStreams = 2 * NumAnt;
@@ -52,7 +59,7 @@ module pyr_chanest_chk
   localparam logic [2:0] StCompute = 3'd2;
   localparam logic [2:0] StFinish = 3'd3;
   localparam logic [2:0] StOut = 3'd4;
-  localparam int unsigned ComputeBound = 600;  // worst case is about 430 cycles
+  localparam int unsigned ComputeBound = 1200;  // worst case is about 1,050 cycles
   localparam int unsigned CountW = 12;
 
   // RESET AND CLEAR
@@ -225,6 +232,44 @@ module pyr_chanest_chk
                    est_load_job_valid && est_load_job_sync.no_burst |-> zero_result)
   else $error("pyr_chanest: no-burst job has a result");
 
+  // DEROTATION ORDER
+  // A derotate op writes its row back in stage 9, so no other op may read a row that is still
+  // on its way back, and no op of the first fit may follow the first derotate op of a job.
+  localparam int unsigned DerotWriteStage = 9;
+
+  logic derot_row_pending;
+  logic derot_seen_q;
+
+  always_comb begin
+    derot_row_pending = 1'b0;
+    for (int unsigned stage = 1; stage <= DerotWriteStage; stage++) begin
+      if (pipe_valid[stage] && (pipe_tag[stage].op == OP_DEROT) &&
+          (pipe_tag[stage].obs == ram_rd_addr)) begin
+        derot_row_pending = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      derot_seen_q <= 1'b0;
+    end else if (regs_dp_clear || seq_start) begin
+      derot_seen_q <= 1'b0;
+    end else if (op_issue && (op_issue_op == OP_DEROT)) begin
+      derot_seen_q <= 1'b1;
+    end
+  end
+
+  a_derot_row_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   ram_rd_en && (op_issue_op != OP_DEROT) |-> !derot_row_pending)
+  else $error("pyr_chanest: row %0d read before its derotated sample is back", ram_rd_addr);
+
+  a_first_fit_before_derot :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   op_issue && derot_seen_q |-> op_issue_refine || (op_issue_op == OP_DEROT))
+  else $error("pyr_chanest: first-fit op after the samples were derotated");
+
   if (NumAnt == 1) begin : g_single_cir
     a_single_cir :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -275,5 +320,12 @@ bind pyr_chanest pyr_chanest_chk #(
     .seq_busy           (seq_busy),
     .post_busy          (post_busy),
     .cov_overrun        (cov_overrun),
-    .post_collide       (post_collide)
+    .post_collide       (post_collide),
+    .op_issue           (op_valid),
+    .op_issue_op        (op_tag.op),
+    .op_issue_refine    (op_tag.refine),
+    .ram_rd_en          (seq_ram_rd_en),
+    .ram_rd_addr        (seq_ram_rd_addr),
+    .pipe_valid         (valid_q),
+    .pipe_tag           (tag_q)
 );

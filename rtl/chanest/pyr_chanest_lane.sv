@@ -1,4 +1,4 @@
-// One stream of the channel estimator: reconstruction, residual, complex MAC and the LS taps.
+// One stream of the channel estimator: reconstruction, residual, complex MAC, LS taps and derotation.
 module pyr_chanest_lane
   import pyr_pkg::*;
   import pyr_chanest_pkg::*;
@@ -7,24 +7,34 @@ module pyr_chanest_lane
     input  logic                      ctl_lane_tap_clear,
     input  logic        [        8:1] ctl_lane_valid,
     input  logic        [MaxTaps-1:0] ctl_lane_train_s2,
+    input  logic                      ctl_lane_refine_s2,
     input  op_e                       ctl_lane_op_s5,
     input  logic        [  TapsW-1:0] ctl_lane_tap_s5,
     input  logic signed [  PinvW-1:0] ctl_lane_pinv_s5,
     input  ch_iq_t                    ctl_lane_bcast_s5,
+    input  ch_iq_t                    ctl_lane_rot_s5,
+    input  logic                      ctl_lane_derot_s8,
     input  logic                      ctl_lane_first_s8,
     input  logic                      ctl_lane_round_s8,
     input  logic                      ctl_lane_dump_s9,
     input  logic                      ctl_lane_ls_write_s10,
     input  logic        [  TapsW-1:0] ctl_lane_tap_s10,
+    input  logic                      ctl_lane_refine_s10,
     input  ch_iq_t                    ram_lane_sample_s1,
     output ch_iq_t                    lane_ctl_resid_s5,
     output logic signed [   AccW-1:0] lane_ctl_acc_re,
     output logic signed [   AccW-1:0] lane_ctl_acc_im,
+    output ch_iq_t                    lane_ctl_derot_s9,
     output taps_t                     lane_ctl_taps
 );
 
   // TAPS
-  taps_t  taps_q;
+  // The first fit is kept for the output, and the refinements fit their own taps.
+  taps_t taps_q;
+  taps_t refit_q;
+  taps_t recon_taps;
+
+  assign recon_taps = ctl_lane_refine_s2 ? refit_q : taps_q;
 
   // S1 SAMPLE
   ch_iq_t sample_s2;
@@ -55,8 +65,8 @@ module pyr_chanest_lane
 
   always_comb begin
     for (int unsigned k = 0; k < MaxTaps; k++) begin
-      term_i[k] = ctl_lane_train_s2[k] ? -TermW'(taps_q[k].i) : TermW'(taps_q[k].i);
-      term_q[k] = ctl_lane_train_s2[k] ? -TermW'(taps_q[k].q) : TermW'(taps_q[k].q);
+      term_i[k] = ctl_lane_train_s2[k] ? -TermW'(recon_taps[k].i) : TermW'(recon_taps[k].i);
+      term_q[k] = ctl_lane_train_s2[k] ? -TermW'(recon_taps[k].q) : TermW'(recon_taps[k].q);
     end
   end
 
@@ -138,6 +148,10 @@ module pyr_chanest_lane
         operand_a = sample_s5;
         operand_b = recon_s5;
       end
+      OP_DEROT: begin
+        operand_a = sample_s5;
+        operand_b = ctl_lane_rot_s5;
+      end
       default: begin
         operand_a = ctl_lane_bcast_s5;
         operand_b = resid_s5;
@@ -177,6 +191,27 @@ module pyr_chanest_lane
       sum_im_s8 <= CsumW'(prod_qi_s7) - CsumW'(prod_iq_s7);
     end
   end
+
+  // S8 DEROTATED SAMPLE
+  // The rotation is cos and sin at 32767 full scale, so the product is rounded back by 2^15.
+  localparam int unsigned RotShift = 15;
+  localparam logic signed [CsumW-1:0] RotHalf = CsumW'(1) <<< (RotShift - 1);
+
+  logic signed [CsumW-1:0] derot_re_wide;
+  logic signed [CsumW-1:0] derot_im_wide;
+  ch_iq_t                  derot_s9;
+
+  assign derot_re_wide = (sum_re_s8 + RotHalf) >>> RotShift;
+  assign derot_im_wide = (sum_im_s8 + RotHalf) >>> RotShift;
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_derot_s8) begin
+      derot_s9.i <= sat_ch(SatInW'(derot_re_wide));
+      derot_s9.q <= sat_ch(SatInW'(derot_im_wide));
+    end
+  end
+
+  assign lane_ctl_derot_s9 = derot_s9;
 
   // S8 ACCUMULATE
   // The accumulator is split into two halves with the carry between them registered, so no
@@ -248,9 +283,18 @@ module pyr_chanest_lane
   always_ff @(posedge clk) begin
     if (ctl_lane_tap_clear) begin
       taps_q <= '0;
-    end else if (ctl_lane_ls_write_s10) begin
+    end else if (ctl_lane_ls_write_s10 && !ctl_lane_refine_s10) begin
       taps_q[ctl_lane_tap_s10].i <= sat_ch(SatInW'(tap_i_wide));
       taps_q[ctl_lane_tap_s10].q <= sat_ch(SatInW'(tap_q_wide));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_tap_clear) begin
+      refit_q <= '0;
+    end else if (ctl_lane_ls_write_s10 && ctl_lane_refine_s10) begin
+      refit_q[ctl_lane_tap_s10].i <= sat_ch(SatInW'(tap_i_wide));
+      refit_q[ctl_lane_tap_s10].q <= sat_ch(SatInW'(tap_q_wide));
     end
   end
 

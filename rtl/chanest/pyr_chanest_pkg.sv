@@ -38,6 +38,15 @@ package pyr_chanest_pkg;
   localparam int unsigned FreqGainW = 16;
   localparam int unsigned FreqShift = 3;
 
+  // FREQUENCY REFINEMENT
+  // A word f turns a half symbol by f * 48/65 / 2^32 turns, and 48396 = round(2^16 * 48/65).
+  localparam int unsigned Refinements = 3;
+  localparam int unsigned RefineW = 2;
+  localparam logic [15:0] HalfSymbolGain = 16'd48396;
+  localparam int unsigned RotStepW = 32;  // phase per half symbol, 2^32 per turn
+  localparam int unsigned RotPhaseW = 13;  // table phase, 8192 per turn
+  localparam int unsigned RotRound = RotStepW - RotPhaseW;
+
   // PIPELINE
   // Ops issue in stage 0, and a finished sum is taken from the lanes in stage 10. The last tap
   // of the LS pass is written at the end of stage 10, and the reconstruction reads the taps in
@@ -50,21 +59,27 @@ package pyr_chanest_pkg;
   localparam logic signed [DbW-1:0] DbMax = {1'b0, {(DbW - 1) {1'b1}}};
   localparam logic signed [DbW-1:0] DbFloor = {1'b1, {(DbW - 1) {1'b0}}};
 
-  typedef enum logic [1:0] {
-    OP_LS     = 2'd0,
-    OP_ENERGY = 2'd1,
-    OP_FREQ   = 2'd2,
-    OP_COV    = 2'd3
+  typedef enum logic [2:0] {
+    OP_LS     = 3'd0,
+    OP_ENERGY = 3'd1,
+    OP_FREQ   = 3'd2,
+    OP_COV    = 3'd3,
+    OP_DEROT  = 3'd4
   } op_e;
+
+  typedef logic [RotPhaseW-1:0] rot_phase_t;
 
   typedef struct packed {
     op_e                op;
-    logic               first;  // restart the accumulator
-    logic               last;   // the sum is complete after this op
-    logic               half;   // second half of the frequency correlation
+    logic               first;   // restart the accumulator
+    logic               last;    // the sum is complete after this op
+    logic               half;    // second half of the frequency correlation
+    logic               refine;  // refinement pass, on the refitted taps
     logic [TapsW-1:0]   tap;
     logic [RowW-1:0]    row;
-    logic [MaxTaps-1:0] train;  // training bit of symbol m - k in bit k
+    logic [ObsW-1:0]    obs;
+    logic [MaxTaps-1:0] train;   // training bit of symbol m - k in bit k
+    rot_phase_t [1:0]   rot;     // derotation phase of each T/2 phase
   } op_tag_t;
 
   typedef enum logic [1:0] {

@@ -26,7 +26,9 @@ module pyr_chanest_post
     output logic                         post_ctl_done,
     output logic signed [       DbW-1:0] post_ctl_snr_db,
     output logic signed [       DbW-1:0] post_ctl_cir_db,
-    output logic signed [      NcoW-1:0] post_ctl_freq_error
+    output logic signed [      NcoW-1:0] post_ctl_freq_error,
+    output logic                         post_seq_freq_valid,
+    output logic signed [      NcoW-1:0] post_seq_freq_step
 );
 
   localparam int unsigned NumShifts = NormShiftMax + 1;
@@ -228,6 +230,77 @@ module pyr_chanest_post
     end
   end
 
+  // FREQUENCY WORD
+  // Each frequency pass gives a step f = (delta * K[L] + 4) >> 3 from the phase step between
+  // its halves, in 1/65536 turn. The steps add up to the estimate, and every step goes to the
+  // sequencer, which derotates the samples by it for the next refinement.
+  logic signed [        AngleW-1:0] delta_q;
+  logic        [     FreqGainW-1:0] gain_q;
+  logic signed [AngleW+FreqGainW:0] product_q;
+  logic signed [          NcoW-1:0] freq_q;
+  logic signed [          NcoW-1:0] step_q;
+  logic                             pair_done;
+  logic                             freq_delta_q;
+  logic                             freq_mult_q;
+  logic                             freq_round_q;
+  logic                             step_valid_q;
+  logic signed [AngleW+FreqGainW:0] product_round;
+  logic signed [          NcoW-1:0] step_next;
+
+  assign pair_done = ctag_out && (ctag_kind_q[CordicLatency] == NORM_FREQ_SECOND);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_delta_q <= 1'b0;
+      freq_mult_q  <= 1'b0;
+      freq_round_q <= 1'b0;
+      step_valid_q <= 1'b0;
+    end else if (regs_dp_clear) begin
+      freq_delta_q <= 1'b0;
+      freq_mult_q  <= 1'b0;
+      freq_round_q <= 1'b0;
+      step_valid_q <= 1'b0;
+    end else begin
+      freq_delta_q <= pair_done;
+      freq_mult_q  <= freq_delta_q;
+      freq_round_q <= freq_mult_q;
+      step_valid_q <= freq_round_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (freq_delta_q) begin
+      delta_q <= angle_second_q - angle_first_q;
+      gain_q  <= freq_gain(ctl_post_taps);
+    end
+    if (freq_mult_q) begin
+      product_q <= delta_q * $signed({1'b0, gain_q});
+    end
+  end
+
+  assign product_round = (product_q + (AngleW + FreqGainW + 1)'(1 << (FreqShift - 1))) >>> FreqShift;
+  assign step_next = NcoW'(product_round);
+
+  // The top bit of the rounded product only repeats the sign.
+  logic unused_product;
+
+  assign unused_product = product_round[AngleW+FreqGainW];
+
+  // The sum of the steps stays far inside 32 bits, each being at most 2^15 K[L] / 8.
+  always_ff @(posedge clk) begin
+    if (ctl_post_job_start) begin
+      freq_q <= '0;
+    end else if (freq_round_q) begin
+      freq_q <= freq_q + step_next;
+    end
+    if (freq_round_q) begin
+      step_q <= step_next;
+    end
+  end
+
+  assign post_seq_freq_valid = step_valid_q;
+  assign post_seq_freq_step  = step_q;
+
   // The sum is kept in two halves with a registered carry, and the last carry is added while
   // the measurements wait for the pipeline to drain.
   localparam int unsigned MagHalfW = MagSumW / 2;
@@ -255,7 +328,7 @@ module pyr_chanest_post
   logic norm_busy;
 
   assign norm_busy = norm_valid_s1 || norm_valid_s2 || norm_valid_s3 || (|ctag_valid_q) ||
-      mag_valid_q;
+      mag_valid_q || freq_delta_q || freq_mult_q || freq_round_q;
 
   // FINAL STEPS
   typedef enum logic [2:0] {
@@ -449,53 +522,6 @@ module pyr_chanest_post
     end
   end
 
-  // FREQUENCY WORD
-  // The phase step between the halves, in 1/65536 turn, times the gain of the half spacing.
-  logic signed [        AngleW-1:0] delta_q;
-  logic        [     FreqGainW-1:0] gain_q;
-  logic signed [AngleW+FreqGainW:0] product_q;
-  logic signed [          NcoW-1:0] freq_q;
-  logic                             freq_mult_q;
-  logic                             freq_round_q;
-  logic signed [AngleW+FreqGainW:0] product_round;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      freq_mult_q  <= 1'b0;
-      freq_round_q <= 1'b0;
-    end else if (regs_dp_clear) begin
-      freq_mult_q  <= 1'b0;
-      freq_round_q <= 1'b0;
-    end else begin
-      freq_mult_q  <= (fin_q == FIN_LOG) && (log_step_q == 2'd0);
-      freq_round_q <= freq_mult_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if ((fin_q == FIN_LOG) && (log_step_q == 2'd0)) begin
-      delta_q <= angle_second_q - angle_first_q;
-      gain_q  <= freq_gain(ctl_post_taps);
-    end
-    if (freq_mult_q) begin
-      product_q <= delta_q * $signed({1'b0, gain_q});
-    end
-  end
-
-  assign product_round = (product_q + (AngleW + FreqGainW + 1)'(1 << (FreqShift - 1))) >>> FreqShift;
-
-  // The top bit of the rounded product only repeats the sign.
-  logic unused_product;
-
-  assign unused_product = product_round[AngleW+FreqGainW];
-
-  always_ff @(posedge clk) begin
-    if (ctl_post_job_start) begin
-      freq_q <= '0;
-    end else if (freq_round_q) begin
-      freq_q <= NcoW'(product_round);
-    end
-  end
 
   assign post_ctl_snr_db     = snr_q;
   assign post_ctl_cir_db     = cir_q;

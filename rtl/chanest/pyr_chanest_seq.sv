@@ -1,4 +1,4 @@
-// Op sequencer of the channel estimator: LS, energy, frequency and covariance passes.
+// Op sequencer of the channel estimator: LS, energy, frequency, covariance and refinement passes.
 module pyr_chanest_seq
   import pyr_pkg::*;
   import pyr_chanest_pkg::*;
@@ -13,6 +13,8 @@ module pyr_chanest_seq
     input  logic                      ctl_seq_bank,
     input  logic    [       TscW-1:0] ctl_seq_tsc,
     input  logic    [MidambleLen-1:0] ctl_seq_midamble,
+    input  logic                      post_seq_freq_valid,
+    input  logic    [       NcoW-1:0] post_seq_freq_step,
     output logic                      seq_ctl_busy,
     output logic                      seq_ctl_done,
     output logic                      seq_ctl_op_valid,
@@ -29,30 +31,39 @@ module pyr_chanest_seq
   localparam logic [GapW-1:0] GapLast = GapW'(TapGap - 2);
   localparam int unsigned TrainExtW = MidambleLen + MaxTaps - 1;
 
-  typedef enum logic [2:0] {
-    PASS_IDLE   = 3'd0,
-    PASS_LS     = 3'd1,
-    PASS_GAP    = 3'd2,
-    PASS_ENERGY = 3'd3,
-    PASS_FREQ   = 3'd4,
-    PASS_COV    = 3'd5
+  localparam int unsigned SetupW = 3;
+  localparam logic [SetupW-1:0] SetupLast = 3'd4;
+
+  typedef enum logic [3:0] {
+    PASS_IDLE   = 4'd0,
+    PASS_LS     = 4'd1,
+    PASS_GAP    = 4'd2,
+    PASS_ENERGY = 4'd3,
+    PASS_FREQ   = 4'd4,
+    PASS_COV    = 4'd5,
+    PASS_WAIT   = 4'd6,
+    PASS_SETUP  = 4'd7,
+    PASS_DEROT  = 4'd8
   } pass_e;
 
-  pass_e             pass_q;
-  logic  [TapsW-1:0] tap_q;
-  logic  [ ObsW-1:0] obs_q;
-  logic  [ RowW-1:0] row_q;
-  logic  [ GapW-1:0] gap_q;
-  logic              done_q;
+  pass_e               pass_q;
+  logic  [  TapsW-1:0] tap_q;
+  logic  [   ObsW-1:0] obs_q;
+  logic  [   RowW-1:0] row_q;
+  logic  [   GapW-1:0] gap_q;
+  logic  [ SetupW-1:0] setup_q;
+  logic  [RefineW-1:0] refine_q;  // refinements started, 0 in the first fit
+  logic                step_ready_q;
+  logic                done_q;
 
   // JOB CONSTANTS
   // N = 27 - L training samples, the first half is n < H = N/2 and the second n >= N - H.
-  logic  [TapsW-1:0] taps_last;
-  logic  [ ObsW-1:0] obs_last;
-  logic  [ ObsW-1:0] half_len;
-  logic  [ ObsW-1:0] half_first_last;
-  logic  [ ObsW-1:0] second_first;
-  logic  [ ObsW-1:0] first_symbol;
+  logic  [  TapsW-1:0] taps_last;
+  logic  [   ObsW-1:0] obs_last;
+  logic  [   ObsW-1:0] half_len;
+  logic  [   ObsW-1:0] half_first_last;
+  logic  [   ObsW-1:0] second_first;
+  logic  [   ObsW-1:0] first_symbol;
 
   assign taps_last       = ctl_seq_taps - 1'b1;
   assign obs_last        = ObsW'(MidambleLen) - ObsW'(ctl_seq_taps);
@@ -70,29 +81,48 @@ module pyr_chanest_seq
   assign op_last_tap = (tap_q == taps_last);
   assign op_last_row = (row_q == RowLast);
 
+  // A refinement step can arrive while the covariance passes still run, so it is held until
+  // the wait pass takes it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_q <= PASS_IDLE;
-      tap_q  <= '0;
-      obs_q  <= '0;
-      row_q  <= '0;
-      gap_q  <= '0;
-      done_q <= 1'b0;
+      step_ready_q <= 1'b0;
+    end else if (regs_dp_clear || ctl_seq_start) begin
+      step_ready_q <= 1'b0;
+    end else if (post_seq_freq_valid) begin
+      step_ready_q <= 1'b1;
+    end else if ((pass_q == PASS_WAIT) && step_ready_q) begin
+      step_ready_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_q   <= PASS_IDLE;
+      tap_q    <= '0;
+      obs_q    <= '0;
+      row_q    <= '0;
+      gap_q    <= '0;
+      setup_q  <= '0;
+      refine_q <= '0;
+      done_q   <= 1'b0;
     end else if (regs_dp_clear) begin
-      pass_q <= PASS_IDLE;
-      tap_q  <= '0;
-      obs_q  <= '0;
-      row_q  <= '0;
-      gap_q  <= '0;
-      done_q <= 1'b0;
+      pass_q   <= PASS_IDLE;
+      tap_q    <= '0;
+      obs_q    <= '0;
+      row_q    <= '0;
+      gap_q    <= '0;
+      setup_q  <= '0;
+      refine_q <= '0;
+      done_q   <= 1'b0;
     end else begin
       done_q <= 1'b0;
       unique case (pass_q)
         PASS_IDLE: begin
           if (ctl_seq_start) begin
-            pass_q <= PASS_LS;
-            tap_q  <= '0;
-            obs_q  <= '0;
+            pass_q   <= PASS_LS;
+            tap_q    <= '0;
+            obs_q    <= '0;
+            refine_q <= '0;
           end
         end
         PASS_LS: begin
@@ -109,7 +139,8 @@ module pyr_chanest_seq
         PASS_GAP: begin
           gap_q <= gap_q + 1'b1;
           if (gap_q == GapLast) begin
-            pass_q <= PASS_ENERGY;
+            pass_q <= (refine_q == '0) ? PASS_ENERGY : PASS_FREQ;
+            obs_q  <= '0;
           end
         end
         PASS_ENERGY: begin
@@ -122,8 +153,15 @@ module pyr_chanest_seq
         PASS_FREQ: begin
           obs_q <= op_last_obs ? '0 : obs_q + 1'b1;
           if (op_last_obs) begin
-            pass_q <= PASS_COV;
-            row_q  <= '0;
+            if (refine_q == '0) begin
+              pass_q <= PASS_COV;
+              row_q  <= '0;
+            end else if (refine_q == RefineW'(Refinements)) begin
+              pass_q <= PASS_IDLE;
+              done_q <= 1'b1;
+            end else begin
+              pass_q <= PASS_WAIT;
+            end
           end
         end
         PASS_COV: begin
@@ -131,9 +169,29 @@ module pyr_chanest_seq
           if (op_last_obs) begin
             row_q <= row_q + 1'b1;
             if (op_last_row) begin
-              pass_q <= PASS_IDLE;
-              done_q <= 1'b1;
+              pass_q <= PASS_WAIT;
             end
+          end
+        end
+        PASS_WAIT: begin
+          if (step_ready_q) begin
+            pass_q  <= PASS_SETUP;
+            setup_q <= '0;
+          end
+        end
+        PASS_SETUP: begin
+          setup_q <= setup_q + 1'b1;
+          if (setup_q == SetupLast) begin
+            pass_q   <= PASS_DEROT;
+            obs_q    <= '0;
+            refine_q <= refine_q + 1'b1;
+          end
+        end
+        PASS_DEROT: begin
+          obs_q <= op_last_obs ? '0 : obs_q + 1'b1;
+          if (op_last_obs) begin
+            pass_q <= PASS_LS;
+            tap_q  <= '0;
           end
         end
         default: begin
@@ -145,6 +203,63 @@ module pyr_chanest_seq
 
   assign seq_ctl_busy = (pass_q != PASS_IDLE);
   assign seq_ctl_done = done_q;
+
+  // DEROTATION PHASES
+  // Sample n of phase p lies u = 2n + p - (N - 1) half symbols from the centre of the
+  // observation, and its phase is u times the step, modulo one turn. The setup cycles form
+  // the step from two 16-bit partial products and then the starting phases, and each derotate
+  // op adds two steps.
+  localparam int unsigned StepPartW = 16 + 17;
+  localparam logic [RotStepW-1:0] RotHalf = 1 << (RotRound - 1);
+
+  logic        [StepPartW-1:0]               part_low_q;
+  logic signed [StepPartW-1:0]               part_high_q;
+  logic signed [    NcoW+15:0]               step_sum_q;
+  logic        [ RotStepW-1:0]               step_q;
+  logic        [ RotStepW-1:0]               base_q;
+  logic        [          1:0][RotStepW-1:0] phase_acc_q;
+  rot_phase_t  [          1:0]               rot_phase;
+
+  // |f| < 2^31 and the gain < 2^16, so the rounded product fits 48 bits.
+  always_ff @(posedge clk) begin
+    if ((pass_q == PASS_SETUP) && (setup_q == 3'd0)) begin
+      part_low_q <= StepPartW'(post_seq_freq_step[15:0]) * StepPartW'(HalfSymbolGain);
+      part_high_q <= StepPartW'($signed(
+          post_seq_freq_step[NcoW-1:16]
+      ) * $signed(
+          {1'b0, HalfSymbolGain}
+      ));
+    end
+    if ((pass_q == PASS_SETUP) && (setup_q == 3'd1)) begin
+      step_sum_q <= ((NcoW + 16)'(part_high_q) <<< 16) + (NcoW + 16)'(part_low_q) +
+          (NcoW + 16)'(1 << 15);
+    end
+    if ((pass_q == PASS_SETUP) && (setup_q == 3'd2)) begin
+      step_q <= step_sum_q[RotStepW+15:16];
+    end
+    if ((pass_q == PASS_SETUP) && (setup_q == 3'd3)) begin
+      base_q <= RotStepW'(obs_last) * step_q;
+    end
+    if ((pass_q == PASS_SETUP) && (setup_q == SetupLast)) begin
+      phase_acc_q[0] <= '0 - base_q;
+      phase_acc_q[1] <= step_q - base_q;
+    end else if (pass_q == PASS_DEROT) begin
+      phase_acc_q[0] <= phase_acc_q[0] + {step_q[RotStepW-2:0], 1'b0};
+      phase_acc_q[1] <= phase_acc_q[1] + {step_q[RotStepW-2:0], 1'b0};
+    end
+  end
+
+  // The rounded-off bits of the step
+  logic unused_step;
+
+  assign unused_step = ^step_sum_q[15:0];
+
+  // The table phase is rounded from the top bits.
+  always_comb begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      rot_phase[p] = RotPhaseW'((phase_acc_q[p] + RotHalf) >> RotRound);
+    end
+  end
 
   // TRAINING WINDOW
   // Bit k of the window is the training bit of symbol m - k, m = L - 1 + n. Symbols before the
@@ -169,12 +284,15 @@ module pyr_chanest_seq
   op_tag_t op_tag;
 
   always_comb begin
-    op_valid     = 1'b0;
-    op_tag       = '0;
-    op_tag.op    = OP_LS;
-    op_tag.tap   = tap_q;
-    op_tag.row   = row_q;
-    op_tag.train = train_window;
+    op_valid      = 1'b0;
+    op_tag        = '0;
+    op_tag.op     = OP_LS;
+    op_tag.tap    = tap_q;
+    op_tag.row    = row_q;
+    op_tag.obs    = obs_q;
+    op_tag.train  = train_window;
+    op_tag.refine = (refine_q != '0);
+    op_tag.rot    = rot_phase;
     unique case (pass_q)
       PASS_LS: begin
         op_valid     = 1'b1;
@@ -202,6 +320,12 @@ module pyr_chanest_seq
         op_tag.op    = OP_COV;
         op_tag.first = (obs_q == '0);
         op_tag.last  = op_last_obs;
+      end
+      PASS_DEROT: begin
+        op_valid     = 1'b1;
+        op_tag.op    = OP_DEROT;
+        op_tag.first = 1'b1;
+        op_tag.last  = 1'b0;
       end
       default: begin
         op_valid = 1'b0;

@@ -49,6 +49,9 @@ def training_samples(z, mid_start, num_taps):
     return np.array(rows)
 
 
+REFINEMENTS = 3
+
+
 def half_correlation_frequency(y, h, midamble, num_taps):
     """Phase step between the first and second half of the training correlation."""
     a = ls_matrix(midamble, num_taps)
@@ -60,6 +63,19 @@ def half_correlation_frequency(y, h, midamble, num_taps):
     distance = obs - half  # symbols between the half centres
     step = np.angle(second * np.conj(first))
     return step / (2.0 * math.pi * distance * P.SYMBOL_TIME)
+
+
+def refined_frequency(y, h, pinv, midamble, num_taps):
+    """The first estimate, then two refinements that derotate y about the centre of the
+    observation by the estimate so far, fit the taps again and add what rotation is left."""
+    obs = y.shape[1]
+    streams = y.shape[0]
+    t = np.arange(obs)[None, :] + 0.5 * (np.arange(streams) % 2)[:, None] - 0.5 * (obs - 1)
+    freq = half_correlation_frequency(y, h, midamble, num_taps)
+    for _ in range(REFINEMENTS):
+        yd = y * np.exp(-2j * math.pi * freq * P.SYMBOL_TIME * t)
+        freq += half_correlation_frequency(yd, yd @ pinv.T, midamble, num_taps)
+    return freq
 
 
 def estimate(samples, sync, tables, cfg, quantized_pinv=False):
@@ -85,7 +101,7 @@ def estimate(samples, sync, tables, cfg, quantized_pinv=False):
         interference = float(np.mean(cross))
     else:
         interference = floor
-    freq = half_correlation_frequency(y, h, tables.midambles[sync.tsc], L)
+    freq = refined_frequency(y, h, pinv, tables.midambles[sync.tsc], L)
     return ChanResult(
         h=h,
         residual=resid,

@@ -23,6 +23,53 @@ NORM_IN_W = 40
 ANGLE_STEPS = 1 << 16
 DB_STEPS = 64
 
+# Frequency refinement: two steps, each derotating the samples by the estimate so far.
+REFINEMENTS = 3
+HALF_SYMBOL_GAIN = 48396  # round(2^16 * 48/65)
+MASK32 = (1 << 32) - 1
+ROT_ROUND = 32 - 13
+TRIG_AMP = 32767
+
+
+def _octant_entry(index):
+    angle = (index + 0.5) * 2.0 * math.pi / 8192
+    return (int(math.floor(TRIG_AMP * math.cos(angle) + 0.5)), int(math.floor(TRIG_AMP * math.sin(angle) + 0.5)))
+
+
+OCTANT_TABLE = [_octant_entry(k) for k in range(1024)]
+
+
+def rot_sincos(phase):
+    """Cosine and sine of a 13-bit phase from the NCO's first-octant table."""
+    octant = (phase >> 10) & 7
+    index = (~phase & 1023) if octant & 1 else phase & 1023
+    cos_mag, sin_mag = OCTANT_TABLE[index]
+    swap = (octant ^ (octant >> 1)) & 1
+    if swap:
+        cos_mag, sin_mag = sin_mag, cos_mag
+    cos_neg = ((octant >> 2) ^ (octant >> 1)) & 1
+    sin_neg = (octant >> 2) & 1
+    return (-cos_mag if cos_neg else cos_mag), (-sin_mag if sin_neg else sin_mag)
+
+
+def derotate_samples(yi, yq, step_word, n_obs):
+    """Turn sample n of phase p back by u times the step, u = 2n + p - (N - 1) half symbols."""
+    step = ((step_word * HALF_SYMBOL_GAIN + (1 << 15)) >> 16) & MASK32
+    base = ((n_obs - 1) * step) & MASK32
+    out_i = yi.copy()
+    out_q = yq.copy()
+    for p in range(2):
+        acc = (p * step - base) & MASK32
+        for n in range(n_obs):
+            c, sn = rot_sincos(((acc + (1 << (ROT_ROUND - 1))) & MASK32) >> ROT_ROUND)
+            for s in range(p, yi.shape[0], 2):
+                a_i, a_q = int(yi[s, n]), int(yq[s, n])
+                out_i[s, n] = sat_ch((a_i * c + a_q * sn + (1 << 14)) >> 15)
+                out_q[s, n] = sat_ch((a_q * c - a_i * sn + (1 << 14)) >> 15)
+            acc = (acc + 2 * step) & MASK32
+    return out_i, out_q
+
+
 # Derotator (sync unit): exp(-j * index * step * pi/16), Q1.14 table, 3 fraction bits out.
 ROT_STEP = (4, 3)  # GMSK pi/2 and 8PSK 3pi/8 per symbol, per sample in pi/16
 ROT_ONE = 1 << 14
@@ -92,30 +139,9 @@ def db64(value):
     return DB_STEPS * 10.0 * math.log10(value)
 
 
-def estimate(window_i, window_q, mid_start, modulation, num_taps, midamble, pinv, num_ant):
-    """All outputs of one burst job.
-
-    window_i, window_q: antennas x 512 integer window samples (12-bit).
-    midamble: 26-bit word, bit k is training symbol k.
-    pinv: function (tap, n) -> signed 16-bit entry of the job's bank and TSC.
-    Returns a dict; values that pass through the CORDIC or the logarithm come with a bound.
-    """
-    taps = taps_used(num_taps)
-    n_obs = 27 - taps
-    streams = 2 * num_ant
+def fit(yi, yq, taps, n_obs, streams, train, pinv):
+    """LS taps, reconstruction, residual, tap energy and the two half correlations."""
     half = n_obs // 2
-
-    # Samples y_s[n] at training symbol L - 1 + n, window sample mid_start + 2m + p
-    yi = np.zeros((streams, n_obs), dtype=np.int64)
-    yq = np.zeros((streams, n_obs), dtype=np.int64)
-    for j in range(2 * n_obs):
-        addr = (mid_start + 2 * (taps - 1) + j) & ADDR_MASK
-        n, p = j >> 1, j & 1
-        for a in range(num_ant):
-            di, dq = derotate(int(window_i[a][addr]), int(window_q[a][addr]), addr, modulation)
-            yi[2 * a + p, n] = di
-            yq[2 * a + p, n] = dq
-
     # LS taps
     h_i = np.zeros((streams, MAX_TAPS), dtype=np.int64)
     h_q = np.zeros((streams, MAX_TAPS), dtype=np.int64)
@@ -128,7 +154,6 @@ def estimate(window_i, window_q, mid_start, modulation, num_taps, midamble, pinv
             h_q[s, k] = sat_ch((acc_q + half_lsb) >> PINV_SHIFT)
 
     # Reconstruction and residual
-    train = [1 - 2 * ((midamble >> b) & 1) for b in range(MIDAMBLE_LEN)]
     r_i = np.zeros((streams, n_obs), dtype=np.int64)
     r_q = np.zeros((streams, n_obs), dtype=np.int64)
     e_i = np.zeros((streams, n_obs), dtype=np.int64)
@@ -154,6 +179,36 @@ def estimate(window_i, window_q, mid_start, modulation, num_taps, midamble, pinv
 
     x1 = corr(range(0, half))
     x2 = corr(range(n_obs - half, n_obs))
+
+    return h_i, h_q, e_i, e_q, energy, x1, x2
+
+
+def estimate(window_i, window_q, mid_start, modulation, num_taps, midamble, pinv, num_ant):
+    """All outputs of one burst job.
+
+    window_i, window_q: antennas x 512 integer window samples (12-bit).
+    midamble: 26-bit word, bit k is training symbol k.
+    pinv: function (tap, n) -> signed 16-bit entry of the job's bank and TSC.
+    Returns a dict; values that pass through the CORDIC or the logarithm come with a bound.
+    """
+    taps = taps_used(num_taps)
+    n_obs = 27 - taps
+    streams = 2 * num_ant
+    half = n_obs // 2
+
+    # Samples y_s[n] at training symbol L - 1 + n, window sample mid_start + 2m + p
+    yi = np.zeros((streams, n_obs), dtype=np.int64)
+    yq = np.zeros((streams, n_obs), dtype=np.int64)
+    for j in range(2 * n_obs):
+        addr = (mid_start + 2 * (taps - 1) + j) & ADDR_MASK
+        n, p = j >> 1, j & 1
+        for a in range(num_ant):
+            di, dq = derotate(int(window_i[a][addr]), int(window_q[a][addr]), addr, modulation)
+            yi[2 * a + p, n] = di
+            yq[2 * a + p, n] = dq
+
+    train = [1 - 2 * ((midamble >> b) & 1) for b in range(MIDAMBLE_LEN)]
+    h_i, h_q, e_i, e_q, energy, x1, x2 = fit(yi, yq, taps, n_obs, streams, train, pinv)
 
     # Covariance, e_i times conj(e_j), scaled by the reciprocal of N - L
     recip = recip_dof(taps)
@@ -218,12 +273,25 @@ def estimate(window_i, window_q, mid_start, modulation, num_taps, midamble, pinv
         tol = 1.0 + per_rad * math.sqrt(2) * 16 * 2.0**-6 / math.hypot(xs, ys)
         return ang, tol
 
-    a1, t1 = angle(x1)
-    a2, t2 = angle(x2)
-    delta = (a2 - a1 + ANGLE_STEPS / 2) % ANGLE_STEPS - ANGLE_STEPS / 2
+    # Each pass gives a step from its phase step. The block derotates by the step from its own
+    # CORDIC angles and the model by its rounded angles, so the angle doubt of a pass counts
+    # again, plus half a step, through the derotation that the pass steers.
     gain = freq_gain(taps)
-    freq = delta * gain / (1 << FREQ_SHIFT)
-    freq_tol = (t1 + t2) * gain / (1 << FREQ_SHIFT) + 1.0
+    freq = 0.0
+    freq_tol = 1.0
+    yi_pass, yq_pass = yi, yq
+    for refinement in range(REFINEMENTS + 1):
+        if refinement:
+            _, _, _, _, _, x1, x2 = fit(yi_pass, yq_pass, taps, n_obs, streams, train, pinv)
+        a1, t1 = angle(x1)
+        a2, t2 = angle(x2)
+        delta = (a2 - a1 + ANGLE_STEPS / 2) % ANGLE_STEPS - ANGLE_STEPS / 2
+        freq += delta * gain / (1 << FREQ_SHIFT)
+        steered = t1 + t2 + 0.5 if refinement < REFINEMENTS else 0.0
+        freq_tol += (t1 + t2 + steered) * gain / (1 << FREQ_SHIFT)
+        if refinement < REFINEMENTS:
+            step = (int(round(delta)) * gain + (1 << (FREQ_SHIFT - 1))) >> FREQ_SHIFT
+            yi_pass, yq_pass = derotate_samples(yi_pass, yq_pass, step, n_obs)
 
     return {
         "taps": taps,

@@ -19,6 +19,7 @@ SYMBOL_RATE = 1625000.0 / 6.0
 NCO_HZ = 400e3 / 2.0**32  # Hz per NCO word step
 ROTATION = (math.pi / 2, 3 * math.pi / 8)
 LOOP_QUALITY = 40  # 10 dB in 1/4 dB
+FREQ_LOW_SNR_DB = 3.0
 CIR_SNR_DB = 30.0
 CIR_INTERFERER_DB = 10.0
 CIR_BOUND_DB = 4.0  # one burst against the true C/(I+N), about four standard deviations
@@ -220,6 +221,7 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
     job.region_energy = int(rng.integers(0, 1 << 40))
     job.desc_fill = int(rng.integers(0, 1 << 62))
     job.freq_true = None
+    job.freq_low = None
     job.cir_true = None
     taps = M.taps_used(job.num_taps)
     word = tables.midambles[job.bank][job.tsc]
@@ -233,9 +235,11 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
     if kind == "interferer":
         isyms = (1 - 2 * rng.integers(0, 2, BURST_SYMBOLS)).astype(complex)
         interferer = (isyms, random_paths(rng, num_ant, 1.0, False), float(rng.uniform(0, 15)))
-    if kind == "freq":
+    if kind in ("freq", "freqlow"):
         snr, spread, weak, level = 30.0, float(rng.choice([0.0, 1.0])), False, 600.0
         job.modulation = int(index % 2)
+        if kind == "freqlow":
+            snr = FREQ_LOW_SNR_DB
     if kind in ("clean", "cochannel", "samemid"):
         snr, spread, weak, level, freq = CIR_SNR_DB, float(rng.choice([0.0, 1.0])), False, 600.0, 0.0
         job.modulation = int(index % 2)
@@ -277,6 +281,8 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
             job.mid_start = (job.mid_start + int(rng.integers(-6, 7))) & M.ADDR_MASK
     if kind == "freq":
         job.freq_true = freq
+    if kind == "freqlow":
+        job.freq_low = freq
     if kind == "nob":
         job.no_burst = 1
     if kind == "amb":
@@ -296,23 +302,29 @@ KINDS = ["plain"] * 10 + ["interferer"] * 3 + ["misplaced", "nob", "amb", "weak"
 
 
 def job_plan(case, num_ant, rng):
-    """Kinds (and forced frequencies) of the jobs of a case."""
+    """Kinds, forced frequencies and forced tap counts of the jobs of a case."""
     plan = []
     if case.startswith("freq"):
-        for rep in range(8):
-            for f in (1000.0, -1000.0, 5000.0, -5000.0):
-                plan.append(("freq", f))
+        # L = 5, then L = 7, at the range edges and at the loop's pull-in, then at low SNR.
+        for taps in (5, 7):
+            for rep in range(8):
+                for f in (1000.0, -1000.0, 5000.0, -5000.0):
+                    plan.append(("freq", f, taps))
+        for rep in range(4):
+            for f in (1000.0, -1000.0):
+                plan.append(("freqlow", f, 5))
         return plan
     if case.startswith("budget"):
-        return [(str(rng.choice(["plain", "interferer"])), None) for _ in range(40)]
+        return [(str(rng.choice(["plain", "interferer"])), None, None) for _ in range(40)]
     if case.startswith("cir"):
-        return [("clean", None), ("cochannel", None)] * 16 + [("samemid", None)] * 8
+        return [("clean", None, 5), ("cochannel", None, 5)] * 16 + [("samemid", None, 5)] * 8
     count = 90 if num_ant == 4 else 140
     if case.startswith("reset"):
         count = 60
-    plan += [("zero", None), ("noise", None), ("full", None), ("nob", None), ("nob", None)]
+    plan += [("zero", None, None), ("noise", None, None), ("full", None, None), ("nob", None, None),
+             ("nob", None, None)]
     for _ in range(count):
-        plan.append((str(rng.choice(KINDS)), None))
+        plan.append((str(rng.choice(KINDS)), None, None))
     return plan
 
 
@@ -345,9 +357,9 @@ def write_case(case, folder):
     tables = Tables(rng)
     plan = job_plan(case, num_ant, rng)
     jobs = []
-    for index, (kind, freq) in enumerate(plan):
-        if case.startswith("freq") or case.startswith("cir"):
-            num_taps = 5
+    for index, (kind, freq, taps) in enumerate(plan):
+        if taps is not None:
+            num_taps = taps
         elif case.startswith("budget"):
             num_taps = int(rng.choice([0, 7]))
         else:
@@ -387,7 +399,7 @@ def write_case(case, folder):
             truth_tol = 0
             if job.freq_true is not None:
                 truth = int(round(job.freq_true / NCO_HZ))
-                truth_tol = int(round(freq_bound(job.freq_true) / NCO_HZ))
+                truth_tol = int(round(freq_bound(job.freq_true, M.taps_used(job.num_taps)) / NCO_HZ))
             cir_truth = 0
             cir_truth_tol = 0
             if job.cir_true is not None:
@@ -422,15 +434,27 @@ def write_case(case, folder):
                 raise SystemExit("%s: mean C/I error %+.2f dB beyond %.2f dB" % (kind, np.mean(errs),
                                                                                 CIR_MEAN_BOUND_DB))
     if case.startswith("freq"):
-        for f in sorted({job.freq_true for job in jobs}):
-            errs = [job.result["freq"] * NCO_HZ - f for job in jobs if job.freq_true == f]
-            print("offset %+.0f Hz: model error mean %+.0f Hz, max %.0f Hz, bound %.0f Hz" % (
-                f, np.mean(errs), max(abs(e) for e in errs), freq_bound(f)))
+        for taps in (5, 7):
+            for f in sorted({job.freq_true for job in jobs if job.freq_true is not None}):
+                errs = [job.result["freq"] * NCO_HZ - f for job in jobs
+                        if job.freq_true == f and M.taps_used(job.num_taps) == taps]
+                print("L = %d, offset %+.0f Hz: model error mean %+.0f Hz, std %.0f Hz, max %.0f Hz, bound %.0f Hz" % (
+                    taps, f, np.mean(errs), np.std(errs), max(abs(e) for e in errs), freq_bound(f, taps)))
+                # The mean of each cell must lie within the estimator's own spread.
+                if abs(np.mean(errs)) > np.std(errs):
+                    raise SystemExit("L = %d, offset %+.0f Hz: mean error %+.0f Hz beyond the standard deviation"
+                                     % (taps, f, np.mean(errs)))
+        for f in sorted({job.freq_low for job in jobs if job.freq_low is not None}):
+            errs = [job.result["freq"] * NCO_HZ - f for job in jobs if job.freq_low == f]
+            print("SNR %.0f dB, offset %+.0f Hz: model error mean %+.0f Hz, std %.0f Hz (model only)" % (
+                FREQ_LOW_SNR_DB, f, np.mean(errs), np.std(errs)))
 
 
-def freq_bound(freq_hz):
-    """Bound on the estimate's error against the true offset, for L = 5 and up to 1 symbol spread."""
-    return 0.4 * abs(freq_hz) + 150.0
+def freq_bound(freq_hz, taps):
+    """Bound on the estimate's error against the true offset, for up to 1 symbol spread."""
+    if taps == 5:
+        return 0.05 * abs(freq_hz) + 150.0
+    return 0.05 * abs(freq_hz) + 200.0
 
 if __name__ == "__main__":
     write_case(sys.argv[1], Path(sys.argv[2]))
