@@ -36,7 +36,7 @@ Unit tests
      - bit-exact decisions, every TSC and modulation, ±8-symbol edges, a late burst with a weak leading tap (R2-4), the 99.5 % rate at Eb/N0 3 dB (DR-1), the same-midamble interferer, cycle count
    * - chanest
      - ``chanest_{mon4,mon1,freq4,freq1,cir1,reset4,reset1,budget4}`` and a four-state run
-     - bit-exact taps, noise and covariance, SNR and C/I within stated bounds, frequency at ±1 and ±5 kHz, one-antenna C/I with and without an interferer, cycle count against 4,000
+     - bit-exact taps, noise and covariance, SNR and C/I within stated bounds, frequency at ±1 and ±5 kHz for L = 5 and 7 with the mean error inside the spread, one-antenna C/I with and without an interferer, cycle count against 4,000
    * - selector
      - ``selector_{main,latency,reset,cycles,a4,free_anytime}`` and a four-state run
      - burst alignment and zeroing outside the guard strobes (R2-2), derotation, stream choice, release once per burst (DR-5), prefilter backpressure

@@ -342,6 +342,6 @@ The testbench ``tb_equalizer`` in ``dv/unit/equalizer`` drives the prefilter sid
      - the flow case in the four-state simulator, every register without reset starting at x
      - pass
 
-Run them with ``make test-equalizer_gmsk`` (and ``_8psk``, ``_lopsided``, ``_stress``, ``_flow``, ``_flow_4state``). The bound checkers are on in every test, and ``pyr_eq_store_chk`` asserts that every symbol sent has metric 0 at its decision. Synthesis of the unit alone at the slow corner meets the 360 MHz clock by the layout estimate, with 463 ps to spare (about 37,600 cells, 9,400 of them registers).
+Run them with ``make test-equalizer_gmsk`` (and ``_8psk``, ``_lopsided``, ``_stress``, ``_flow``, ``_flow_4state``). The bound checkers are on in every test, and ``pyr_eq_store_chk`` asserts that every symbol sent has metric 0 at its decision. Synthesis of the unit alone at the slow corner meets the 360 MHz clock by the layout estimate, with 422 ps to spare (37,830 cells, 9,632 of them registers).
 
 We did not test a layout with an empty right half, a table bank rewritten during a job (the register block refuses it), or samples that break the left/right placement rule above. The soft output is compared bit for bit with the model here, and its effect on the bit error rate is measured by ``make ber`` (see the test plan).
