@@ -14,7 +14,7 @@ The unit is ``pyr_chanest #(NumAnt)`` in ``rtl/chanest``. It contains:
 - ``pyr_chanest_cov``, the reciprocal scaling of the covariance rows, the noise and the C/I pairs,
 - ``pyr_chanest_post``, the normalizer, ``pyr_cordic_vec``, ``pyr_log2db`` and the final SNR, C/I and frequency.
 
-``pyr_derotator`` and its package come from ``rtl/sync`` and must be compiled before ``rtl/chanest/rtl.f``. Two ``pyr_nco_sincos`` (with ``pyr_nco_sincos_rom``) come from ``rtl/nco`` and give the refinements' rotation. Our test lists name them in ``dv/unit/chanest/derot.f``.
+``pyr_derotator`` and its package come from ``rtl/sync`` and must be compiled before ``rtl/chanest/rtl.f``. Two ``pyr_nco_sincos`` (with ``pyr_nco_sincos_rom``) come from ``rtl/nco`` and give the refinements' rotation. ``rtl/chanest/deps.f`` lists them.
 
 Ports
 -----

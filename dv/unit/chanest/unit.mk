@@ -1,8 +1,8 @@
-CHANEST_RTL_FLISTS  = rtl/common/common.f dv/unit/chanest/derot.f rtl/chanest/rtl.f
+CHANEST_RTL_FLISTS  = rtl/common/common.f rtl/chanest/deps.f rtl/chanest/rtl.f
 CHANEST_TEST_FLISTS = rtl/common/common.f rtl/common/sim.f rtl/common/chk.f \
-  dv/unit/chanest/derot.f rtl/chanest/rtl.f rtl/chanest/chk.f dv/unit/chanest/tb.f
+  rtl/chanest/deps.f rtl/chanest/rtl.f rtl/chanest/chk.f dv/unit/chanest/tb.f
 
-LINT_UNITS += chanest:pyr_chanest:rtl/common/common.f,rtl/common/sim.f,rtl/common/chk.f,dv/unit/chanest/derot.f,rtl/chanest/rtl.f,rtl/chanest/chk.f
+LINT_UNITS += chanest:pyr_chanest:rtl/common/common.f,rtl/common/sim.f,rtl/common/chk.f,rtl/chanest/deps.f,rtl/chanest/rtl.f,rtl/chanest/chk.f
 
 # Each case is generated into its test folder by the estimator's model.
 chanest-gen-%:
