@@ -413,7 +413,7 @@ Taps, noise and covariance entries are compared exactly. SNR and C/I are compare
 
 Every test also checks a job offered in the first cycle after the initial reset, the descriptor and sync result passed on unchanged, the region and bank of every read, and that a burst expected to steer the loop sent exactly one estimate and no other burst sent one. Jobs whose SNR is too close to the loop quality to tell are not held to either.
 
-The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job fetches exactly 2N samples, that the passes and measurements finish within 1,200 cycles, that no tap is written while a later op reads the taps, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, and that taps beyond L are 0, the covariance diagonal is real, a no-burst result is the floor result and, in MON1, ``cir_db`` equals ``snr_db``.
+The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job fetches exactly 2N samples, that the passes and measurements finish within 1,200 cycles, that no tap is written while a later op reads the taps, that no row is read before its derotated sample is back and no first-fit op follows a derotate op, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, and that taps beyond L are 0, the covariance diagonal is real, a no-burst result is the floor result and, in MON1, ``cir_db`` equals ``snr_db``.
 
 Not covered:
 
