@@ -19,6 +19,11 @@ SYMBOL_RATE = 1625000.0 / 6.0
 NCO_HZ = 400e3 / 2.0**32  # Hz per NCO word step
 ROTATION = (math.pi / 2, 3 * math.pi / 8)
 LOOP_QUALITY = 40  # 10 dB in 1/4 dB
+FREQ_LOW_SNR_DB = 3.0
+CIR_SNR_DB = 30.0
+CIR_INTERFERER_DB = 10.0
+CIR_BOUND_DB = 4.0  # one burst against the true C/(I+N), about four standard deviations
+CIR_MEAN_BOUND_DB = 0.75  # mean of 16 bursts
 
 # LINEARIZED GMSK PULSE
 BT = 0.3
@@ -200,6 +205,7 @@ class Job:
 def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
     job = Job()
     job.index = index
+    job.kind = kind
     job.carrier = int(rng.integers(0, 35))
     job.buffer = int(rng.integers(0, 2))
     job.frame = int(rng.integers(0, 1 << 22))
@@ -215,6 +221,8 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
     job.region_energy = int(rng.integers(0, 1 << 40))
     job.desc_fill = int(rng.integers(0, 1 << 62))
     job.freq_true = None
+    job.freq_low = None
+    job.cir_true = None
     taps = M.taps_used(job.num_taps)
     word = tables.midambles[job.bank][job.tsc]
 
@@ -227,9 +235,27 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
     if kind == "interferer":
         isyms = (1 - 2 * rng.integers(0, 2, BURST_SYMBOLS)).astype(complex)
         interferer = (isyms, random_paths(rng, num_ant, 1.0, False), float(rng.uniform(0, 15)))
-    if kind == "freq":
+    if kind in ("freq", "freqlow"):
         snr, spread, weak, level = 30.0, float(rng.choice([0.0, 1.0])), False, 600.0
         job.modulation = int(index % 2)
+        if kind == "freqlow":
+            snr = FREQ_LOW_SNR_DB
+    if kind in ("clean", "cochannel", "samemid"):
+        snr, spread, weak, level, freq = CIR_SNR_DB, float(rng.choice([0.0, 1.0])), False, 600.0, 0.0
+        job.modulation = int(index % 2)
+        job.cir_true = snr
+        if kind == "cochannel":
+            isyms = (1 - 2 * rng.integers(0, 2, BURST_SYMBOLS)).astype(complex)
+            interferer = (isyms, random_paths(rng, num_ant, 1.0, False), CIR_INTERFERER_DB)
+            job.cir_true = -10 * math.log10(10 ** (-CIR_INTERFERER_DB / 10) + 10 ** (-snr / 10))
+        if kind == "samemid":
+            # An equal-power interferer with the same midamble, aligned within the taps, is fitted
+            # into the channel estimate, so C/I reads the SNR as if the channel were clean.
+            isyms = (1 - 2 * rng.integers(0, 2, BURST_SYMBOLS)).astype(complex)
+            isyms[TRAIN_START : TRAIN_START + 26] = [1 - 2 * ((word >> b) & 1) for b in range(26)]
+            job.modulation = 0  # the generator's interferer is GMSK
+            job.cir_true = None
+            interferer = (isyms, random_paths(rng, num_ant, 0.0, False), 0.0)
     if kind == "strong":
         level, snr = 1900.0, 40.0
     if kind == "weak":
@@ -255,6 +281,8 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
             job.mid_start = (job.mid_start + int(rng.integers(-6, 7))) & M.ADDR_MASK
     if kind == "freq":
         job.freq_true = freq
+    if kind == "freqlow":
+        job.freq_low = freq
     if kind == "nob":
         job.no_burst = 1
     if kind == "amb":
@@ -274,21 +302,29 @@ KINDS = ["plain"] * 10 + ["interferer"] * 3 + ["misplaced", "nob", "amb", "weak"
 
 
 def job_plan(case, num_ant, rng):
-    """Kinds (and forced frequencies) of the jobs of a case."""
+    """Kinds, forced frequencies and forced tap counts of the jobs of a case."""
     plan = []
     if case.startswith("freq"):
-        for rep in range(8):
-            for f in (1000.0, -1000.0, 5000.0, -5000.0):
-                plan.append(("freq", f))
+        # L = 5, then L = 7, at the range edges and at the loop's pull-in, then at low SNR.
+        for taps in (5, 7):
+            for rep in range(8):
+                for f in (1000.0, -1000.0, 5000.0, -5000.0):
+                    plan.append(("freq", f, taps))
+        for rep in range(4):
+            for f in (1000.0, -1000.0):
+                plan.append(("freqlow", f, 5))
         return plan
     if case.startswith("budget"):
-        return [(str(rng.choice(["plain", "interferer"])), None) for _ in range(40)]
+        return [(str(rng.choice(["plain", "interferer"])), None, None) for _ in range(40)]
+    if case.startswith("cir"):
+        return [("clean", None, 5), ("cochannel", None, 5)] * 16 + [("samemid", None, 5)] * 8
     count = 90 if num_ant == 4 else 140
     if case.startswith("reset"):
         count = 60
-    plan += [("zero", None), ("noise", None), ("full", None), ("nob", None), ("nob", None)]
+    plan += [("zero", None, None), ("noise", None, None), ("full", None, None), ("nob", None, None),
+             ("nob", None, None)]
     for _ in range(count):
-        plan.append((str(rng.choice(KINDS)), None))
+        plan.append((str(rng.choice(KINDS)), None, None))
     return plan
 
 
@@ -314,16 +350,16 @@ def write_case(case, folder):
     case = case.split("_")[0]
     num_ant = 1 if case.endswith("1") else 4
     seed = {"mon4": 4101, "mon1": 4102, "freq4": 4201, "freq1": 4202, "reset4": 4301, "reset1": 4302,
-            "budget4": 4401}[case]
+            "budget4": 4401, "cir1": 4501}[case]
     rng = np.random.default_rng(seed)
     streams = 2 * num_ant
 
     tables = Tables(rng)
     plan = job_plan(case, num_ant, rng)
     jobs = []
-    for index, (kind, freq) in enumerate(plan):
-        if case.startswith("freq"):
-            num_taps = 5
+    for index, (kind, freq, taps) in enumerate(plan):
+        if taps is not None:
+            num_taps = taps
         elif case.startswith("budget"):
             num_taps = int(rng.choice([0, 7]))
         else:
@@ -363,12 +399,17 @@ def write_case(case, folder):
             truth_tol = 0
             if job.freq_true is not None:
                 truth = int(round(job.freq_true / NCO_HZ))
-                truth_tol = int(round(freq_bound(job.freq_true) / NCO_HZ))
-            f.write("%d %d %d %s %d %s %d %s %d %d\n" % (
+                truth_tol = int(round(freq_bound(job.freq_true, M.taps_used(job.num_taps)) / NCO_HZ))
+            cir_truth = 0
+            cir_truth_tol = 0
+            if job.cir_true is not None:
+                cir_truth = int(round(job.cir_true * 64))
+                cir_truth_tol = int(round(CIR_BOUND_DB * 64))
+            f.write("%d %d %d %s %d %s %d %s %d %d %d %d\n" % (
                 job.index, loop_expect(job, num_ant),
                 int(round(r["snr"])) if r["snr_tol"] else int(r["snr"]), fmt_tol(r["snr_tol"]),
                 int(round(r["cir"])) if r["cir_tol"] else int(r["cir"]), fmt_tol(r["cir_tol"]),
-                int(round(r["freq"])), fmt_tol(r["freq_tol"]), truth, truth_tol))
+                int(round(r["freq"])), fmt_tol(r["freq_tol"]), truth, truth_tol, cir_truth, cir_truth_tol))
             for s in range(M.MAX_STREAMS):
                 vals = []
                 for k in range(M.MAX_TAPS):
@@ -378,16 +419,42 @@ def write_case(case, folder):
             f.write(" ".join("%d %d" % c for c in r["cov"]) + "\n")
 
     # Statistics for the log
+    if case.startswith("cir"):
+        for kind in ("clean", "cochannel", "samemid"):
+            if kind == "samemid":
+                reads = [job.result["cir"] / 64 for job in jobs if job.kind == kind]
+                print("samemid: model C/I reads %.1f dB mean, %.1f to %.1f dB, true C/I 0 dB, SNR %.0f dB" % (
+                    np.mean(reads), min(reads), max(reads), CIR_SNR_DB))
+                continue
+            errs = [job.result["cir"] / 64 - job.cir_true for job in jobs if job.kind == kind]
+            print("%s: model C/I error against C/(I+N) mean %+.2f dB, std %.2f dB, max %.2f dB, bound %.1f dB" % (
+                kind, np.mean(errs), np.std(errs), max(abs(e) for e in errs), CIR_BOUND_DB))
+            # The testbench holds every burst to the model, so the mean holds for the block too.
+            if abs(np.mean(errs)) > CIR_MEAN_BOUND_DB:
+                raise SystemExit("%s: mean C/I error %+.2f dB beyond %.2f dB" % (kind, np.mean(errs),
+                                                                                CIR_MEAN_BOUND_DB))
     if case.startswith("freq"):
-        for f in sorted({job.freq_true for job in jobs}):
-            errs = [job.result["freq"] * NCO_HZ - f for job in jobs if job.freq_true == f]
-            print("offset %+.0f Hz: model error mean %+.0f Hz, max %.0f Hz, bound %.0f Hz" % (
-                f, np.mean(errs), max(abs(e) for e in errs), freq_bound(f)))
+        for taps in (5, 7):
+            for f in sorted({job.freq_true for job in jobs if job.freq_true is not None}):
+                errs = [job.result["freq"] * NCO_HZ - f for job in jobs
+                        if job.freq_true == f and M.taps_used(job.num_taps) == taps]
+                print("L = %d, offset %+.0f Hz: model error mean %+.0f Hz, std %.0f Hz, max %.0f Hz, bound %.0f Hz" % (
+                    taps, f, np.mean(errs), np.std(errs), max(abs(e) for e in errs), freq_bound(f, taps)))
+                # The mean of each cell must lie within the estimator's own spread.
+                if abs(np.mean(errs)) > np.std(errs):
+                    raise SystemExit("L = %d, offset %+.0f Hz: mean error %+.0f Hz beyond the standard deviation"
+                                     % (taps, f, np.mean(errs)))
+        for f in sorted({job.freq_low for job in jobs if job.freq_low is not None}):
+            errs = [job.result["freq"] * NCO_HZ - f for job in jobs if job.freq_low == f]
+            print("SNR %.0f dB, offset %+.0f Hz: model error mean %+.0f Hz, std %.0f Hz (model only)" % (
+                FREQ_LOW_SNR_DB, f, np.mean(errs), np.std(errs)))
 
 
-def freq_bound(freq_hz):
-    """Bound on the estimate's error against the true offset, for L = 5 and up to 1 symbol spread."""
-    return 0.4 * abs(freq_hz) + 150.0
+def freq_bound(freq_hz, taps):
+    """Bound on the estimate's error against the true offset, for up to 1 symbol spread."""
+    if taps == 5:
+        return 0.05 * abs(freq_hz) + 150.0
+    return 0.05 * abs(freq_hz) + 200.0
 
 if __name__ == "__main__":
     write_case(sys.argv[1], Path(sys.argv[2]))

@@ -1,2 +1,0 @@
-rtl/sync/pyr_sync_pkg.sv
-rtl/sync/pyr_derotator.sv
