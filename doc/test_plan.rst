@@ -33,7 +33,7 @@ Unit tests
      - quarter-symbol slot starts, all carriers aligned without a drop (DR-9), a backlog that drops exactly what it counts, releases of no-burst jobs (DR-5), commits and ±100 quarter-symbol moves (DR-6, R2-5), strobes at quarter symbol 616 and power between strobes (R2-2, R2-6), release faults caught by the checker
    * - sync
      - ``sync_derot``, ``sync_exact_{a4,a1}``, ``sync_corner_{a4,a1}``, ``sync_rate_single_{a4,a1}``, ``sync_rate_multi_{a4,a1}``, ``sync_cochannel_{a4,a1}``, ``sync_reset_{a4,a1}``, ``sync_cycles_a4``
-     - bit-exact decisions, every TSC and modulation, ±8-symbol edges, a late burst with a weak leading tap (R2-4), the 99.5 % rate at Eb/N0 3 dB (DR-1), the same-midamble interferer, cycle count
+     - bit-exact decisions, every TSC and modulation, ±8-symbol edges, a late burst with a weak leading tap (R2-4), the detection target (DR-1), at most 1 % of empty windows reported as bursts, the same-midamble interferer flagged and clean bursts not, cycle count
    * - chanest
      - ``chanest_{mon4,mon1,freq4,freq1,reset4,reset1,budget4}`` and a four-state run
      - bit-exact taps, noise and covariance, SNR and C/I within stated bounds, frequency at ±1 and ±5 kHz, cycle count against 4,000
@@ -63,8 +63,10 @@ Measured targets
 
    * - target
      - measured by
-   * - timing within half a sample and modulation right on 99.5 % of bursts at Eb/N0 3 dB
-     - ``make sync-rates`` (unit), ``sync_rate_*`` in CI
+   * - timing within half a sample of the true delay, with modulation and TSC right and the burst not flagged no-burst, on at least 99.5 % of bursts at Eb/N0 3 dB (static single path, delay within ±8 symbols, carrier offset up to ±1 kHz, every TSC, both modulations, one and four antennas), modulation and TSC right and not no-burst on 99.5 % of multipath bursts, at most 1 % of empty windows reported as bursts
+     - ``sync_rate_*`` in CI and ``make sync-rates`` (unit), ``make top-rates`` (top level)
+   * - equal-power co-channel burst with the same midamble 8 symbols or more away flagged ambiguous on 99.5 % of bursts at Eb/N0 10 dB, bursts of the detection target flagged on at most 0.5 %
+     - ``sync_cochannel_*``
    * - equalizer at most 3,000 cycles per 8PSK burst
      - ``equalizer_8psk``
    * - every back-end stage at most 4,000 cycles per burst

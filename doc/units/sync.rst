@@ -14,7 +14,7 @@ The unit is built from four blocks.
 
 - The loader (``pyr_sync_load``) accepts a job, reads its 96-sample region from burst memory and writes it, derotated both ways, into the free bank of a two-bank region buffer. It computes the region energy on the way.
 - The correlator (``pyr_sync_corr``) reads a full bank in 16 passes, one per rotation and TSC. It produces one lag energy per cycle.
-- The decision block (``pyr_sync_decide``) forms the window sums as the energies stream past and keeps the energies of the best pass. After the last pass it scans them once for the peak, its neighbours and the best competing window, runs the parabolic fit through ``pyr_div_seq`` and makes the no-burst and ambiguity decisions.
+- The decision block (``pyr_sync_decide``) forms the window sums of excess and plain energy as the energies stream past and keeps the energies of the best pass. After the last pass it scans them twice, for the peak and its neighbours and for the far excess, takes the log of the three energies around the peak through ``pyr_log2db``, runs the fit through ``pyr_div_seq`` and makes the no-burst and ambiguity decisions.
 - The top (``pyr_sync``) holds the job control, the output register and the release and timing pulses.
 
 Loading the next job overlaps the search of the current one. A bank is freed when the result of its job enters the output register.
@@ -27,7 +27,7 @@ Loading the next job overlaps the search of the current one. A bank is freed whe
                                                            |
                                                   lag energies, 1 per cycle
                                                            |
-                                      decide: window sums, best pass, scan, fit, ratios
+                                      decide: window sums, best pass, scans, log fit, ratios
                                                            |
                                       output register --> channel estimator
                                               +--> release (no burst), timing (good burst)
@@ -92,7 +92,7 @@ Ports
      - ``timing_estimate_t``
      - one-cycle timing estimate of a good burst
 
-The parameter ``NumAnt`` (1 or 4) sizes the unit. Antennas a build does not have are ignored in the responses.
+The parameter ``NumAnt`` (1 or 4) sizes the unit and selects the floor gain and no-burst shift of the decisions. Antennas a build does not have are ignored in the responses.
 
 Search region
 -------------
@@ -132,9 +132,21 @@ Fixed point
    * - lag energy E(l)
      - 34 bits
      - sum over antennas of ``Cq_i² + Cq_q²``
-   * - window energy W(s)
+   * - noise floor T
+     - 34 bits
+     - ``(E_R · G) >> 10``, G = 69 (NumAnt 1) or 35 (NumAnt 4)
+   * - excess X(l)
+     - 34 bits
+     - ``max(E(l) − T, 0)``
+   * - window sums M, W
      - 38 bits
-     - sum of E over a window of lags
+     - sum of X or E over a window of lags
+   * - far excess A
+     - 40 bits
+     - sum of X over up to 44 lags
+   * - log energy Λ
+     - signed 16 bits, 1/64 dB
+     - ``pyr_log2db`` of ``max(E, 1)``
    * - region energy E_R
      - 32 bits
      - sum over antennas and the 96 region samples of ``y_i² + y_q²``
@@ -147,15 +159,78 @@ The rotation phase of region sample n is ``p = (−(R0 + n) · step) mod 32``, w
 Decisions
 ---------
 
-The window length is ``D = 2L`` lags, with L the NUM_TAPS of the job's bank and 0 taken as 7. With L = 7 the window covers 7 symbols and there are 33 starts. In general the starts are s = 0 to 46 − D, so every start has a full window inside the 46 lags.
+Target
+~~~~~~
 
-- **Window.** ``W(r, t, s) = Σ E(r, t, l)`` for l from s to s + D − 1. The best window (r*, t*, s*) is the first maximum in the order rotation, then TSC, then start. Rotation r* gives the modulation and t* the TSC.
-- **Peak.** l* is the first lag of maximum energy E(r*, t*, l) in the best window.
-- **Fit.** For 0 < l* < 45, ``a = max(E(l*) − E(l* − 1), 0)`` and ``b = max(E(l*) − E(l* + 1), 0)``. If a + b > 0 the fit is ``q = floor((256 |a − b| + (a + b)) / (2 (a + b)))``, which is 128 (a − b) / (a + b) in magnitude, rounded half up, and ``frac = q`` when a ≥ b, else ``−q``. Otherwise, and at l* = 0 or 45, ``frac = 0``. The divider is ``pyr_div_seq`` with 44-bit operands.
-- **No burst.** The job has no burst when ``64 W* ≤ noburst_ratio · E_R``, with W* the best window energy. At the reset value 32 this is W* ≤ E_R / 2.
-- **Ambiguous.** ``W_other`` is the largest W(r*, t*, s) over the starts with ``|s − s*| ≥ D``, or 0 if there is none. The job is ambiguous when it is not no-burst and ``256 W_other ≥ ambiguity_ratio · W*``.
+Timing within half a sample (128 in 1/256 sample) of the true delay, with modulation and TSC right and the burst not flagged no-burst, on at least 99.5% of bursts at Eb/N0 3 dB. The condition is a static single-path channel, a burst delay anywhere within ±8 symbols, a carrier offset up to ±1 kHz, any of the eight TSCs, both modulations, one antenna (MON1) and four antennas (MON4). It is measured at the sync unit and at the top level of both builds. The true delay is the peak of the noiseless energy of the burst's channel after the receive filter, summed over antennas.
 
-We compare the best window energy and not the strongest single lag with the region energy, because a multipath burst spreads its energy over several lags. In a model run of 1,000 urban6 bursts at Eb/N0 3 dB and 1,000 empty windows with four antennas, the lowest 0.5% of bursts and the highest 0.5% of empty windows overlapped with the single-lag statistic, while the window statistic kept them apart.
+On the team's multipath profiles (two_path, urban6, weak_lead, late5) modulation and TSC must be right, and the burst not flagged no-burst, on at least 99.5% of bursts at Eb/N0 3 dB. Timing on multipath is reported against the noiseless strongest lag, without a target.
+
+At the reset values, at most 1% of empty windows may be reported as bursts (no-burst flag clear), in both builds.
+
+A no-burst job still gets a record, with the no-burst flag and its measurements but no soft bits. Its region is freed at sync and it updates neither loop, so a burst wrongly flagged no-burst is lost.
+
+Noise floor and excess
+~~~~~~~~~~~~~~~~~~~~~~
+
+A lag energy under a wrong rotation or TSC, or with no burst, is the correlation of data or noise with the sign reference. Its mean μ is 26/96 of the per-antenna sample power times 1/16 (the two bits dropped before squaring), so ``μ ≈ E_R · 26 / 1536`` whatever the burst, data and noise levels. The unit subtracts a floor of a fixed multiple β of μ from every lag energy:
+
+- ``T = (E_R · G) >> 10``, with G = 69 (β = 3.98) when NumAnt is 1 and G = 35 (β = 2.02) when NumAnt is 4.
+- ``X(r, t, l) = max(E(r, t, l) − T, 0)``, the excess of a lag.
+
+With four antennas the lag energy of a wrong hypothesis is a chi-square of 8 degrees of freedom and a floor of twice its mean removes almost all of it. With one antenna it is exponential, and a floor of four times its mean was needed to hold the false-alarm rate of the no-burst rule under 1%. G is a constant of the build, not a register.
+
+E_R is final when the search of a job starts, because the loader sums it while it writes the bank and a bank is searched only once it is full. The midambles are read from the job's table bank, which the register block refuses to rewrite while a job holds it.
+
+Rules
+~~~~~
+
+The window length is ``D = 2L`` lags, with L the NUM_TAPS of the job's bank and 0 taken as 7. The starts are s = 0 to 46 − D.
+
+- **Rotation and TSC.** ``M(r, t) = max over s of Σ X(r, t, l)`` for l from s to s + D − 1. The chosen pass (r*, t*) is the first maximum of M in the order rotation, then TSC. r* gives the modulation and t* the TSC. ``M* = M(r*, t*)``.
+- **LS placement.** ``W(s) = Σ E(r*, t*, l)`` for l from s to s + D − 1, on the plain energies. s* is the first start of maximum W(s).
+- **Peak.** l* is the first lag of maximum E(r*, t*, l) for l from s* to s* + D − 1.
+- **Fit.** For 0 < l* < 45 the log energies ``Λ(l) = log_db(max(E(r*, t*, l), 1))`` are taken in 1/64 dB by the common log unit (``pyr_log2db``, 64-entry table with linear interpolation). ``a = max(Λ(l*) − Λ(l* − 1), 0)`` and ``b = max(Λ(l*) − Λ(l* + 1), 0)``. If a + b > 0, ``q = floor((256 |a − b| + (a + b)) / (2 (a + b)))`` and ``frac = q`` when a ≥ b, else ``−q``. Otherwise, and at l* = 0 or 45, frac = 0. The division is done by the sequential divider.
+- **No burst.** The job has no burst when ``2^k M* ≤ noburst_ratio · E_R``, with k = 6 when NumAnt is 1 and k = 7 when NumAnt is 4.
+- **Far excess.** ``A = Σ X(r*, t*, l)`` over the lags with ``|l − l*| ≥ 14``. The distance is 7 symbols whatever L, so that a channel of up to 5 symbols of delay spread never reaches the far lags, even in a bank with a short window.
+- **Ambiguous.** The job is ambiguous when it is not no-burst and ``256 A ≥ ambiguity_ratio · M*``.
+
+Why these rules
+^^^^^^^^^^^^^^^
+
+- The old window metric summed 14 plain lag energies, so under a wrong hypothesis it collected 14 lags of data and noise correlation, and with one antenna a wrong TSC won on 0.9% of single-path bursts at 3 dB. The excess window counts only lags above the floor. We compared it in the model with the sum of the strongest 2 to 8 lags of the window and with the single strongest lag. All give 99.9% or more on single path. The excess window with β = 2 was the best or equal best on the multipath profiles (urban6 with four antennas, modulation and TSC right: 99.30% against 98.50% for the old metric and 99.25% for the strongest four lags), and it streams through the existing window adder.
+- Placement keeps the plain window. Excess windows tie for every start that holds all the lags above the floor, and the first of them puts a single path at the end of the LS window.
+- The parabola on lag energy has a bias of up to 13/256 sample for this pulse at Eb/N0 30 dB (1,000 bursts, one antenna, worst near 3/8 and 5/8 of a sample). The parabola on log energy (Gaussian fit) has a bias of at most 3.3/256 sample over the fractional range at 30 dB and at most 1.7/256 at 3 dB. Interpolating the complex correlation of each antenna at 1/8-sample steps with 4- to 8-tap windowed-sinc filters gave a larger spread at 3 dB (GMSK standard deviation 52 to 63 against 50 in 1/256 sample), and smoothing across lags with the pulse shape gained at most 2/256.
+- The no-burst rule compares the decision metric M* with the region energy. At a false-alarm rate of 0.5% with one antenna, the plain window would miss 17% of single-path bursts and the excess window with a floor of 2μ 2.2%, against 0.95% for M* with 4μ. No statistic we tried (plain window, excess windows with floors of 1μ to 4μ, excess summed over the whole pass) missed fewer than 16% of two_path or 29% of urban6 bursts with one antenna at that false-alarm rate.
+- The far excess measures what lies outside the burst's own channel around its peak. A window-based second-best statistic could not be placed beside a burst near either end of the 46 lags, and it depended on where ties placed the best window.
+
+Limits of the rules
+^^^^^^^^^^^^^^^^^^^
+
+- With one antenna the timing spread of GMSK bursts at Es/N0 3 dB is 50/256 sample (standard deviation), so about 1.1% of them land beyond half a sample whatever the thresholds. At 30 dB the spread is 10/256, so the loss is noise, not bias.
+- With one antenna, multipath bursts at 3 dB spread their energy over several lags, and 2.6% (late5) to 32% (urban6) of them fall below the no-burst threshold that holds false alarms under 1%.
+- A same-midamble burst less than 7 symbols from the peak lies inside the burst's own channel span and is never flagged (0% at 3 and 5 symbols in the table below). The channel estimate then fits the sum of both channels, and the interferer shows only in the record's training-symbol errors and EVM.
+- With one antenna the cross term of two equal-power same-midamble bursts (the other burst's data and midamble sidelobes against the reference) moves the weaker peak by up to about 40% in amplitude, and the correlator sees a signal-to-interference ratio of 0 dB. In 15 to 40% of such pairs the weaker peak does not rise enough above the floor to be flagged.
+
+Loop gating
+~~~~~~~~~~~
+
+A burst updates the timing loop under the same rule as the frequency loop: it is neither no-burst nor ambiguous, and its SNR from the channel estimator is at least ``SYNC.loop_quality``. The core takes the timing to the resampler from the job's sync result at the channel estimator's frequency pulse, which is sent only for such a burst. The record's loops-updated flag follows the same rule. A TSC other than the one a carrier was expected to carry is not a gate, because the TSC is detected blind. The size of a step is the resampler's (``TIMING_LOOP``).
+
+Reset values
+~~~~~~~~~~~~
+
+Both builds reset ``noburst_ratio`` to 11 and ``ambiguity_ratio`` to 112. The builds differ in two constants of the unit (the floor gain G and the no-burst shift k), so the register block, its header and software see one reset value per field. With k = 7 in MON4 the ratio acts as half its value would with k = 6, which keeps urban6 misses in MON4 at 0.4% where k = 6 would miss 4%.
+
+Implementation
+~~~~~~~~~~~~~~
+
+- The floor is formed the cycle after the job starts, by a constant multiply of E_R. The correlator's first lag energy comes more than 50 cycles later.
+- The lag energies enter the decision block through one more register stage, which also forms X. The pass stream keeps two running window sums, one of X for M(r, t) and one of E for the placement start of that pass. The energy leaving a window is taken from the history of plain energies and its excess formed again, so no second history is kept.
+- At the end of each pass its M and its placement start are compared with the best so far (strictly greater wins, so ties keep the earlier rotation and TSC), and the plain energies of a better pass are kept.
+- After the last pass the kept energies are scanned twice, one lag per cycle. The first scan finds l* and its neighbours inside the placement window. The second sums A over the far lags.
+- The three energies around l* go through ``pyr_log2db`` (34-bit input, 1/64 dB out, 6 cycles) on three cycles, and the fit divides with the sequential divider at 24 bits.
+- The two ratio products are formed by shift and add while the fit runs.
 
 Timing
 ~~~~~~
@@ -180,11 +255,11 @@ Result fields
    * - ``timing``
      - as above
    * - ``peak_energy``
-     - W*
+     - M*, the best excess window
    * - ``region_energy``
      - E_R
 
-When the result enters the output register, a no-burst job pulses ``sync_sched_release_valid`` with its region. A job that is neither no-burst nor ambiguous pulses ``sync_resamp_timing_valid`` with its carrier, frame, slot and timing. Both pulses come in the first cycle that the job is valid at the output. The unit does not know the SNR, so the channel estimator's low-quality decision cannot gate the timing estimate here.
+When the result enters the output register, a no-burst job pulses ``sync_sched_release_valid`` with its region. A job that is neither no-burst nor ambiguous pulses ``sync_resamp_timing_valid`` with its carrier, frame, slot and timing. Both pulses come in the first cycle that the job is valid at the output. The unit knows no SNR, so the core does not take this pulse to the resampler. It sends the timing of a burst from the job's sync result at the channel estimator's frequency pulse, which comes only for a burst that passes the loop-quality gate, so both loops are updated by the same bursts.
 
 Derotator
 ---------
@@ -242,20 +317,17 @@ Cycle counts
    * - 16 passes of 96 reads
      - 1,536
      - 1,536
-   * - pipeline, scan of 46 lags, fit and division
-     - about 110
-     - about 110
-   * - job accepted to result, unit idle, burst memory ready 90% (measured)
-     - 2,039
-     - 1,760
+   * - pipeline, two scans of 46 lags, logs, fit and division
+     - about 150
+     - about 150
    * - between results, jobs back to back (measured)
-     - 1,645
-     - 1,645
-   * - longest job seen in any test, accepted to result
-     - 2,088
-     - 1,875
+     - 1,683
+     - 1,683
+   * - longest job in any test, accepted to result
+     - 2,126
+     - 1,912
 
-The budget is 4,000 cycles per burst. Because the load overlaps the search, back-to-back jobs take one result per 1,645 cycles whatever the burst memory does, as long as the load of 96 words finishes within a search. The longest case we measured (burst memory ready 25% of cycles and a latency of 8 cycles) took 2,088 cycles from acceptance. Burst memory requests stop when the responses in flight could fill the 8-word response FIFO, so any read latency is tolerated.
+The budget is 4,000 cycles per burst. Because the load overlaps the search, back-to-back jobs take one result per 1,683 cycles whatever the burst memory does, as long as the load of 96 words finishes within a search. The longest case we measured (``sync_cycles_a4``, burst memory ready 25% of cycles and a latency of 8 cycles) took 2,126 cycles from acceptance. Burst memory requests stop when the responses in flight could fill the 8-word response FIFO, so any read latency is tolerated.
 
 Resets
 ------
@@ -269,7 +341,7 @@ Verification
 
 The testbench (``tb_sync``) drives jobs with random gaps, models the burst memory with a random ready and a fixed latency, and stalls the output at random. Every output is compared with an independent bit-accurate Python model written from this document (``sync_model.py``), field by field, together with the release and timing pulses. The testbench counts the cycles from acceptance to result for every job and fails any over 4,000. The bursts come from our own generator (``sync_signal.py``): the linearized GMSK pulse (main Laurent pulse, BT 0.3), both rotations, random data, 8PSK data points, multipath, and complex white noise at 8 samples per symbol through a windowed-sinc receive filter with its cutoff at 0.52 symbol rates (140 kHz, as the channelizer's default prototype), decimated to 2 samples per symbol and scaled to 12 dB below full scale. Eb/N0 is per antenna. The paths of a profile have fixed powers and arrival angles on a half-wavelength array, and each burst draws its own tap phases and direction. The midambles are our own, drawn at random and kept where every aperiodic autocorrelation sidelobe up to 14 symbols of shift is at most 4 and every cross-correlation between two sequences is at most 9.
 
-A burst counts as right when it is not flagged no-burst, its modulation and TSC are right, and its timing is within half a sample (128) of the true peak. The true peak is where the noiseless energy of the burst's channel, summed over antennas, is largest.
+The bursts of the rate and co-channel tests carry a carrier offset drawn uniformly within ±1 kHz. A single-path burst counts as right when it is not flagged no-burst, its modulation and TSC are right, and its timing is within half a sample (128) of the true peak. A multipath burst counts as right when it is not flagged no-burst and its modulation and TSC are right. The true peak is where the noiseless energy of the burst's channel, summed over antennas, is largest.
 
 .. list-table::
    :header-rows: 1
@@ -285,86 +357,253 @@ A burst counts as right when it is not flagged no-burst, its modulation and TSC 
      - 300 random jobs: random L (bank 0) and L = 0 (bank 1), both banks with different layouts and midambles, random ratios, Eb/N0 −2 to 30 dB on every profile, empty, all-zero and saturated windows, random nominal position and half sample
      - pass, bit-exact
    * - ``sync_rate_single_a4``, ``_a1``
-     - 1,000 single-path bursts at 3 dB
-     - MON4 pass (99.9%), MON1 fail (98.1%)
+     - 1,000 single-path bursts at 3 dB (target 99.5% right) and 4,000 empty windows (target 99.0% flagged no-burst)
+     - MON4 pass, MON1 fail (see below)
    * - ``sync_rate_multi_a4``, ``_a1``
-     - 300 bursts each of two_path, urban6, weak_lead, late5 and edges at 3 dB
-     - fail, see rates below
+     - 300 bursts each of two_path, urban6, weak_lead and late5, and 300 at the ±8-symbol edges, at 3 dB
+     - fail, see below
    * - ``sync_corner_a4``, ``_a1``
-     - every TSC and modulation, bursts at and near ±8 symbols, a weak leading tap with the main tap 5 symbols later at +8 symbols (all at 10 dB, all right); empty windows and urban6 bursts at 3 dB for the no-burst rates; the co-channel case at the default ratio, reported
+     - every TSC and modulation, bursts at and near ±8 symbols, a weak leading tap with the main tap 5 symbols later at +8 symbols (all at 10 dB, all right); empty windows, urban6 bursts at 3 dB and 16 co-channel pairs, reported only
      - pass
    * - ``sync_cochannel_a4``, ``_a1``
-     - 64 equal-power co-channel pairs with the same midamble, 8 to 12 symbols apart, and 64 clean bursts, at 10 dB and ambiguity ratio 128
+     - 800 equal-power co-channel pairs with the same midamble, 8 to 16 symbols apart, at 10 dB (target 99.5% ambiguous), and 800 single-path and multipath bursts at 3 dB (target 99.5% not ambiguous), reset values
      - fail, see below
    * - ``sync_reset_a4``, ``_a1``
      - 150 jobs with about 30 clears and hardware resets at random points, the next job offered in the first cycle after each
      - pass
    * - ``sync_cycles_a4``
      - jobs back to back, burst memory ready 25% of cycles, latency 8
-     - pass, 2,088 cycles at most
+     - pass, 2,126 cycles at most
 
-Every test checks the results bit for bit, and the bound checkers (``pyr_sync_chk``, ``pyr_sync_load_chk``, ``pyr_sync_corr_chk``, ``pyr_sync_decide_chk``, ``pyr_derotator_chk``) run in every test. They cover the handshakes, the request credit and FIFO room, the bank states, the order of the lag stream, the peak inside the window, the fit range, and the compute time of a job.
+Every test checks the results bit for bit, and the bound checkers (``pyr_sync_chk``, ``pyr_sync_load_chk``, ``pyr_sync_corr_chk``, ``pyr_sync_decide_chk``, ``pyr_derotator_chk``) run in every test. They cover the handshakes, the request credit and FIFO room, the bank states, the order of the lag stream, the peak inside the window, the peak against the best excess window and the floor, the fit range, and the compute time of a job.
 
 Rates at Eb/N0 3 dB
 ~~~~~~~~~~~~~~~~~~~
 
-``make sync-rates`` runs the rate tests with ``SYNC_RATE_COUNT`` bursts per run (20,000 by default). The figures below are from 5,000 bursts per run (1,000 per multipath profile), with the register defaults.
+The CI runs use fixed seeds, reset values and the run sizes in the table of tests. ``make sync-rates`` runs the same cases with ``SYNC_RATE_COUNT`` bursts per run (20,000 by default) and as many empty windows. The figures below are from the CI runs, bit-exact against the model.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 15 15 15
+   :widths: 40 12 16 16 16
 
-   * - profile
+   * - case
      - bursts
-     - MON4 right
-     - MON1 right
+     - MON4
+     - MON1
      - target
-   * - single path
-     - 5,000
-     - 99.96%
-     - 98.6%
-     - 99.5%
-   * - two_path (0 and −3 dB, 2.6 symbols apart)
-     - 1,000
-     - 98.2%
-     - 88.5%
-     - 99.5%
-   * - urban6 (six taps over 5 symbols)
-     - 1,000
-     - 89.7%
-     - 70.7%
-     - 99.5%
-   * - weak_lead (−10 dB lead, main tap 1.2 symbols later)
-     - 1,000
-     - 98.6%
-     - 88.6%
-     - 99.5%
-   * - late5 (−10 dB lead, main tap 5 symbols later)
+   * - single path, right
      - 1,000
      - 100.0%
-     - 97.8%
+     - 98.5%
      - 99.5%
-   * - edges (single path within 1 symbol of ±8 symbols, late5 from +6 to +8 symbols)
-     - 1,000
-     - 99.8%
-     - 96.0%
+   * - empty windows flagged no-burst
+     - 4,000
+     - 100.0%
+     - 99.27%
+     - 99.0%
+   * - two_path, right
+     - 300
+     - 100.0%
+     - 77.6%
+     - 99.5%
+   * - urban6, right
+     - 300
+     - 98.3%
+     - 69.0%
+     - 99.5%
+   * - weak_lead, right
+     - 300
+     - 99.6%
+     - 79.3%
+     - 99.5%
+   * - late5, right
+     - 300
+     - 100.0%
+     - 97.6%
+     - 99.5%
+   * - single path within 1 symbol of ±8 symbols, right
+     - 150
+     - 100.0%
+     - 98.6%
+     - 99.5%
+   * - late5 from +6 to +8 symbols, right
+     - 150
+     - 100.0%
+     - 95.3%
      - 99.5%
 
-The target of 99.5% is met with four antennas on the single path, the late burst and the edges. It is missed with one antenna on every profile, and with four antennas on two_path, weak_lead and urban6. With one antenna the misses are wrong TSCs, fits just over half a sample and, on multipath, the strongest lag moving to another tap. The urban6 misses come mostly from its broad peak, where the noise moves the strongest lag along a plateau of taps 0.8 symbols apart.
+Bit-exact model runs with larger samples (timing uniform within ±8 symbols, carrier offset within ±1 kHz, reset values):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16
+
+   * - case
+     - bursts
+     - MON4
+     - MON1
+   * - single path, right
+     - 6,000
+     - 100.00%
+     - 98.90% (GMSK 97.82%, 8PSK 100.00%)
+   * - single path, modulation and TSC right
+     - 6,000
+     - 100.00%
+     - 99.95%
+   * - single path, timing within half a sample
+     - 6,000
+     - 100.00%
+     - 99.40%
+   * - single path, flagged no-burst
+     - 6,000
+     - 0.00%
+     - 0.50%
+   * - empty windows reported as bursts
+     - 20,000 (MON1), 6,000 (MON4)
+     - 0.38%
+     - 0.83% (95% interval 0.72% to 0.97%)
+   * - two_path, modulation and TSC right, not no-burst
+     - 2,000
+     - 99.90%
+     - 81.95%
+   * - urban6, modulation and TSC right, not no-burst
+     - 2,000
+     - 98.90%
+     - 67.05%
+   * - weak_lead, modulation and TSC right, not no-burst
+     - 2,000
+     - 99.90%
+     - 82.45%
+   * - late5, modulation and TSC right, not no-burst
+     - 2,000
+     - 100.00%
+     - 97.25%
+
+Multipath timing within half a sample of the noiseless strongest lag (model, 2,000 bursts each, no target): MON4 two_path 99.70%, urban6 89.65%, weak_lead 99.50%, late5 99.95%; MON1 92.15%, 74.45%, 91.65% and 98.65%.
+
+The detection target is met with four antennas on single path, at the edges and on two_path, weak_lead and late5. It is missed with four antennas on urban6 (modulation or TSC wrong, or no-burst, on 1.1% of bursts), and with one antenna on every case, for the reasons under `Limits of the rules`_.
 
 No-burst and ambiguity
 ~~~~~~~~~~~~~~~~~~~~~~
 
-With the reset values (no-burst ratio 32, ambiguity ratio 192):
+The table gives the percentage of bursts flagged ambiguous against the relative power and the delay of a co-channel burst with the same midamble, modulation and TSC (bit-exact model, reset values). Both bursts are single-path with their own random phase and direction and lie within ±8 symbols. The first burst is at Eb/N0 10 dB and the second at the relative power given, 250 pairs per cell.
 
-- Empty windows at the noise level of a 3 dB burst are flagged no-burst in every one of 200 cases with four antennas (false-alarm rate 0 of 200) and in 62.5% with one antenna (false alarms 37.5%).
-- Bursts at 3 dB are missed (flagged no-burst) in none of 5,000 single-path bursts with four antennas and in 0.26% with one. On urban6 the miss rate is 1.7% with four antennas and 3.7% with one (1,000 bursts each).
-- An equal-power co-channel burst with the same midamble, 8 to 12 symbols away, is flagged ambiguous in 94% of cases with four antennas and 44% with one. At ambiguity ratio 128 the figures are 94% and 88%, and then 3 of 64 clean one-antenna bursts at 10 dB are flagged too. The two bursts' cross terms move each window energy by up to about 40% per antenna, and the interferer doubles the region energy, so some pairs are flagged no-burst instead.
+.. list-table::
+   :header-rows: 1
+
+   * - delay (symbols)
+     - MON4 0 dB
+     - MON4 −3 dB
+     - MON4 −6 dB
+     - MON4 −10 dB
+     - MON1 0 dB
+     - MON1 −3 dB
+     - MON1 −6 dB
+     - MON1 −10 dB
+   * - 3
+     - 0.0%
+     - 0.0%
+     - 0.0%
+     - 0.0%
+     - 0.0%
+     - 0.0%
+     - 0.0%
+     - 0.0%
+   * - 5
+     - 0.0%
+     - 0.0%
+     - 0.0%
+     - 0.0%
+     - 0.0%
+     - 0.0%
+     - 0.0%
+     - 0.0%
+   * - 7
+     - 92.4%
+     - 12.8%
+     - 0.0%
+     - 0.0%
+     - 50.8%
+     - 12.8%
+     - 0.4%
+     - 0.0%
+   * - 8
+     - 99.2%
+     - 36.4%
+     - 0.8%
+     - 0.0%
+     - 72.8%
+     - 23.2%
+     - 0.4%
+     - 0.0%
+   * - 10
+     - 99.2%
+     - 40.4%
+     - 1.2%
+     - 0.4%
+     - 67.2%
+     - 22.0%
+     - 2.8%
+     - 0.0%
+   * - 12
+     - 98.8%
+     - 40.4%
+     - 3.2%
+     - 0.0%
+     - 67.6%
+     - 20.8%
+     - 1.2%
+     - 0.0%
+   * - 14
+     - 97.6%
+     - 38.4%
+     - 3.2%
+     - 0.0%
+     - 64.4%
+     - 22.8%
+     - 4.0%
+     - 0.0%
+   * - 16
+     - 95.6%
+     - 44.0%
+     - 1.2%
+     - 0.0%
+     - 59.2%
+     - 25.6%
+     - 2.8%
+     - 0.4%
+
+The flag is specified for an equal-power burst at a delay of 8 symbols or more: at least 99.5% of such pairs at Eb/N0 10 dB must be flagged, and at most 0.5% of the bursts of the detection target. ``sync_cochannel_*`` measures both with 800 pairs and 800 bursts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 15 20
+
+   * - case
+     - MON4
+     - MON1
+     - target
+   * - equal-power pairs 8 to 16 symbols apart, 10 dB, flagged (800)
+     - 98.9%
+     - 64.6%
+     - at least 99.5%
+   * - single-path and multipath bursts at 3 dB, flagged (800)
+     - 0.25%
+     - 0.0%
+     - at most 0.5%
+   * - single-path bursts at 10 dB, flagged (model, 2,000 MON4, 4,000 MON1)
+     - 0.0%
+     - 0.0%
+     -
+
+With four antennas the misses are pairs where the weaker burst's excess is a third to half of the stronger one's. A lower ratio flags more pairs but also more clean bursts (at 96, 0.6% of weak_lead bursts in the model). With one antenna 17% of the pairs are flagged no-burst as well, because each burst sees the other at 0 dB.
 
 Not tested here
 ~~~~~~~~~~~~~~~
 
-- Bursts with a frequency offset, Rayleigh fading, and interferers other than the same-midamble co-channel case.
+- Rayleigh fading and interferers other than the same-midamble co-channel case.
+- A same-midamble burst closer than 7 symbols, and its effect on the record's training-symbol errors and EVM (a top-level case).
 - Regions that wrap or leave the window (non-default window settings).
 - Table banks rewritten under traffic, which the register block refuses while a job holds the bank.
+- The timing-loop gating, which lies in the core (a top-level case).
 - The unit in the top level and under the second simulator.

@@ -165,7 +165,9 @@ module pyr_sync
 
   assign comp_mid_nominal = comp_desc.nominal + {training_start[comp_desc.table_bank], 1'b0};
 
-  pyr_sync_decide u_decide (
+  pyr_sync_decide #(
+      .NumAnt(NumAnt)
+  ) u_decide (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .regs_dp_clear              (regs_dp_clear),

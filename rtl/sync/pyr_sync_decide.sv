@@ -1,8 +1,10 @@
-// Window search over the lag energies, peak fit, no-burst and ambiguity decisions.
+// Pass choice on excess energy, LS placement, peak fit, no-burst and ambiguity decisions.
 module pyr_sync_decide
   import pyr_pkg::*;
   import pyr_sync_pkg::*;
-(
+#(
+    parameter int unsigned NumAnt = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic regs_dp_clear,
@@ -27,9 +29,12 @@ module pyr_sync_decide
 
   localparam logic [LagW-1:0] LagLast = LagW'(NumLags - 1);
   localparam logic [PassW-1:0] PassLast = PassW'(NumPasses - 1);
-  localparam int unsigned NoBurstW = WinEnergyW + NoBurstShift;  // 44
-  localparam int unsigned AmbigW = WinEnergyW + RatioW;  // 46
-  localparam int unsigned FitW = LagEnergyW + 1;
+  localparam int unsigned FloorGain = floor_gain(NumAnt);
+  localparam int unsigned FloorGainW = 7;
+  localparam int unsigned FloorProdW = RegionEnergyW + FloorGainW;
+  localparam int unsigned NoBurstShift = noburst_shift(NumAnt);
+  localparam int unsigned NoBurstW = WinEnergyW + 7;  // 45, holds either shift
+  localparam int unsigned AmbigW = FarEnergyW + RatioW;  // 48
 
   localparam logic signed [FracW-1:0] FracZero = '0;
   localparam logic signed [TimeW-1:0] TimeZero = '0;
@@ -38,11 +43,14 @@ module pyr_sync_decide
 
   typedef logic [LagEnergyW-1:0] lag_energy_t;
   typedef logic [WinEnergyW-1:0] win_energy_t;
+  typedef logic signed [LogW-1:0] log_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     DC_IDLE,
     DC_PASSES,
     DC_SCAN,
+    DC_FAR,
+    DC_LOG,
     DC_FIT,
     DC_FIT_SUM,
     DC_DIV,
@@ -50,15 +58,24 @@ module pyr_sync_decide
     DC_RESULT
   } decide_state_e;
 
-  decide_state_e                     state_q;
+  decide_state_e state_q;
+
+  function automatic lag_energy_t excess(input lag_energy_t energy, input lag_energy_t floor);
+    logic [LagEnergyW:0] diff;
+    diff = {1'b0, energy} - {1'b0, floor};
+    return diff[LagEnergyW] ? '0 : diff[LagEnergyW-1:0];
+  endfunction
 
   // JOB PARAMETERS
-  logic          [        SpanW-1:0] span_q;
-  logic          [     WinAddrW-1:0] mid_nominal_q;
-  logic                              half_sample_q;
-  logic          [RegionEnergyW-1:0] region_energy_q;
-  logic          [       RatioW-1:0] noburst_ratio_q;
-  logic          [       RatioW-1:0] ambiguity_ratio_q;
+  logic        [        SpanW-1:0] span_q;
+  logic        [     WinAddrW-1:0] mid_nominal_q;
+  logic                            half_sample_q;
+  logic        [RegionEnergyW-1:0] region_energy_q;
+  logic        [       RatioW-1:0] noburst_ratio_q;
+  logic        [       RatioW-1:0] ambiguity_ratio_q;
+  logic                            floor_load_q;
+  lag_energy_t                     floor_q;
+  logic        [   FloorProdW-1:0] floor_product;
 
   always_ff @(posedge clk) begin
     if (sync_decide_start) begin
@@ -71,10 +88,56 @@ module pyr_sync_decide
     end
   end
 
+  // The floor is formed the cycle after the start. The first lag energy of a job comes more
+  // than 50 cycles later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_load_q <= 1'b0;
+    end else if (regs_dp_clear) begin
+      floor_load_q <= 1'b0;
+    end else begin
+      floor_load_q <= sync_decide_start;
+    end
+  end
+
+  assign floor_product = FloorProdW'(region_energy_q) * FloorProdW'(FloorGain);
+
+  always_ff @(posedge clk) begin
+    if (floor_load_q) begin
+      floor_q <= LagEnergyW'(floor_product >> FloorShift);
+    end
+  end
+
+  // INPUT STAGE
+  logic                    in_valid_q;
+  logic        [PassW-1:0] in_pass_q;
+  logic        [ LagW-1:0] in_lag_q;
+  lag_energy_t             in_energy_q;
+  lag_energy_t             in_excess_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+    end else if (regs_dp_clear) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= corr_decide_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (corr_decide_valid) begin
+      in_pass_q   <= corr_decide_pass;
+      in_lag_q    <= corr_decide_lag;
+      in_energy_q <= corr_decide_energy;
+      in_excess_q <= excess(corr_decide_energy, floor_q);
+    end
+  end
+
   // The energy that leaves a window is registered one lag ahead, as entry 47 - span before the
   // shift and zero while the next lag is below the span, to keep the span select and compare
-  // out of the window sum's cycle. Lags come in order, and the first lag of a pass loads the
-  // sum without it. A job's span is in force for as many shifts as the lag has reached.
+  // out of the window sums' cycle. Lags come in order, and the first lag of a pass loads the
+  // sums without it. A job's span is in force for as many shifts as the lag has reached.
   function automatic lag_energy_t span_ahead(input lag_energy_t history[NumLags],
                                              input logic [SpanW-1:0] span);
     lag_energy_t value;
@@ -88,34 +151,42 @@ module pyr_sync_decide
   endfunction
 
   // STREAMING WINDOW SUMS
-  lag_energy_t             current_q          [NumLags];
-  win_energy_t             stream_sum_q;
+  // Plain energy places the LS window, excess energy chooses the pass.
+  lag_energy_t             current_q           [NumLags];
+  lag_energy_t             leaving;
+  win_energy_t             plain_sum_q;
+  win_energy_t             excess_sum_q;
   logic                    stream_full;
   lag_energy_t             stream_old_q;
+  lag_energy_t             stream_old_excess_q;
   logic                    stream_win_valid_q;
   logic                    stream_first_q;
   logic                    stream_last_q;
   logic        [ LagW-1:0] stream_start_q;
   logic        [PassW-1:0] stream_pass_q;
 
-  assign stream_full = (corr_decide_lag + 1'b1 >= LagW'(span_q));
+  assign stream_full = (in_lag_q + 1'b1 >= LagW'(span_q));
+  assign leaving     = span_ahead(current_q, span_q);
 
   always_ff @(posedge clk) begin
-    if (corr_decide_valid) begin
+    if (in_valid_q) begin
       for (int unsigned k = 0; k + 1 < NumLags; k++) begin
         current_q[k] <= current_q[k+1];
       end
-      current_q[NumLags-1] <= corr_decide_energy;
-      stream_old_q <= stream_full ? span_ahead(current_q, span_q) : '0;
-      if (corr_decide_lag == '0) begin
-        stream_sum_q <= WinEnergyW'(corr_decide_energy);
+      current_q[NumLags-1] <= in_energy_q;
+      stream_old_q         <= stream_full ? leaving : '0;
+      stream_old_excess_q  <= stream_full ? excess(leaving, floor_q) : '0;
+      if (in_lag_q == '0) begin
+        plain_sum_q  <= WinEnergyW'(in_energy_q);
+        excess_sum_q <= WinEnergyW'(in_excess_q);
       end else begin
-        stream_sum_q <= stream_sum_q + WinEnergyW'(corr_decide_energy) - WinEnergyW'(stream_old_q);
+        plain_sum_q  <= plain_sum_q + WinEnergyW'(in_energy_q) - WinEnergyW'(stream_old_q);
+        excess_sum_q <= excess_sum_q + WinEnergyW'(in_excess_q) - WinEnergyW'(stream_old_excess_q);
       end
-      stream_start_q <= corr_decide_lag + 1'b1 - LagW'(span_q);
-      stream_first_q <= (corr_decide_lag == LagW'(span_q) - 1'b1);
-      stream_last_q  <= (corr_decide_lag == LagLast);
-      stream_pass_q  <= corr_decide_pass;
+      stream_start_q <= in_lag_q + 1'b1 - LagW'(span_q);
+      stream_first_q <= (in_lag_q == LagW'(span_q) - 1'b1);
+      stream_last_q  <= (in_lag_q == LagLast);
+      stream_pass_q  <= in_pass_q;
     end
   end
 
@@ -125,20 +196,24 @@ module pyr_sync_decide
     end else if (regs_dp_clear) begin
       stream_win_valid_q <= 1'b0;
     end else begin
-      stream_win_valid_q <= corr_decide_valid && stream_full;
+      stream_win_valid_q <= in_valid_q && stream_full;
     end
   end
 
   // PASS BEST
-  win_energy_t             pass_best_q;
-  logic        [ LagW-1:0] pass_best_start_q;
+  win_energy_t             pass_excess_q;
+  win_energy_t             pass_plain_q;
+  logic        [ LagW-1:0] pass_start_q;
   logic                    pass_end_q;
   logic        [PassW-1:0] pass_end_pass_q;
 
   always_ff @(posedge clk) begin
-    if (stream_win_valid_q && (stream_first_q || (stream_sum_q > pass_best_q))) begin
-      pass_best_q       <= stream_sum_q;
-      pass_best_start_q <= stream_start_q;
+    if (stream_win_valid_q && (stream_first_q || (excess_sum_q > pass_excess_q))) begin
+      pass_excess_q <= excess_sum_q;
+    end
+    if (stream_win_valid_q && (stream_first_q || (plain_sum_q > pass_plain_q))) begin
+      pass_plain_q <= plain_sum_q;
+      pass_start_q <= stream_start_q;
     end
     if (stream_win_valid_q) begin
       pass_end_pass_q <= stream_pass_q;
@@ -156,16 +231,16 @@ module pyr_sync_decide
   end
 
   // JOB BEST
-  // Strictly greater wins, so ties keep the earlier rotation, TSC and start.
-  lag_energy_t             best_q       [NumLags];
-  win_energy_t             best_sum_q;
+  // Strictly greater wins, so ties keep the earlier rotation and TSC.
+  lag_energy_t             best_q        [NumLags];
+  win_energy_t             best_excess_q;
   logic        [ LagW-1:0] best_start_q;
   logic        [PassW-1:0] best_pass_q;
   logic                    have_best_q;
   logic                    take_pass;
   logic                    scan_step;
 
-  assign take_pass = pass_end_q && (!have_best_q || (pass_best_q > best_sum_q));
+  assign take_pass = pass_end_q && (!have_best_q || (pass_excess_q > best_excess_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,12 +254,12 @@ module pyr_sync_decide
 
   always_ff @(posedge clk) begin
     if (take_pass) begin
-      best_q       <= current_q;
-      best_sum_q   <= pass_best_q;
-      best_start_q <= pass_best_start_q;
-      best_pass_q  <= pass_end_pass_q;
+      best_q        <= current_q;
+      best_excess_q <= pass_excess_q;
+      best_start_q  <= pass_start_q;
+      best_pass_q   <= pass_end_pass_q;
     end else if (scan_step) begin
-      // The scan turns the array once round, one lag per cycle.
+      // Each scan turns the array once round, one lag per cycle.
       for (int unsigned k = 0; k + 1 < NumLags; k++) begin
         best_q[k] <= best_q[k+1];
       end
@@ -192,19 +267,14 @@ module pyr_sync_decide
     end
   end
 
-  // SCAN OF THE BEST PASS
+  // SCANS OF THE BEST PASS
+  // The first scan finds the peak in the LS window, the second sums the excess far from it.
+  logic                   scanning;
+  logic                   scan_restart;
   logic        [LagW-1:0] scan_lag_q;
   lag_energy_t            scan_energy;
-  logic                   scan_full;
-  lag_energy_t            scan_old_q;
-  logic                   scan_inside;
   logic        [  LagW:0] scan_end;
-  logic                   scan_far;
-  logic                   scan_done;
-  win_energy_t            scan_sum_q;
-  logic                   scan_win_valid_q;
-  logic        [LagW-1:0] scan_start_q;
-  win_energy_t            other_q;
+  logic                   scan_inside;
   lag_energy_t            prev_q;
   lag_energy_t            peak_q;
   lag_energy_t            peak_left_q;
@@ -212,80 +282,148 @@ module pyr_sync_decide
   logic        [LagW-1:0] peak_lag_q;
   logic                   need_right_q;
 
-  assign scan_step = (state_q == DC_SCAN) && (scan_lag_q <= LagLast);
+  assign scanning = (state_q == DC_SCAN) || (state_q == DC_FAR);
+  assign scan_step = scanning && (scan_lag_q <= LagLast);
+  assign scan_restart = (state_q == DC_SCAN) && (scan_lag_q > LagLast);
   assign scan_energy = best_q[0];
-  assign scan_full = (scan_lag_q + 1'b1 >= LagW'(span_q));
   assign scan_end = {1'b0, best_start_q} + (LagW + 1)'(span_q);
   assign scan_inside = (scan_lag_q >= best_start_q) && ({1'b0, scan_lag_q} < scan_end);
-  assign scan_far    = ({1'b0, scan_start_q} >= scan_end)
-      || (({1'b0, scan_start_q} + (LagW + 1)'(span_q)) <= {1'b0, best_start_q});
-  assign scan_done = (state_q == DC_SCAN) && (scan_lag_q > LagLast) && !scan_win_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_lag_q <= '0;
-    end else if (regs_dp_clear || (state_q != DC_SCAN)) begin
+    end else if (regs_dp_clear || scan_restart || !scanning) begin
       scan_lag_q <= '0;
     end else if (scan_step) begin
       scan_lag_q <= scan_lag_q + 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (scan_step) begin
-      if (scan_lag_q == '0) begin
-        scan_sum_q <= WinEnergyW'(scan_energy);
-      end else begin
-        scan_sum_q <= scan_sum_q + WinEnergyW'(scan_energy) - WinEnergyW'(scan_old_q);
-      end
-      scan_start_q <= scan_lag_q + 1'b1 - LagW'(span_q);
-      prev_q       <= scan_energy;
-      scan_old_q   <= scan_full ? span_ahead(best_q, span_q) : '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_win_valid_q <= 1'b0;
-    end else if (regs_dp_clear) begin
-      scan_win_valid_q <= 1'b0;
-    end else begin
-      scan_win_valid_q <= scan_step && scan_full;
-    end
-  end
-
-  // Strongest lag in the chosen window, first of equals, with both neighbours.
+  // Strongest lag in the LS window, first of equals, with both neighbours. The neighbours start
+  // at zero so that a peak at either end of the lags never reads an old value.
   always_ff @(posedge clk) begin
     if (state_q == DC_PASSES) begin
       need_right_q <= 1'b0;
-      other_q      <= '0;
-    end else if (state_q == DC_SCAN) begin
-      if (scan_step) begin
-        if (scan_inside && ((scan_lag_q == best_start_q) || (scan_energy > peak_q))) begin
-          peak_q       <= scan_energy;
-          peak_lag_q   <= scan_lag_q;
-          peak_left_q  <= prev_q;
-          need_right_q <= 1'b1;
-        end else if (need_right_q) begin
-          peak_right_q <= scan_energy;
-          need_right_q <= 1'b0;
-        end
-      end
-      if (scan_win_valid_q && scan_far && (scan_sum_q > other_q)) begin
-        other_q <= scan_sum_q;
+      prev_q       <= '0;
+      peak_right_q <= '0;
+    end else if ((state_q == DC_SCAN) && scan_step) begin
+      prev_q <= scan_energy;
+      if (scan_inside && ((scan_lag_q == best_start_q) || (scan_energy > peak_q))) begin
+        peak_q       <= scan_energy;
+        peak_lag_q   <= scan_lag_q;
+        peak_left_q  <= prev_q;
+        need_right_q <= 1'b1;
+      end else if (need_right_q) begin
+        peak_right_q <= scan_energy;
+        need_right_q <= 1'b0;
       end
     end
   end
 
-  // PARABOLIC FIT
-  // The fit is 128 (a - b) / (a + b), with a and b the peak's rise over its left and
-  // right neighbours, rounded half away from zero as floor((256 |a - b| + den) / (2 den)).
+  // FAR EXCESS
+  // Far lags start 7 symbols from the peak whatever the window, so that a channel of the
+  // longest delay spread never counts against its own burst.
+  localparam logic [LagW:0] FarLags = (LagW + 1)'(MaxSpan);
+
+  logic                         far_lag;
+  logic                         far_valid_q;
+  lag_energy_t                  far_term_q;
+  logic        [FarEnergyW-1:0] far_sum_q;
+  logic                         far_done;
+
+  assign far_lag = ({1'b0, scan_lag_q} >= {1'b0, peak_lag_q} + FarLags)
+      || (({1'b0, scan_lag_q} + FarLags) <= {1'b0, peak_lag_q});
+  assign far_done = (state_q == DC_FAR) && (scan_lag_q > LagLast) && !far_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_valid_q <= 1'b0;
+    end else if (regs_dp_clear) begin
+      far_valid_q <= 1'b0;
+    end else begin
+      far_valid_q <= (state_q == DC_FAR) && scan_step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state_q == DC_FAR) && scan_step) begin
+      far_term_q <= far_lag ? excess(scan_energy, floor_q) : '0;
+    end
+    if (state_q == DC_PASSES) begin
+      far_sum_q <= '0;
+    end else if (far_valid_q) begin
+      far_sum_q <= far_sum_q + FarEnergyW'(far_term_q);
+    end
+  end
+
+  // LOG ENERGIES
+  // Left neighbour, peak and right neighbour go through the log unit on three cycles. Zero is
+  // taken as one, so every level is at least 0 dB.
+  logic        [1:0] log_issue_q;
+  logic        [1:0] log_taken_q;
+  logic              log_in_valid;
+  lag_energy_t       log_in;
+  lag_energy_t       log_x;
+  logic              log_out_valid;
+  logic              log_out_zero;
+  log_t              log_out;
+  log_t              level_q       [3];
+  logic              log_done;
+
+  assign log_in_valid = (state_q == DC_LOG) && (log_issue_q != 2'd3);
+  assign log_in = (log_issue_q == 2'd0) ? peak_left_q : (log_issue_q == 2'd1) ? peak_q : peak_right_q;
+  assign log_x = (log_in == '0) ? LagEnergyW'(1) : log_in;
+  assign log_done = (state_q == DC_LOG) && (log_taken_q == 2'd3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_issue_q <= '0;
+      log_taken_q <= '0;
+    end else if (regs_dp_clear || (state_q != DC_LOG)) begin
+      log_issue_q <= '0;
+      log_taken_q <= '0;
+    end else begin
+      if (log_in_valid) begin
+        log_issue_q <= log_issue_q + 1'b1;
+      end
+      if (log_out_valid && (log_taken_q != 2'd3)) begin
+        log_taken_q <= log_taken_q + 1'b1;
+      end
+    end
+  end
+
+  pyr_log2db #(
+      .IN_W    (LagEnergyW),
+      .IN_FRAC (0),
+      .OUT_W   (LogW),
+      .OUT_FRAC(LogFrac)
+  ) u_log (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (log_in_valid),
+      .in_x     (log_x),
+      .out_valid(log_out_valid),
+      .out_zero (log_out_zero),
+      .out_db   (log_out)
+  );
+
+  always_ff @(posedge clk) begin
+    if ((state_q == DC_LOG) && log_out_valid && (log_taken_q != 2'd3)) begin
+      level_q[log_taken_q] <= log_out;
+    end
+  end
+
+  // GAUSSIAN FIT
+  // The fit is 128 (a - b) / (a + b), with a and b the peak's rise in log energy over its left
+  // and right neighbours, rounded half away from zero as floor((256 |a - b| + den) / (2 den)).
   logic        [   FitW-1:0] fit_a_q;
   logic        [   FitW-1:0] fit_b_q;
+  logic signed [     LogW:0] rise_a;
+  logic signed [     LogW:0] rise_b;
   logic                      fit_edge_q;
-  logic        [   FitW-1:0] fit_den_q;
-  logic signed [     FitW:0] fit_diff_q;
-  logic        [   FitW-1:0] fit_abs;
+  logic        [     FitW:0] fit_den_q;
+  logic signed [   FitW+1:0] fit_diff_q;
+  logic        [     FitW:0] fit_abs;
   logic        [FitDivW-1:0] div_num_q;
   logic        [FitDivW-1:0] div_den_q;
   logic                      fit_positive_q;
@@ -297,27 +435,38 @@ module pyr_sync_decide
   logic        [FitDivW-1:0] div_rem;
   logic                      div_zero;
 
+  assign rise_a = $signed(
+      {level_q[1][LogW-1], level_q[1]}
+  ) - $signed(
+      {level_q[0][LogW-1], level_q[0]}
+  );
+  assign rise_b = $signed(
+      {level_q[1][LogW-1], level_q[1]}
+  ) - $signed(
+      {level_q[2][LogW-1], level_q[2]}
+  );
+
   always_ff @(posedge clk) begin
     if (state_q == DC_FIT) begin
-      fit_a_q    <= (peak_left_q > peak_q) ? '0 : FitW'(peak_q - peak_left_q);
-      fit_b_q    <= (peak_right_q > peak_q) ? '0 : FitW'(peak_q - peak_right_q);
+      fit_a_q    <= rise_a[LogW] ? '0 : FitW'(rise_a);
+      fit_b_q    <= rise_b[LogW] ? '0 : FitW'(rise_b);
       fit_edge_q <= (peak_lag_q == '0) || (peak_lag_q == LagLast);
     end
     if (state_q == DC_FIT_SUM) begin
-      fit_den_q  <= fit_a_q + fit_b_q;
-      fit_diff_q <= $signed({1'b0, fit_a_q}) - $signed({1'b0, fit_b_q});
+      fit_den_q  <= {1'b0, fit_a_q} + {1'b0, fit_b_q};
+      fit_diff_q <= $signed({2'b0, fit_a_q}) - $signed({2'b0, fit_b_q});
     end
   end
 
   // The divider takes its operands one cycle after they are formed.
-  assign fit_abs   = FitW'($unsigned(fit_diff_q[FitW] ? -fit_diff_q : fit_diff_q));
+  assign fit_abs   = (FitW + 1)'($unsigned(fit_diff_q[FitW+1] ? -fit_diff_q : fit_diff_q));
   assign fit_issue = (state_q == DC_DIV) && div_armed_q && div_in_ready;
 
   always_ff @(posedge clk) begin
     if ((state_q == DC_DIV) && !div_armed_q) begin
       div_num_q      <= (FitDivW'(fit_abs) << 8) + FitDivW'(fit_den_q);
       div_den_q      <= FitDivW'(fit_den_q) << 1;
-      fit_positive_q <= !fit_diff_q[FitW];
+      fit_positive_q <= !fit_diff_q[FitW+1];
     end
   end
 
@@ -347,7 +496,7 @@ module pyr_sync_decide
   );
 
   logic unused_div;
-  assign unused_div = ^{div_rem, div_quot[FitDivW-1:FracW]};
+  assign unused_div = ^{div_rem, div_quot[FitDivW-1:FracW], log_out_zero};
 
   // RATIO PRODUCTS
   // Shift and add, one ratio bit per cycle, while the fit runs. Each sum is split in two
@@ -407,7 +556,7 @@ module pyr_sync_decide
       noburst_bits_q   <= noburst_ratio_q;
       ambig_bits_q     <= ambiguity_ratio_q;
       noburst_addend_q <= NoBurstW'(region_energy_q);
-      ambig_addend_q   <= AmbigW'(best_sum_q);
+      ambig_addend_q   <= AmbigW'(best_excess_q);
       noburst_limit_q  <= '0;
       noburst_carry_q  <= 1'b0;
       ambig_limit_q    <= '0;
@@ -442,8 +591,8 @@ module pyr_sync_decide
   ) - NominalTime + TimeW'(frac) - (half_sample_q ? HalfTime : TimeZero);
   assign mid_start = mid_nominal_q + WinAddrW'(best_start_q) + WinAddrW'(span_q)
       - WinAddrW'(LagNominal + 2);
-  assign no_burst = ({best_sum_q, NoBurstShift'(0)} <= noburst_limit_q);
-  assign ambiguous = !no_burst && ({other_q, RatioW'(0)} >= ambig_limit_q);
+  assign no_burst = ((NoBurstW'(best_excess_q) << NoBurstShift) <= noburst_limit_q);
+  assign ambiguous = !no_burst && ({far_sum_q, RatioW'(0)} >= ambig_limit_q);
 
   always_ff @(posedge clk) begin
     if ((state_q == DC_WAIT_DIV) && div_out_valid) begin
@@ -453,7 +602,7 @@ module pyr_sync_decide
       result_q.tsc           <= best_pass_q[TscW-1:0];
       result_q.mid_start     <= mid_start;
       result_q.timing        <= timing;
-      result_q.peak_energy   <= EnergyW'(best_sum_q);
+      result_q.peak_energy   <= EnergyW'(best_excess_q);
       result_q.region_energy <= EnergyW'(region_energy_q);
     end
   end
@@ -480,7 +629,17 @@ module pyr_sync_decide
           end
         end
         DC_SCAN: begin
-          if (scan_done) begin
+          if (scan_restart) begin
+            state_q <= DC_FAR;
+          end
+        end
+        DC_FAR: begin
+          if (far_done) begin
+            state_q <= DC_LOG;
+          end
+        end
+        DC_LOG: begin
+          if (log_done) begin
             state_q <= DC_FIT;
           end
         end

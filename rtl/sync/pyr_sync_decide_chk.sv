@@ -1,4 +1,4 @@
-// Assertions on the decisions of pyr_sync_decide: peak inside the window, fit range, result hold.
+// Assertions on the decisions of pyr_sync_decide.
 module pyr_sync_decide_chk
   import pyr_pkg::*;
   import pyr_sync_pkg::*;
@@ -15,7 +15,8 @@ module pyr_sync_decide_chk
     input logic         [      LagW-1:0] best_start_q,
     input logic         [     SpanW-1:0] span_q,
     input logic         [LagEnergyW-1:0] peak_q,
-    input logic         [WinEnergyW-1:0] best_sum_q,
+    input logic         [WinEnergyW-1:0] best_excess_q,
+    input logic         [LagEnergyW-1:0] floor_q,
     input logic signed  [     FracW-1:0] frac
 );
 
@@ -31,9 +32,10 @@ module pyr_sync_decide_chk
     decide_sync_valid |-> (peak_lag_q >= best_start_q)
         && (32'(peak_lag_q) < 32'(best_start_q) + 32'(span_q)));
 
+  // Some window of the chosen pass holds the peak, so its excess is at most the best window's.
   a_window_holds_peak :
   assert property (@(posedge clk) disable iff (!rst_n)
-    decide_sync_valid |-> 38'(peak_q) <= best_sum_q);
+    decide_sync_valid |-> 39'(peak_q) <= 39'(best_excess_q) + 39'(floor_q));
 
   a_start_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,6 +82,7 @@ bind pyr_sync_decide pyr_sync_decide_chk u_pyr_sync_decide_chk (
     .best_start_q      (best_start_q),
     .span_q            (span_q),
     .peak_q            (peak_q),
-    .best_sum_q        (best_sum_q),
+    .best_excess_q     (best_excess_q),
+    .floor_q           (floor_q),
     .frac              (frac)
 );

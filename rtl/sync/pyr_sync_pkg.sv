@@ -30,10 +30,24 @@ package pyr_sync_pkg;
   localparam int unsigned PopW = 5;  // minus-one symbols in a reference
 
   // DECISIONS
-  localparam int unsigned NoBurstShift = 6;  // 2^6 * best window against ratio * region energy
+  localparam int unsigned FloorShift = 10;  // noise floor is region energy * gain / 2^10
+  localparam int unsigned FarEnergyW = 40;  // excess summed over up to 44 far lags
   localparam int unsigned RatioW = 8;
-  localparam int unsigned FitDivW = 44;  // numerator 256 * |a - b| + (a + b)
+  localparam int unsigned LogW = 16;  // lag energy in 1/64 dB
+  localparam int unsigned LogFrac = 6;
+  localparam int unsigned FitW = 14;  // log rise over a neighbour, at most 34 octaves
+  localparam int unsigned FitDivW = 24;  // numerator 256 * |a - b| + (a + b)
   localparam int unsigned FracW = 9;  // fit in 1/256 sample, -128 .. 128
+
+  // Floor gain and no-burst shift of a build, chosen in the reference model for a false-alarm
+  // rate under 1% of empty windows at the common reset ratio.
+  function automatic int unsigned floor_gain(input int unsigned num_ant);
+    return (num_ant == 1) ? 69 : 35;
+  endfunction
+
+  function automatic int unsigned noburst_shift(input int unsigned num_ant);
+    return (num_ant == 1) ? 6 : 7;
+  endfunction
 
   // RESPONSE FIFO
   localparam int unsigned RespDepth = 8;

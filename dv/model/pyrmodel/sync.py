@@ -27,10 +27,23 @@ class SyncResult:
     timing: float  # samples against nominal, positive is late
     timing_code: int  # 1/256 sample
     mid_start: int  # window sample of the first LS training sample, phase 0
-    peak_energy: float  # best window energy
+    peak_energy: float  # best window of excess energy
     region_energy: float  # energy of the region's samples
-    window_metric: np.ndarray  # modulation x TSC x start
+    far_excess: float  # excess energy at least a window from the peak
+    floor: float  # noise floor under every lag energy
+    window_metric: np.ndarray  # windows of plain energy, modulation x TSC x start
+    excess_metric: np.ndarray  # windows of excess energy, modulation x TSC x start
     lag_energy: np.ndarray  # modulation x TSC x lag
+
+
+# The floor under the lag energies is a fixed multiple of the mean lag energy of a
+# wrong hypothesis (26/96 of the region energy per lag), by antenna count, and the
+# no-burst comparison carries a factor by antenna count too. Both are the sync
+# unit's constants: floor E_R * gain / 2^10 and 2^shift W* <= ratio E_R on lag
+# energies scaled by 1/16.
+FLOOR_GAIN = {1: 69, 4: 35}
+FAR_LAGS = 14
+NOBURST_SHIFT = {1: 6, 4: 7}
 
 
 def region_start(nominal, tables, cfg):
@@ -60,46 +73,62 @@ def lag_energies(samples, nominal, tables, cfg):
     return out, r0
 
 
+def fit_timing(energy, peak, half_sample, cfg):
+    """Timing of a peak lag, refined by a parabola through the log energies of the
+    peak and its neighbours, in samples and in 1/256 sample."""
+    delta = 0.0
+    if 0 < peak < len(energy) - 1:
+        level = np.log(np.maximum(energy[peak - 1 : peak + 2], 1e-30))
+        a = max(level[1] - level[0], 0.0)
+        b = max(level[1] - level[2], 0.0)
+        if a + b > 0.0:
+            delta = 0.5 * (a - b) / (a + b)
+    value = peak + delta - cfg.lag_nominal - 0.5 * half_sample
+    return value, int(np.clip(np.round(value * P.TIME_FRAC), -(1 << 15), (1 << 15) - 1))
+
+
 def synchronize(window, tables, cfg):
     """Sync decision for one window (Window from stimulus or the scheduler)."""
     L = tables.num_taps
     span = 2 * L
+    antennas = window.samples.shape[0]
     energy, r0 = lag_energies(window.samples, window.nominal, tables, cfg)
-    starts = num_lags(cfg) - span + 1
-    csum = np.concatenate([np.zeros(energy.shape[:2] + (1,)), np.cumsum(energy, axis=2)], axis=2)
-    metric = csum[:, :, span : span + starts] - csum[:, :, :starts]
+    lags = num_lags(cfg)
+    starts = lags - span + 1
 
-    # Ties go to GMSK, then the lower TSC, then the earlier start.
-    flat = int(np.argmax(metric))
-    m, t, s = np.unravel_index(flat, metric.shape)
-    best = metric[m, t, s]
-    e = energy[m, t]
-    peak = s + int(np.argmax(e[s : s + span]))
-
-    delta = 0.0
-    if 0 < peak < len(e) - 1:
-        den = e[peak - 1] - 2.0 * e[peak] + e[peak + 1]
-        if den < 0.0:
-            delta = 0.5 * (e[peak - 1] - e[peak + 1]) / den
-            delta = min(max(delta, -0.5), 0.5)
-    timing = peak + delta - cfg.lag_nominal - 0.5 * window.half_sample
-    timing_code = int(np.clip(np.round(timing * P.TIME_FRAC), -(1 << 15), (1 << 15) - 1))
-
-    # No burst when the best window energy is at most ratio/4 times the energy of
-    # the region's samples (96 per antenna), the sync unit's rule without its
-    # fixed-point scaling.
-    n_region = num_lags(cfg) + 2 * (P.REF_LEN - 1)
+    n_region = lags + 2 * (P.REF_LEN - 1)
     lo = max(r0, 0)
     hi = min(r0 + n_region, window.samples.shape[-1])
     region = float(np.sum(np.abs(window.samples[:, lo:hi]) ** 2))
-    no_burst = best <= cfg.glob.noburst_ratio / 4.0 * region
-    far = np.abs(np.arange(starts) - s) >= span
-    ambiguous = bool(np.any(metric[m, t, far] >= cfg.glob.ambiguity_ratio / 256.0 * best))
+
+    def windows(values):
+        csum = np.concatenate([np.zeros(values.shape[:-1] + (1,)), np.cumsum(values, axis=-1)], axis=-1)
+        return csum[..., span : span + starts] - csum[..., :starts]
+
+    # Rotation and TSC from the excess over the floor. Ties go to GMSK, then the lower TSC.
+    floor = FLOOR_GAIN[antennas] / 64.0 * region
+    excess = np.maximum(energy - floor, 0.0)
+    metric = windows(excess)
+    pass_best = metric.max(axis=2)
+    m, t = np.unravel_index(int(np.argmax(pass_best)), pass_best.shape)
+    best = float(pass_best[m, t])
+
+    # LS placement on plain energy, then the strongest lag inside it
+    plain = windows(energy)
+    e = energy[m, t]
+    s = int(np.argmax(plain[m, t]))
+    peak = s + int(np.argmax(e[s : s + span]))
+    timing, timing_code = fit_timing(e, peak, window.half_sample, cfg)
+
+    no_burst = best <= cfg.glob.noburst_ratio * 16.0 / (1 << NOBURST_SHIFT[antennas]) * region
+    far = np.abs(np.arange(lags) - peak) >= FAR_LAGS
+    far_excess = float(np.sum(excess[m, t, far]))
+    ambiguous = 256.0 * far_excess >= cfg.glob.ambiguity_ratio * best
 
     mid_start = r0 + s + 2 * (L - 1 - P.REF_OFFSET)
     return SyncResult(
         no_burst=bool(no_burst),
-        ambiguous=ambiguous and not no_burst,
+        ambiguous=bool(ambiguous) and not no_burst,
         modulation=MODULATIONS[m],
         tsc=int(t),
         start=int(s),
@@ -107,8 +136,11 @@ def synchronize(window, tables, cfg):
         timing=float(timing),
         timing_code=timing_code,
         mid_start=int(mid_start),
-        peak_energy=float(best),
+        peak_energy=best,
         region_energy=region,
-        window_metric=metric,
+        far_excess=far_excess,
+        floor=floor,
+        window_metric=plain,
+        excess_metric=metric,
         lag_energy=energy,
     )

@@ -19,6 +19,8 @@ KIND_BURST = 1  # timing within half a sample, modulation and TSC right, not no-
 KIND_EMPTY = 2  # flagged no-burst
 KIND_AMBIGUOUS = 3  # flagged ambiguous
 KIND_CLEAN = 4  # neither no-burst nor ambiguous
+KIND_MODTSC = 5  # modulation and TSC right, not no-burst
+KIND_UNFLAGGED = 6  # not ambiguous
 
 SEGMENT_LEAD = 32  # samples written before the region
 SEGMENT_LEN = model.REGION_LEN + 64
@@ -26,6 +28,10 @@ MIDAMBLE_SEEDS = (7, 8)
 TRAINING_STARTS = (61, 50)
 NUM_REGIONS = 70
 RATE_EBN0 = 3.0
+COCHANNEL_EBN0 = 10.0
+MAX_OFFSET_HZ = 1000.0
+SYMBOL_RATE = 1625e3 / 6
+RESET_RATIOS = (11, 112)
 
 
 class Case:
@@ -37,13 +43,14 @@ class Case:
         self.nominal = 40
         self.half = 0
         self.present = False
+        self.offset_hz = 0.0  # carrier offset
         self.truth = 0.0  # samples against nominal
         self.window_i = None
         self.window_q = None
 
 
 class Setup:
-    def __init__(self, antennas, seed, num_taps=(7, 7), ratios=(32, 192)):
+    def __init__(self, antennas, seed, num_taps=(7, 7), ratios=RESET_RATIOS):
         self.antennas = antennas
         self.rng = np.random.default_rng(seed)
         self.mids = [sig.search_midambles(s) for s in MIDAMBLE_SEEDS]
@@ -77,6 +84,9 @@ def burst_window(setup, case, bursts, ebn0_db, noise=True):
         clean += sig.synthesize(rng, sym, delays, gains, start)
         if truth is None:
             truth = sig.true_peak(delays, gains, offset)
+    if case.offset_hz:
+        seconds = (np.arange(fine_len) - sig.RX_DELAY) / sig.FINE / SYMBOL_RATE
+        clean = clean * np.exp(2j * np.pi * case.offset_hz * seconds)[None, :]
     ref_mod = bursts[0][0] if bursts else 0
     esn0 = sig.esn0_from_ebn0(ebn0_db, ref_mod) if noise else 200.0
     y = sig.receive(rng, clean, esn0, ant)
@@ -93,6 +103,7 @@ def random_burst_case(setup, cat, ebn0_db, profile, mod=None, tsc=None, offset=N
     case.half = int(rng.integers(2))
     case.nominal = 2 * sig.WIN_PRE if nominal is None else nominal
     off = rng.uniform(-16.0, 16.0) if offset is None else offset
+    case.offset_hz = rng.uniform(-MAX_OFFSET_HZ, MAX_OFFSET_HZ)
     case.present = True
     burst_window(setup, case, [(case.modulation, case.tsc, profile, off, 0.0)], ebn0_db)
     return case
@@ -138,24 +149,33 @@ def mode_exact(setup, count):
         setup.cases.append(case)
 
 
-def mode_rate(setup, count, profiles):
-    """Timing and modulation at Eb/N0 3 dB, per profile, and at the search edges."""
+def mode_rate(setup, count, profiles, empties):
+    """Detection at Eb/N0 3 dB per profile, the search edges and empty windows.
+
+    Single-path bursts must have timing, modulation and TSC right, multipath bursts
+    modulation and TSC, and neither may be flagged no-burst. Empty windows must be.
+    """
+    rng = setup.rng
     names = [p for p in profiles if p != "edges"]
-    parts = len(profiles)
-    per = max(count // parts, 1)
+    per = max(count // len(profiles), 1)
     for name in names:
-        cat = setup.category(f"{name} {RATE_EBN0:g} dB", KIND_BURST, 995)
+        kind = KIND_BURST if name == "single" else KIND_MODTSC
+        cat = setup.category(f"{name} {RATE_EBN0:g} dB", kind, 995)
         for _ in range(per):
             setup.cases.append(random_burst_case(setup, cat, RATE_EBN0, name))
     if "edges" in profiles:
-        rng = setup.rng
-        cat = setup.category(f"edges and late burst {RATE_EBN0:g} dB", KIND_BURST, 995)
+        cat_single = setup.category(f"single path within 1 symbol of +-8 symbols {RATE_EBN0:g} dB", KIND_BURST, 995)
+        cat_late = setup.category(f"late5 from +6 to +8 symbols {RATE_EBN0:g} dB", KIND_MODTSC, 995)
         for k in range(per):
             if k % 2:
-                prof, off = "late5", rng.uniform(12.0, 16.0)
+                setup.cases.append(random_burst_case(setup, cat_late, RATE_EBN0, "late5", offset=rng.uniform(12.0, 16.0)))
             else:
-                prof, off = "single", float(rng.choice((-1.0, 1.0))) * rng.uniform(14.0, 16.0)
-            setup.cases.append(random_burst_case(setup, cat, RATE_EBN0, prof, offset=off))
+                off = float(rng.choice((-1.0, 1.0))) * rng.uniform(14.0, 16.0)
+                setup.cases.append(random_burst_case(setup, cat_single, RATE_EBN0, "single", offset=off))
+    if empties:
+        cat = setup.category("empty window, noise of a 3 dB burst", KIND_EMPTY, 990)
+        for _ in range(empties):
+            setup.cases.append(empty_case(setup, cat, RATE_EBN0))
 
 
 def mode_corner(setup, count):
@@ -181,28 +201,32 @@ def mode_corner(setup, count):
     cochannel_cases(setup, 16, 0)
 
 
-def cochannel_cases(setup, count, threshold):
+def cochannel_cases(setup, count, threshold, delays=(16.0, 32.0)):
+    """Equal-power pairs with the same midamble, delay in samples, both within +-8 symbols."""
     rng = setup.rng
-    cat = setup.category("equal-power co-channel, same midamble, 10 dB", KIND_AMBIGUOUS, threshold)
+    cat = setup.category(f"equal-power co-channel, same midamble, {COCHANNEL_EBN0:g} dB", KIND_AMBIGUOUS, threshold)
     for _ in range(count):
         case = Case(cat)
         case.modulation = int(rng.integers(2))
         case.tsc = int(rng.integers(8))
         case.nominal = 2 * sig.WIN_PRE
         case.half = int(rng.integers(2))
-        first = rng.uniform(-16.0, -8.0)
-        second = first + rng.uniform(16.0, 24.0)
+        case.offset_hz = rng.uniform(-MAX_OFFSET_HZ, MAX_OFFSET_HZ)
+        delay = rng.uniform(*delays)
+        first = rng.uniform(-16.0, 16.0 - delay)
         burst_window(setup, case, [(case.modulation, case.tsc, "single", first, 0.0),
-                                   (case.modulation, case.tsc, "single", second, 0.0)], 10.0)
+                                   (case.modulation, case.tsc, "single", first + delay, 0.0)], COCHANNEL_EBN0)
         setup.cases.append(case)
 
 
 def mode_cochannel(setup, count):
-    """Co-channel interferer against clean bursts, at the ambiguity ratio of the run."""
-    cochannel_cases(setup, count // 2, 1000)
-    cat = setup.category("single burst, 10 dB, neither flag", KIND_CLEAN, 1000)
-    for _ in range(count - count // 2):
-        setup.cases.append(random_burst_case(setup, cat, 10.0, "single"))
+    """Co-channel pairs 8 to 16 symbols apart against bursts of the detection target, which
+    must not be flagged."""
+    cochannel_cases(setup, count // 2, 995)
+    profiles = ["single"] + [p for p in sig.PROFILES if p != "single"]
+    cat = setup.category(f"single and multipath bursts {RATE_EBN0:g} dB, not ambiguous", KIND_UNFLAGGED, 995)
+    for k in range(count - count // 2):
+        setup.cases.append(random_burst_case(setup, cat, RATE_EBN0, profiles[k % len(profiles)]))
 
 
 def mode_flow(setup, count):
@@ -257,7 +281,7 @@ def write_case(setup, casedir, events):
     with open(os.path.join(casedir, "jobs.txt"), "w") as fj, open(os.path.join(casedir, "expect.txt"), "w") as fe:
         for k, case in enumerate(setup.cases):
             job = model.Job(case.nominal, case.half, case.bank, case.window_i, case.window_q)
-            r = model.decide(job, tables, nb, amb)
+            r = model.decide(job, tables, nb, amb, setup.antennas)
             region = k % NUM_REGIONS
             carrier = region % 35
             buffer = region // 35
@@ -278,17 +302,18 @@ def main():
     parser.add_argument("--antennas", type=int, default=4)
     parser.add_argument("--count", type=int, default=200)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--ambiguity-ratio", type=int, default=192)
+    parser.add_argument("--ambiguity-ratio", type=int, default=RESET_RATIOS[1])
+    parser.add_argument("--empty", type=int, default=0, help="empty windows of the rate mode")
     parser.add_argument("--profiles", default="single", help="comma-separated profiles of the rate mode, or edges")
     args = parser.parse_args()
 
     os.makedirs(args.casedir, exist_ok=True)
-    setup = Setup(args.antennas, args.seed, ratios=(32, args.ambiguity_ratio))
+    setup = Setup(args.antennas, args.seed, ratios=(RESET_RATIOS[0], args.ambiguity_ratio))
     events = []
     if args.mode == "exact":
         mode_exact(setup, args.count)
     elif args.mode == "rate":
-        mode_rate(setup, args.count, args.profiles.split(","))
+        mode_rate(setup, args.count, args.profiles.split(","), args.empty)
     elif args.mode == "corner":
         mode_corner(setup, args.count)
     elif args.mode == "cochannel":

@@ -12,7 +12,10 @@ REGION_LEAD = 18  # samples read before the nominal midamble position
 REF_LEN = 26
 NUM_TSC = 8
 ADDR_MASK = 511
-NOBURST_SHIFT = 6  # 2^6 * best window energy is compared with ratio * region energy
+NOBURST_SHIFT = {1: 6, 4: 7}  # 2^shift * best excess window is compared with ratio * region energy
+FAR_LAGS = 14  # far excess starts 7 symbols from the peak
+FLOOR_SHIFT = 10
+FLOOR_GAIN = {1: 69, 4: 35}  # noise floor per lag, E_R * gain / 2^10, by antenna count
 ROT_STEP = (4, 3)  # per sample, in pi/16: GMSK pi/2 and 8PSK 3pi/8 per symbol
 COEF_ONE = 1 << 14
 
@@ -44,6 +47,27 @@ def midamble_signs(word):
     """Reference signs of the correlator for one 26-bit midamble word."""
     bits = [(word >> j) & 1 for j in range(REF_LEN)]
     return np.array([1 - 2 * b for b in bits], dtype=np.int64)
+
+
+# Decibel conversion of the common log unit: 64-entry table of 10*log10(1 + k/64) in 2^-16 dB,
+# linear interpolation on the 16 bits after the index, result in 1/64 dB.
+DB_TABLE = [round(65536 * 10 * math.log10(1 + k / 64)) for k in range(65)]
+DB_PER_OCTAVE = round(65536 * 10 * math.log10(2))
+
+
+def log_db(x):
+    """10*log10(x) in 1/64 dB for x >= 1."""
+    lead = x.bit_length() - 1
+    below = x - (1 << lead)
+    mant = (below << 22) >> lead if lead <= 22 else below >> (lead - 22)
+    index, frac = mant >> 16, mant & 0xFFFF
+    step = DB_TABLE[index + 1] - DB_TABLE[index]
+    fine = lead * DB_PER_OCTAVE + DB_TABLE[index] + ((step * frac) >> 16) + (1 << 9)
+    return fine >> 10
+
+
+def noise_floor(region_energy, antennas):
+    return (int(region_energy) * FLOOR_GAIN[antennas]) >> FLOOR_SHIFT
 
 
 def window_len(num_taps):
@@ -96,33 +120,44 @@ def energies(job, tables):
     return region_energy, lag_energy
 
 
-def decide(job, tables, noburst_ratio, ambiguity_ratio, lag_energy=None, region_energy=None):
+def decide(job, tables, noburst_ratio, ambiguity_ratio, antennas, lag_energy=None, region_energy=None):
     """Decisions and result fields of one job, as a dict."""
     if lag_energy is None:
         region_energy, lag_energy = energies(job, tables)
     bank = job.table_bank
     span = window_len(tables.num_taps[bank])
 
-    # Window sums, first best in (rotation, tsc, start) order
-    csum = np.concatenate([np.zeros((2, NUM_TSC, 1), dtype=np.int64), np.cumsum(lag_energy, axis=2)], axis=2)
+    # Excess over the noise floor: its window sums pick rotation and TSC, first best
+    # in (rotation, tsc, start) order
+    floor = noise_floor(region_energy, antennas)
+    excess = np.maximum(lag_energy - floor, 0)
     starts = np.arange(NUM_LAGS - span + 1)
-    win = csum[:, :, starts + span] - csum[:, :, starts]
-    flat = win.reshape(-1)
-    best = int(np.argmax(flat))  # argmax returns the first maximum
-    rot, tsc, start = np.unravel_index(best, win.shape)
-    best_win = int(flat[best])
+
+    def windows(values):
+        csum = np.concatenate([np.zeros(values.shape[:-1] + (1,), dtype=np.int64), np.cumsum(values, axis=-1)], axis=-1)
+        return csum[..., starts + span] - csum[..., starts]
+
+    excess_win = windows(excess)
+    pass_best = excess_win.max(axis=2)
+    best = int(np.argmax(pass_best.reshape(-1)))  # argmax returns the first maximum
+    rot, tsc = np.unravel_index(best, pass_best.shape)
+    best_win = int(pass_best[rot, tsc])
+
+    # LS placement: first best window of plain energy in the chosen pass
+    e = lag_energy[rot, tsc]
+    start = int(np.argmax(windows(e)))
 
     # Strongest lag inside the window, first of equals
-    e = lag_energy[rot, tsc]
     inside = e[start : start + span]
     peak_lag = int(start + np.argmax(inside))
     peak = int(e[peak_lag])
 
-    # Parabolic fit
+    # Gaussian fit: parabola through the log energies of the peak and its neighbours
     frac = 0
     if 0 < peak_lag < NUM_LAGS - 1:
-        a = max(peak - int(e[peak_lag - 1]), 0)
-        b = max(peak - int(e[peak_lag + 1]), 0)
+        level = [log_db(max(int(e[peak_lag + k]), 1)) for k in (-1, 0, 1)]
+        a = max(level[1] - level[0], 0)
+        b = max(level[1] - level[2], 0)
         den = a + b
         if den != 0:
             num = abs(a - b)
@@ -134,9 +169,9 @@ def decide(job, tables, noburst_ratio, ambiguity_ratio, lag_energy=None, region_
     p0 = job.nominal + 2 * tables.training_start[bank]
     mid_start = (p0 + int(start) - LAG_NOMINAL + span - 2) & ADDR_MASK
 
-    no_burst = (best_win << NOBURST_SHIFT) <= noburst_ratio * region_energy
-    far = np.abs(starts - start) >= span
-    other = int(np.max(win[rot, tsc][far])) if np.any(far) else 0
+    no_burst = (best_win << NOBURST_SHIFT[antennas]) <= noburst_ratio * region_energy
+    far = np.abs(np.arange(NUM_LAGS) - peak_lag) >= FAR_LAGS
+    other = int(np.sum(excess[rot, tsc][far]))
     ambiguous = (not no_burst) and (256 * other >= ambiguity_ratio * best_win)
 
     return {
@@ -152,5 +187,6 @@ def decide(job, tables, noburst_ratio, ambiguity_ratio, lag_energy=None, region_
         "window_start": int(start),
         "peak_lag": peak_lag,
         "peak_lag_energy": peak,
-        "other_window": other,
+        "far_excess": other,
+        "floor": floor,
     }

@@ -5,7 +5,6 @@ module tb_sync
     parameter int unsigned NumAnt = 4
 );
 
-  localparam int unsigned MaxJobs = 20000;
   localparam int unsigned MaxCats = 16;
   localparam int unsigned MaxEvents = 512;
   localparam int unsigned NumRegions = 70;
@@ -358,6 +357,7 @@ module tb_sync
   int rate_miss[MaxCats];
   int rate_flag[MaxCats];
   int rate_clean[MaxCats];
+  int rate_modtsc[MaxCats];
   int cat_permille[MaxCats];
 
   task automatic score_rates(int j);
@@ -368,6 +368,10 @@ module tb_sync
     if (est_result.no_burst) rate_miss[c]++;
     if (est_result.ambiguous) rate_flag[c]++;
     if (!est_result.ambiguous && !est_result.no_burst) rate_clean[c]++;
+    if (!est_result.no_burst && (int'(est_result.modulation) == truth_mod[j]) &&
+        (int'(est_result.tsc) == truth_tsc[j])) begin
+      rate_modtsc[c]++;
+    end
     err = int'(est_result.timing) - truth_timing[j];
     if (!est_result.no_burst && (err <= 128) && (err >= -128) &&
         (int'(est_result.modulation) == truth_mod[j]) && (int'(est_result.tsc) == truth_tsc[j])) begin
@@ -567,10 +571,13 @@ module tb_sync
         2: cat_permille[c] = (1000 * rate_miss[c]) / total;
         3: cat_permille[c] = (1000 * rate_flag[c]) / total;
         4: cat_permille[c] = (1000 * rate_clean[c]) / total;
+        5: cat_permille[c] = (1000 * rate_modtsc[c]) / total;
+        6: cat_permille[c] = (1000 * (total - rate_flag[c])) / total;
         default: cat_permille[c] = -1;
       endcase
-      $display("rate %-50s %5d jobs  good %5d  no-burst %5d  ambiguous %5d%s", cat_name[c], total,
-               rate_good[c], rate_miss[c], rate_flag[c], (cat_permille[c] >= 0) ? $sformatf
+      $display("rate %-50s %5d jobs  good %5d  mod/tsc %5d  no-burst %5d  ambiguous %5d%s",
+               cat_name[c], total, rate_good[c], rate_modtsc[c], rate_miss[c], rate_flag[c],
+               (cat_permille[c] >= 0) ? $sformatf
                ("  %0d.%0d%% (target %0d.%0d%%)", cat_permille[c] / 10, cat_permille[c] % 10,
                 cat_threshold[c] / 10, cat_threshold[c] % 10) : "");
     end
