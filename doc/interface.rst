@@ -246,7 +246,7 @@ Global registers
    * - 0x04C
      - ``SYNC``
      - RW
-     - [7:0] no-burst ratio Q0.8 (reset 32), [15:8] ambiguity ratio Q0.8 (reset 192), [23:16] loop quality, minimum SNR in 0.25 dB (reset 24)
+     - [7:0] no-burst ratio, a job has no burst when 64 (MON1) or 128 (MON4) times its best excess window is at most this ratio times its region energy (reset 11), [15:8] ambiguity ratio Q0.8 of the far excess against the best excess window (reset 112), [23:16] loop quality, minimum SNR in 0.25 dB (reset 24)
    * - 0x050
      - ``TIMING_LOOP``
      - RW

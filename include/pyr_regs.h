@@ -54,8 +54,8 @@
 #define PYR_GUARD                0x0048u                          /* quarter symbols */
 
 #define PYR_SYNC                 0x004Cu
-#define PYR_SYNC_NOBURST(x)      ((uint32_t)(x) & 0xFFu)          /* Q0.8 */
-#define PYR_SYNC_AMBIGUITY(x)    (((uint32_t)(x) & 0xFFu) << 8)   /* Q0.8 */
+#define PYR_SYNC_NOBURST(x)      ((uint32_t)(x) & 0xFFu)          /* reset 11 */
+#define PYR_SYNC_AMBIGUITY(x)    (((uint32_t)(x) & 0xFFu) << 8)   /* Q0.8, reset 112 */
 #define PYR_SYNC_LOOP_QUALITY(x) (((uint32_t)(x) & 0xFFu) << 16)  /* 0.25 dB */
 
 #define PYR_TIMING_LOOP          0x0050u

@@ -295,8 +295,8 @@ module pyr_regs
       regs_cfg.forget_lambda     <= 16'hFD71;
       regs_cfg.soft_scale        <= 8'd16;
       regs_cfg.loop_quality      <= 8'd24;
-      regs_cfg.ambiguity_ratio   <= 8'd192;
-      regs_cfg.noburst_ratio     <= 8'd32;
+      regs_cfg.ambiguity_ratio   <= 8'd112;
+      regs_cfg.noburst_ratio     <= 8'd11;
       regs_cfg.timing_gain_shift <= 4'd2;
       regs_cfg.timing_ramp_max   <= 8'd4;
       regs_cfg.guard_point       <= QsymSlotW'(GuardPointDefault);
