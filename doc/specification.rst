@@ -88,7 +88,7 @@ The scheduler keeps each carrier's frame model and sends a ``guard_strobe_t`` (v
 Loop estimates
 ~~~~~~~~~~~~~~
 
-The channel estimator sends ``freq_estimate_t`` to the NCO, and sync sends ``timing_estimate_t`` to the resampler, each as a one-cycle valid. No-burst and ambiguous bursts send neither. A low-quality burst (SNR below ``SYNC.loop_quality``) sends no frequency estimate, but sync, which knows no SNR, still sends its timing estimate. The estimate of burst (f, s) is applied at the strobe that starts slot s + 2, which is the strobe ending slot s + 1. An estimate that arrives after that strobe has passed is dropped, and the unit pulses ``nco_regs_late`` or ``resamp_regs_late``.
+The channel estimator sends ``freq_estimate_t`` to the NCO as a one-cycle valid, and in the same cycle the core sends the burst's ``timing_estimate_t`` to the resampler, taking the timing from the sync result that the estimator holds. No-burst, ambiguous and low-quality bursts (SNR below ``SYNC.loop_quality``) send neither, so both loops are updated by the same bursts and the record's loops-updated flag holds for both. The estimate of burst (f, s) is applied at the strobe that starts slot s + 2, which is the strobe ending slot s + 1. An estimate that arrives after that strobe has passed is dropped, and the unit pulses ``nco_regs_late`` or ``resamp_regs_late``.
 
 Burst memory reads
 ~~~~~~~~~~~~~~~~~~

@@ -153,6 +153,8 @@ module pyr_rx_core
   chan_result_t                                         est_load_job_chan;
   logic                                                 est_nco_freq_valid;
   freq_estimate_t                                       est_nco_freq;
+  logic                                                 est_resamp_timing_valid;
+  timing_estimate_t                                     est_resamp_timing;
   logic                                                 buf_load_free;
   logic                                                 load_buf_wr_en;
   logic             [       ZAddrW:0]                   load_buf_wr_addr;
@@ -342,8 +344,8 @@ module pyr_rx_core
       .nco_resamp_word          (nco_resamp_word),
       .sched_resamp_strobe_valid(sched_resamp_strobe_valid),
       .sched_resamp_strobe      (sched_resamp_strobe),
-      .sync_resamp_timing_valid (sync_resamp_timing_valid),
-      .sync_resamp_timing       (sync_resamp_timing),
+      .sync_resamp_timing_valid (est_resamp_timing_valid),
+      .sync_resamp_timing       (est_resamp_timing),
       .resamp_sched_valid       (resamp_sched_valid),
       .resamp_sched_word        (resamp_sched_word),
       .resamp_regs_late         (resamp_regs_late)
@@ -461,6 +463,19 @@ module pyr_rx_core
       .est_nco_freq_valid   (est_nco_freq_valid),
       .est_nco_freq         (est_nco_freq)
   );
+
+  // TIMING LOOP ESTIMATE
+  // The timing of a burst goes to the resampler with its frequency estimate, so that both
+  // loops pass the channel estimator's quality gate. The estimator holds the job's sync result
+  // until the job leaves it, which is after the frequency pulse.
+  assign est_resamp_timing_valid   = est_nco_freq_valid;
+  assign est_resamp_timing.carrier = est_nco_freq.carrier;
+  assign est_resamp_timing.frame   = est_nco_freq.frame;
+  assign est_resamp_timing.slot    = est_nco_freq.slot;
+  assign est_resamp_timing.error   = est_load_job_sync.timing;
+
+  logic unused_sync_timing;
+  assign unused_sync_timing = ^{sync_resamp_timing_valid, sync_resamp_timing};
 
   // BURST LOADER
   pyr_burst_loader #(
