@@ -432,6 +432,68 @@ The CI runs use fixed seeds, reset values and the run sizes in the table of test
      - 95.3%
      - 99.5%
 
+``make sync-rates`` with 20,000 bursts per run (4,000 per multipath profile and 2,000 per edge case) and 20,000 empty windows gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16 16
+
+   * - case
+     - bursts
+     - MON4
+     - MON1
+     - target
+   * - single path, right
+     - 20,000
+     - 100.00%
+     - 98.80%
+     - 99.5%
+   * - empty windows flagged no-burst
+     - 20,000
+     - 99.76%
+     - 99.20%
+     - 99.0%
+   * - two_path, right
+     - 4,000
+     - 99.88%
+     - 80.50%
+     - 99.5%
+   * - urban6, right
+     - 4,000
+     - 98.78%
+     - 69.50%
+     - 99.5%
+   * - weak_lead, right
+     - 4,000
+     - 99.75%
+     - 83.30%
+     - 99.5%
+   * - late5, right
+     - 4,000
+     - 100.00%
+     - 97.15%
+     - 99.5%
+   * - single path within 1 symbol of ±8 symbols, right
+     - 2,000
+     - 100.00%
+     - 98.35%
+     - 99.5%
+   * - late5 from +6 to +8 symbols, right
+     - 2,000
+     - 100.00%
+     - 97.50%
+     - 99.5%
+   * - single path, flagged ambiguous
+     - 20,000
+     - 0.05%
+     - 0.05%
+     - at most 0.5%
+   * - multipath, flagged ambiguous (worst profile)
+     - 4,000
+     - 0.40% (urban6)
+     - 0.25% (late5)
+     - at most 0.5%
+
 Bit-exact model runs with larger samples (timing uniform within ±8 symbols, carrier offset within ±1 kHz, reset values):
 
 .. list-table::
