@@ -210,7 +210,7 @@ Limits of the rules
 - With one antenna the timing spread of GMSK bursts at Es/N0 3 dB is 50/256 sample (standard deviation), so about 1.1% of them land beyond half a sample whatever the thresholds. At 30 dB the spread is 10/256, so the loss is noise, not bias.
 - With one antenna, multipath bursts at 3 dB spread their energy over several lags, and 2.6% (late5) to 32% (urban6) of them fall below the no-burst threshold that holds false alarms under 1%.
 - A same-midamble burst less than 7 symbols from the peak lies inside the burst's own channel span and is never flagged (0% at 3 and 5 symbols in the table below). The channel estimate then fits the sum of both channels, and the interferer shows only in the record's training-symbol errors and EVM.
-- With one antenna the cross term of two equal-power same-midamble bursts (the other burst's data and midamble sidelobes against the reference) moves the weaker peak by up to about 40% in amplitude, and the correlator sees a signal-to-interference ratio of 0 dB. In 15 to 40% of such pairs the weaker peak does not rise enough above the floor to be flagged.
+- With one antenna the cross term of two equal-power same-midamble bursts (the other burst's data and midamble sidelobes against the reference) moves the weaker peak by up to about 40% in amplitude, and the correlator sees a signal-to-interference ratio of 0 dB. In 27 to 41% of such pairs 8 to 16 symbols apart the weaker peak does not rise enough above the floor to be flagged.
 
 Loop gating
 ~~~~~~~~~~~
