@@ -374,6 +374,9 @@ The bursts of the rate and co-channel tests carry a carrier offset drawn uniform
    * - ``sync_cycles_a4``
      - jobs back to back, burst memory ready 25% of cycles, latency 8
      - pass, 2,126 cycles at most
+   * - ``sync_reset_a4_4state``
+     - 40 jobs with clears and hardware resets, four-state, from a random start state of the unit
+     - pass
 
 Every test checks the results bit for bit, and the bound checkers (``pyr_sync_chk``, ``pyr_sync_load_chk``, ``pyr_sync_corr_chk``, ``pyr_sync_decide_chk``, ``pyr_derotator_chk``) run in every test. They cover the handshakes, the request credit and FIFO room, the bank states, the order of the lag stream, the peak inside the window, the peak against the best excess window and the floor, the fit range, and the compute time of a job.
 

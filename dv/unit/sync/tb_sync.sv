@@ -21,7 +21,7 @@ module tb_sync
 
   // CLOCK AND RESET
   logic  clk;
-  logic  rst_n;
+  logic  rst_n = 1'b1;  // falls at time 0, so a random start state sees a reset edge
   logic  regs_dp_clear;
   longint cycle;
 

@@ -30,6 +30,7 @@ $(eval $(call sync_case,cochannel_a1,cochannel,1,1600))
 $(eval $(call sync_case,reset_a4,reset,4,150))
 $(eval $(call sync_case,reset_a1,reset,1,150))
 $(eval $(call sync_case,cycles_a4,flow,4,60))
+$(eval $(call sync_case,reset_a4_4state,reset,4,40))
 $(eval $(call sync_case,long_single_a4,rate,4,$(SYNC_RATE_COUNT),--empty $(SYNC_RATE_COUNT)))
 $(eval $(call sync_case,long_single_a1,rate,1,$(SYNC_RATE_COUNT),--empty $(SYNC_RATE_COUNT)))
 $(eval $(call sync_case,long_multi_a4,rate,4,$(SYNC_RATE_COUNT),$(SYNC_MULTI)))
@@ -60,6 +61,9 @@ $(eval $(call vl_test,sync_cochannel_a1,tb_sync,$(SYNC_A1),+bmem_ready_pct=80 +o
 $(eval $(call vl_test,sync_reset_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=50 +out_ready_pct=40,sync-gen-reset_a4))
 $(eval $(call vl_test,sync_reset_a1,tb_sync,$(SYNC_A1),+bmem_ready_pct=50 +out_ready_pct=40 +bmem_latency=2,sync-gen-reset_a1))
 $(eval $(call vl_test,sync_cycles_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=25 +out_ready_pct=100 +job_gap_max=0 +bmem_latency=8,sync-gen-cycles_a4))
+
+# Four-state run from a random start state of the unit, with clears and resets in mid-job
+$(eval $(call fourstate_test,sync_reset_a4_4state,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=50 +out_ready_pct=40,sync-gen-reset_a4_4state,pyr_sync))
 
 # LONG RATE RUNS
 # Outside CI: SYNC_RATE_COUNT bursts per run, each run printing its rates per profile.
