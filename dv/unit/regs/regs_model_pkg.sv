@@ -29,7 +29,7 @@ package regs_model_pkg;
   localparam logic [31:0] AgcReset = 32'h0000_1C18;
   localparam logic [31:0] WindowReset = 32'h0000_BC14;
   localparam logic [31:0] GuardReset = 32'h0000_0268;
-  localparam logic [31:0] SyncReset = 32'h0018_C020;
+  localparam logic [31:0] SyncReset = 32'h0018_700B;
   localparam logic [31:0] TimingLoopReset = 32'h0000_0402;
   localparam logic [31:0] CombinerReset = 32'h0000_FD71;
   localparam logic [31:0] SoftReset = 32'h0000_0010;
