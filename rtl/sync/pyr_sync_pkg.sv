@@ -39,16 +39,6 @@ package pyr_sync_pkg;
   localparam int unsigned FitDivW = 24;  // numerator 256 * |a - b| + (a + b)
   localparam int unsigned FracW = 9;  // fit in 1/256 sample, -128 .. 128
 
-  // Floor gain and no-burst shift of a build, chosen in the reference model for a false-alarm
-  // rate under 1% of empty windows at the common reset ratio.
-  function automatic int unsigned floor_gain(input int unsigned num_ant);
-    return (num_ant == 1) ? 69 : 35;
-  endfunction
-
-  function automatic int unsigned noburst_shift(input int unsigned num_ant);
-    return (num_ant == 1) ? 6 : 7;
-  endfunction
-
   // RESPONSE FIFO
   localparam int unsigned RespDepth = 8;
   localparam int unsigned RespCountW = $clog2(RespDepth + 1);
