@@ -5,20 +5,20 @@ module pyr_sched_window_formal
 #(
     parameter int unsigned ReleaseBound = 8  // cycles the back end may hold a closed region
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                regs_dp_clear,
-    input logic                                frame_win_valid_s6,
-    input logic            [     CarrierW-1:0] frame_win_carrier_s6,
-    input open_request_t                       frame_win_open_s6,
-    input strobe_event_t                       frame_win_strobe_s6,
-    input logic                                frame_win_take_s6,
-    input logic            [     CarrierW-1:0] frame_win_take_carrier_s6,
-    input logic            [        SkipW-1:0] frame_win_skip_s6,
-    input logic                                sync_sched_release_valid,
-    input region_t                             sync_sched_release_region,
-    input logic                                load_sched_release_valid,
-    input region_t                             load_sched_release_region
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         regs_dp_clear,
+    input logic                         frame_win_valid_s6,
+    input logic          [CarrierW-1:0] frame_win_carrier_s6,
+    input open_request_t                frame_win_open_s6,
+    input strobe_event_t                frame_win_strobe_s6,
+    input logic                         frame_win_take_s6,
+    input logic          [CarrierW-1:0] frame_win_take_carrier_s6,
+    input logic          [   SkipW-1:0] frame_win_skip_s6,
+    input logic                         sync_sched_release_valid,
+    input region_t                      sync_sched_release_region,
+    input logic                         load_sched_release_valid,
+    input region_t                      load_sched_release_region
 );
 
   localparam int unsigned AgeW = $clog2(ReleaseBound + 2);
@@ -93,8 +93,8 @@ module pyr_sched_window_formal
     for (int unsigned b = 0; b < NumBuffers; b++) begin
       for (int unsigned c = 0; c < NumCarriers; c++) begin
         closing[b][c] = win_disp_close_s7[b] && (win_disp_close_carrier_s7 == CarrierW'(c));
-        releasing[b][c] = names(sync_sched_release_valid, sync_sched_release_region, b, c)
-                       || names(load_sched_release_valid, load_sched_release_region, b, c);
+        releasing[b][c] = names(sync_sched_release_valid, sync_sched_release_region, b, c) ||
+            names(load_sched_release_valid, load_sched_release_region, b, c);
         holding[b][c] = held_q[b][c] || closing[b][c];
       end
     end
@@ -139,7 +139,7 @@ module pyr_sched_window_formal
                    || (sync_sched_release_region != load_sched_release_region));
 
   // PREVIOUS CYCLE
-  logic                                              prev_valid_q;
+  logic                                            prev_valid_q;
   region_state_e [NumBuffers-1:0][NumCarriers-1:0] prev_state_q;
   logic          [NumBuffers-1:0][NumCarriers-1:0] prev_released_q;
   region_state_e [NumBuffers-1:0]                  prev_word_state_q;
@@ -203,11 +203,24 @@ module pyr_sched_window_formal
                      || !sched_bmem_wr_valid[b] || (prev_word_state_q[b] != REGION_BUSY));
 
 `ifdef INDEX_RANGE
-    // The window stage's own index bound. PDR does not close it within the time of the other
-    // properties, so it runs only in the index task.
+    // The window stage's own index bound. An open region's next index stays below its length,
+    // which the configuration clamps to 2 to 376, and that makes the bound inductive.
     p_write_in_region :
     assert property (@(posedge clk) !rst_n || !sched_bmem_wr_valid[b]
                      || (sched_bmem_wr_addr[b] < WinAddrW'(WinMaxSamples)));
+
+    for (genvar c = 0; c < NumCarriers; c++) begin : g_index
+      logic [WinAddrW-1:0] index;
+      logic [WinAddrW-1:0] length;
+
+      assign index  = u_window.index_q[b][c];
+      assign length = u_window.geometry_q[b][c].length;
+
+      h_open_index_below_length :
+      assert property (@(posedge clk) !rst_n || (win_region_state[b][c] != REGION_OPEN)
+                       || ((index < length) && (index != '0) && (length >= WinAddrW'(2))
+                           && (length <= WinAddrW'(WinMaxSamples))));
+    end
 `endif
   end
 
@@ -240,8 +253,7 @@ module pyr_sched_window_formal
                   && win_disp_open_region_s7.buffer && (win_disp_open_region_s7.carrier == '0));
 
   c_release_at_bound :
-  cover property (@(posedge clk) rst_n && releasing[0][3]
-                  && (age_q[0][3] == AgeW'(ReleaseBound)));
+  cover property (@(posedge clk) rst_n && releasing[0][3] && (age_q[0][3] == AgeW'(ReleaseBound)));
 
   // BOUNDED RELEASE
   // With the back end returning every region within ReleaseBound cycles of its close, no region
