@@ -74,6 +74,34 @@ Measured targets
    * - raw BER within 0.3 dB of the double-precision model, combiner SINR within 0.5 dB of Wiener
      - not yet measured at the RTL level, see the known issues
 
+Formal proofs
+-------------
+
+``make formal`` proves these properties unbounded with SymbiYosys, each at the smallest size at which requests collide, and the same properties run as bound assertions in the unit tests. ``dv/formal/README.rst`` gives the harnesses, assumptions, engines and the deliberate test bugs that each proof catches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - block
+     - property
+     - size
+   * - scheduler regions
+     - a region is busy exactly while its job is out, is captured only when free and freed only by its token, and every burst-memory write index is below 376 (DR-5)
+     - 35 carriers
+   * - scheduler dispatch
+     - jobs leave in window-close order, buffer A first, none lost or repeated, so every region's token is returned exactly once (DR-5)
+     - 2 carriers, queue of 4
+   * - equalizer banks
+     - jobs handed on in order, never into a full bank, and no write into the bank under read
+     - full size
+   * - DMA rings
+     - no slot written that software has not freed, a descriptor only after every body burst returned OKAY, head and overrun count moved only by a descriptor's OKAY and kept over the soft reset (DR-8, R2-3)
+     - 2 rings of 2 slots
+   * - stream output
+     - every record word leaves whole, once and in order under any ``tready``, and the soft reset never cuts a record on the port (DR-7)
+     - full size
+
 Planned
 -------
 
@@ -81,7 +109,7 @@ These are written into the plan and not yet built:
 
 - the MON4 combiner testbench on the documents' two-wave case at SNR 10 and 20 dB, with the reference channel taken from the whitened antenna channels (R2-1);
 - the DMA tests: an error response on one ring while others run, a ring filling with writes in flight, and an error or soft reset between the writes of one record, after which the unfinished slot is reused and head and overrun count are kept (DR-8, R2-3);
-- line and branch coverage, the SymbiYosys proof that every captured region is released exactly once, and the MON4 top level.
+- line and branch coverage and the MON4 top level.
 
 Cover points
 ------------

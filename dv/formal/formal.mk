@@ -5,23 +5,26 @@ SBY            ?= sby
 FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_WORK    := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
-FORMAL_TASKS   := sched_window:prove sched_window:cover equalizer_banks:prove equalizer_banks:cover
+FORMAL_TASKS   := sched_window:prove dma_rings:prove sched_window:index sched_window:cover \
+                  stream_out_order:prove stream_out_order:cover sched_dispatch:prove \
+                  sched_dispatch:cover equalizer_banks:prove equalizer_banks:cover
 export SBY FORMAL_TIMEOUT
 
-.PHONY: formal formal-index
+.PHONY: formal formal-planted
 
+# Tasks start longest first, two at a time.
 formal:
 	@rm -rf $(FORMAL_WORK)/results
-	@$(MAKE) --no-print-directory -k -j3 $(addprefix formal-,$(subst :,-,$(FORMAL_TASKS))) || true
+	@$(MAKE) --no-print-directory -k -j2 $(addprefix formal-,$(subst :,-,$(FORMAL_TASKS))) || true
 	@RESULTS_DIR=$(FORMAL_WORK)/results KNOWN_FAILURES=/dev/null SUMMARY_LABEL=formal \
 	  $(ROOT)/dv/scripts/summary.sh $(subst :,-,$(FORMAL_TASKS))
 
 formal-%:
 	@$(FORMAL_DIR)/run_sby.sh $(firstword $(subst -, ,$*)) $(word 2,$(subst -, ,$*))
 
-# Not part of the formal target: PDR has not closed the index bound.
-formal-index:
-	@$(FORMAL_DIR)/run_sby.sh sched_window index
+# Not part of the formal target: each proof again on a copy of the RTL with a deliberate bug.
+formal-planted:
+	@$(FORMAL_DIR)/planted.sh
 
 # PROPERTIES IN SIMULATION
 # The proofs' properties as concurrent assertions, bound into the existing scheduler and
