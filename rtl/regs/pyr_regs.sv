@@ -47,6 +47,8 @@ module pyr_regs
     input logic sched_regs_bank_acquire_bank,
     input logic demap_regs_bank_release,
     input logic demap_regs_bank_release_bank,
+    input logic sched_regs_bank_release = 1'b0,
+    input logic sched_regs_bank_release_bank = 1'b0,
     // PROTOTYPE FILTER
     output logic regs_chan_proto_wr_en,
     output logic [ProtoAddrW-1:0] regs_chan_proto_wr_addr,
@@ -727,6 +729,8 @@ module pyr_regs
       .sched_regs_bank_acquire_bank(sched_regs_bank_acquire_bank),
       .demap_regs_bank_release     (demap_regs_bank_release),
       .demap_regs_bank_release_bank(demap_regs_bank_release_bank),
+      .sched_regs_bank_release     (sched_regs_bank_release),
+      .sched_regs_bank_release_bank(sched_regs_bank_release_bank),
       .regs_dp_clear               (regs_dp_clear),
       .bank_idle                   (bank_idle),
       .regs_midambles              (regs_midambles),

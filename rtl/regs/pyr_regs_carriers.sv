@@ -136,13 +136,32 @@ module pyr_regs_carriers
   end
 
   // READ MUX
-  carrier_settings_t rd_shadow;
-  carrier_settings_t rd_active;
-  logic              rd_carrier_valid;
+  // The carrier is decoded over the 35 blocks, so a carrier number past them reads zero.
+  carrier_settings_t                    rd_shadow;
+  carrier_settings_t                    rd_active;
+  logic                                 rd_carrier_valid;
+  logic                                 rd_pending;
+  logic              [FrameW+SlotW-1:0] rd_frame_now;
+  logic              [        NcoW-1:0] rd_nco_now;
 
-  assign rd_carrier_valid = bus_rd_carrier < CarrierW'(NumCarriers);
-  assign rd_shadow        = rd_carrier_valid ? regs_shadow[bus_rd_carrier] : '0;
-  assign rd_active        = rd_carrier_valid ? regs_active[bus_rd_carrier] : '0;
+  always_comb begin
+    rd_carrier_valid = 1'b0;
+    rd_shadow        = '0;
+    rd_active        = '0;
+    rd_pending       = 1'b0;
+    rd_frame_now     = '0;
+    rd_nco_now       = '0;
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (bus_rd_carrier == CarrierW'(c)) begin
+        rd_carrier_valid = 1'b1;
+        rd_shadow        = regs_shadow[c];
+        rd_active        = regs_active[c];
+        rd_pending       = regs_sched_commit_pending[c];
+        rd_frame_now     = sched_regs_frame_now[c];
+        rd_nco_now       = nco_regs_freq_now[c];
+      end
+    end
+  end
 
   always_comb begin
     bus_rd_data   = '0;
@@ -152,18 +171,15 @@ module pyr_regs_carriers
       WordSetNco: bus_rd_data = rd_shadow.nco_freq;
       WordSetFrame: bus_rd_data = frame_word(rd_shadow);
       WordSetFn: bus_rd_data = fn_word(rd_shadow);
-      WordCommit:
-      bus_rd_data = {31'd0, rd_carrier_valid && regs_sched_commit_pending[bus_rd_carrier]};
+      WordCommit: bus_rd_data = {31'd0, rd_pending};
       WordActCtrl: bus_rd_data = ctrl_word(rd_active);
       WordActNco: bus_rd_data = rd_active.nco_freq;
       WordActFrame: bus_rd_data = frame_word(rd_active);
       WordFrameNow: begin
-        if (rd_carrier_valid) begin
-          bus_rd_data[21:0]  = sched_regs_frame_now[bus_rd_carrier][SlotW+:FrameW];
-          bus_rd_data[26:24] = sched_regs_frame_now[bus_rd_carrier][SlotW-1:0];
-        end
+        bus_rd_data[21:0]  = rd_frame_now[SlotW+:FrameW];
+        bus_rd_data[26:24] = rd_frame_now[SlotW-1:0];
       end
-      WordNcoNow: bus_rd_data = rd_carrier_valid ? nco_regs_freq_now[bus_rd_carrier] : '0;
+      WordNcoNow: bus_rd_data = rd_nco_now;
       default: bus_rd_mapped = 1'b0;
     endcase
   end

@@ -24,6 +24,8 @@ module pyr_regs_tables
     input logic sched_regs_bank_acquire_bank,
     input logic demap_regs_bank_release,
     input logic demap_regs_bank_release_bank,
+    input logic sched_regs_bank_release,
+    input logic sched_regs_bank_release_bank,
     input logic regs_dp_clear,
     output logic [1:0] bank_idle,
     // TABLES TO THE DATAPATH
@@ -76,19 +78,22 @@ module pyr_regs_tables
   for (genvar b = 0; b < 2; b++) begin : g_bank_use
     logic acquire_hit;
     logic release_hit;
+    logic close_hit;
 
     assign acquire_hit = sched_regs_bank_acquire && (sched_regs_bank_acquire_bank == 1'(b));
     assign release_hit = demap_regs_bank_release && (demap_regs_bank_release_bank == 1'(b));
+    assign close_hit   = sched_regs_bank_release && (sched_regs_bank_release_bank == 1'(b));
 
+    // A window closed without a job returns its hold from the scheduler, so one cycle can see
+    // an acquire and two releases.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         inflight[b] <= '0;
       end else if (regs_dp_clear) begin
         inflight[b] <= '0;
-      end else if (acquire_hit && !release_hit) begin
-        inflight[b] <= inflight[b] + 1'b1;
-      end else if (release_hit && !acquire_hit) begin
-        inflight[b] <= inflight[b] - 1'b1;
+      end else if (acquire_hit || release_hit || close_hit) begin
+        inflight[b] <= inflight[b] + InflightW'(acquire_hit) - InflightW'(release_hit)
+                     - InflightW'(close_hit);
       end
     end
 
@@ -149,6 +154,18 @@ module pyr_regs_tables
   assign regs_est_pinv_rd_data = pinv_rd_data;
 
   // BUS READ DATA
+  // The read is decoded over the 6 fields, so every 3-bit offset has a defined value.
+  logic [7:0] layout_rd;
+
+  always_comb begin
+    layout_rd = '0;
+    for (int unsigned f = 0; f < LayoutFields; f++) begin
+      if (bus_rd_offset[4:2] == 3'(f)) begin
+        layout_rd = regs_layout[bus_rd_bank][f];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (bus_rd_en) begin
       bus_pinv_rd_s1  <= rd_area == AREA_PINV;
@@ -156,7 +173,7 @@ module pyr_regs_tables
       unique case (rd_area)
         AREA_MIDAMBLE:
         bus_small_rd_s1[MidambleLen-1:0] <= regs_midambles[bus_rd_bank][bus_rd_offset[4:2]];
-        AREA_LAYOUT: bus_small_rd_s1[7:0] <= regs_layout[bus_rd_bank][bus_rd_offset[4:2]];
+        AREA_LAYOUT: bus_small_rd_s1[7:0] <= layout_rd;
         AREA_LABEL: bus_small_rd_s1[2:0] <= regs_labels[bus_rd_bank][bus_rd_offset[4:2]];
         AREA_TAPS: bus_small_rd_s1[TapsW-1:0] <= regs_num_taps[bus_rd_bank];
         default: ;
