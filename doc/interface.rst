@@ -226,7 +226,7 @@ Global registers
    * - 0x024
      - ``SUPPRESS_COUNT``
      - RC
-     - windows suppressed by a commit that moved the frame
+     - windows suppressed by a commit that moved the frame, and windows closed without a record because their carrier was disabled and went idle
    * - 0x028
      - ``RECORD_COUNT``
      - RC
@@ -569,7 +569,7 @@ Resets
 Where requests meet
 -------------------
 
-- **Commit at the frame boundary.** The commit is decided once, when the slot 0 window of the next frame opens (or, for a slot 0 that is masked, at the time it would open). A ``COMMIT`` written after that point waits for the next frame. A disabled carrier sends no samples to the scheduler, so its commit is taken between 2,048 and 4,096 cycles after its last sample. The window of the last slot of the old frame keeps the old set, and the front-end settings switch at the guard strobe before the boundary.
+- **Commit at the frame boundary.** The commit is decided once, when the slot 0 window of the next frame opens (or, for a slot 0 that is masked, at the time it would open). A ``COMMIT`` written after that point waits for the next frame. A disabled carrier sends no samples to the scheduler, so its commit is taken between 2,049 and 4,096 cycles after its last sample. A window still open on a disabled carrier at that point (with the defaults, always the window of the last slot before the disable) is closed without a record, counted in ``SUPPRESS_COUNT`` and raises ``SUPPRESS``. Its table bank is released. The window of the last slot of the old frame keeps the old set, and the front-end settings switch at the guard strobe before the boundary.
 - **Bank switch with jobs in flight.** Windows opened before the switch keep the old bank until their records are done. The old bank stays in use, and a write to it returns SLVERR, until the last of those records is done.
 - **Write and read of one field in the same cycle.** The read returns the value before the write.
 - **Hardware set and software clear of one status bit in the same cycle.** The bit stays set.

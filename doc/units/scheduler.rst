@@ -73,6 +73,10 @@ Ports
      - out
      - 1, 1
      - a window opened on this table bank
+   * - ``sched_regs_bank_release``, ``_bank``
+     - out
+     - 1, 1
+     - a window closed without a job returns its hold on this table bank
    * - ``sched_regs_frame_now``
      - out
      - [35][25]
@@ -162,14 +166,22 @@ A commit that moves the frame earlier by d quarter symbols (0 < d < 2,500, taken
 
 The register block copies the shadow set and clears ``COMMIT`` at the clock edge that samples the take, which is 6 cycles after the word. Words of the same carrier that are up to 5 cycles behind in the pipeline were placed with the old offset, so they take their positions and settings from the shadow set instead. This is the one forwarding path of the unit.
 
-A carrier that is disabled and has sent no word for a whole tick period of 2,048 cycles (so for 2,048 to 4,096 cycles) is idle. The channelizer sends no words for a disabled carrier, so a commit for an idle carrier cannot wait for D. It is taken in the cycle after ``COMMIT`` is seen (later if a word's take holds that cycle), and the carrier then waits for its next D. Its phase is kept. Windows of a carrier that goes silent stay open until its words return.
+A carrier that is disabled and has sent no word for a whole tick period of 2,048 cycles is idle. The tick is the last cycle of each period of a free-running 11-bit counter, and a carrier is idle at a tick in cycle t if none of its words entered the unit in cycles t − 2048 to t − 1, so 2,049 to 4,096 cycles after its last word. The channelizer sends no words for a disabled carrier, so a commit for an idle carrier cannot wait for D. It is taken in the cycle after ``COMMIT`` is seen (later if a word's take holds that cycle), and the carrier then waits for its next D. Its phase is kept. The channelizer sends words again a front-end latency after the take, long before that D, so the slot 0 window opened there is complete. The windows still open when a carrier becomes idle are handled as described under `Windows of a disabled carrier`_.
 
 Settings written to the shadow set while ``COMMIT`` is pending must not change the offset, because the take uses the offset read 4 cycles before it. ``WINDOW`` and ``GUARD`` must only change while ``ENABLE`` is low, as the interface requires.
 
 Guard strobes
 -------------
 
-Each word covering a strobe point sends a ``guard_strobe_t`` on that strobe's port. At most one strobe point falls on a word. The strobe carries the carrier, the frame and slot that start after it, ``boundary`` for slot 0, and the gain ``agc_enable ? table[c][s] : agc_fixed_gain``. A commit that moves the frame by more than about 550 quarter symbols repeats (later) or skips (earlier) the strobes of the last slot it crosses.
+Each word covering a strobe point sends a ``guard_strobe_t`` on that strobe's port. The strobe carries the carrier, the frame and slot that start after it, ``boundary`` for slot 0, and the gain ``agc_enable ? table[c][s] : agc_fixed_gain``. The NCO and the resampler ignore the gain.
+
+Each carrier keeps, per strobe kind, the slot of the next strobe it expects. From its first decision on (after a reset, a soft reset or an idle take, strobes follow the points freely until then) a word sends a strobe of a kind only for the expected slot, and the expected slot then advances. A decision sets the expected slot of every kind to 0. So a frame move never repeats a strobe:
+
+- A move to a later frame takes the words back over points already passed. Their strobes are not sent again, and the next strobes are those of slot 0 of the new frame.
+- A move to an earlier frame skips points. At the decision, the strobes still owed for slot ``next_slot - 1`` (the slot whose window event came last, up to 3 strobes) are sent with the take word, carrying the old frame number. This keeps the gain and NCO word of an open window of that slot in step with what the front end applies. Strobes of later slots of the old frame are not sent. Their windows are skipped and counted as suppressed.
+- If the take word also covers a point of slot 0 in the new timing (a decision at the channelizer strobe), that strobe is sent and the owed strobe of the same kind is dropped. Strobes of one word then name two slots, and all of them carry the gain of the first valid one in the order channelizer, NCO, resampler.
+
+At most one strobe point of one timing falls on a word, so only a take word can send more than one strobe.
 
 Capture windows
 ---------------
@@ -209,6 +221,24 @@ A region is free, open or busy. Opening takes a free region, the word that opens
      - not captured, ``sched_regs_suppress``, the open window finishes
 
 Drop and bank acquire leave 7 cycles after the opening word. Suppressions leave one pulse a cycle through a counter, since an early commit can suppress several windows with one word.
+
+Windows of a disabled carrier
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit that disables a carrier is taken at D, and the take word applies the new settings to everything it does, so the slot 0 window of the first disabled frame is not due and does not open. The window of the last slot of the old frame opened before D and needs words up to ``625 · 8 − 4 WINDOW.pre + 2 length`` (5047 at the defaults). The channelizer follows the enable of the active set, so the carrier's words stop about one channelizer lead (24 quarter symbols) after D, and that window cannot finish.
+
+At the tick that finds a disabled carrier idle, every window still open on it is closed without a job:
+
+- the region becomes free 2 cycles after the tick,
+- the window counts as suppressed (``sched_regs_suppress``, ``SUPPRESS_COUNT`` and the ``SUPPRESS`` interrupt),
+- its hold on the table bank it latched is returned on ``sched_regs_bank_release`` with that bank,
+- no descriptor is made and the gain table is not updated for the slot.
+
+Every captured burst thus still yields exactly one record, and a window never holds samples from both sides of a gap. A window finishes normally, with its record, if and only if its last sample comes on or before the carrier's last word. A disabled carrier that still sends words is never idle, so its windows finish. An enabled carrier that goes silent (the antenna input stopped) keeps its windows open until its words return, and those windows then span the gap.
+
+Each closed region sets a pending bit and keeps a copy of its bank, apart from the region state, so a region that opens again at once cannot change the bank returned. The pending regions leave one a cycle, buffer A first and then in carrier order, and each sends one bank release and adds one to the suppression count. A tick can close at most 70 windows, so the bank releases leave in cycles t + 3 to t + 72 after a tick in cycle t. The suppression pulses share the one-pulse-a-cycle counter with the suppressions of commits and can be later by as many pulses as those add. The counter holds 255 pulses and none is lost. The register block counts each bank's holds as hold + acquire − scheduler release − demapper release, so all three can meet in one cycle.
+
+``rst_n`` and ``regs_dp_clear`` drop the pending closes, and both reset the register block's hold counts. The soft reset stops the inputs and clears the front end together with the scheduler, so no word crosses it.
 
 Measurement and AGC
 -------------------
@@ -292,12 +322,12 @@ Resets
 Checkers
 --------
 
-The bound checkers assert the job and read handshakes, the fixed read latency, the round-robin bound, one access per single-port buffer and cycle, the queue bound, legal region state changes, that windows open in slot order and never twice for one (frame, slot), at most one strobe per word, and that commits are taken only when pending. ``pyr_scheduler_chk`` keeps its own view of every region (free, capturing, queued, handed to the back end) and counts a write to a region that is not capturing, a release of a region that is not handed out, or a read of such a region. Every captured region is thus released exactly once, never while free and never written while busy. The same rule is also stated against the design's region state in the one-expression form that SymbiYosys takes, for example ``assert property (@(posedge clk) !rst_n || !sync_sched_release_valid || (win_region_state[buffer][carrier] == REGION_BUSY))``. With ``+sched_chk_expect_faults`` the checker counts these faults without an error, for the test that provokes them.
+The bound checkers assert the job and read handshakes, the fixed read latency, the round-robin bound, one access per single-port buffer and cycle, the queue bound, legal region state changes, that windows open in slot order and never twice for one (frame, slot), at most one strobe point per word and timing, that no strobe kind repeats a (frame, slot) and strobes of one cycle name one carrier, that commits are taken only when pending, and that an idle close frees its region and never meets a word of its carrier. ``pyr_scheduler_chk`` keeps its own view of every region (free, capturing, queued, handed to the back end) and counts a write to a region that is not capturing, a release of a region that is not handed out, or a read of such a region. Every captured region is thus released exactly once, never while free and never written while busy. The same rule is also stated against the design's region state in the one-expression form that SymbiYosys takes, for example ``assert property (@(posedge clk) !rst_n || !sync_sched_release_valid || (win_region_state[buffer][carrier] == REGION_BUSY))``. With ``+sched_chk_expect_faults`` the checker counts these faults without an error, for the test that provokes them.
 
 Verification
 ------------
 
-The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words, register writes, holds and resets, and models the register block (a take copies the shadow set at its edge) and the back end: sync, estimator and loader stages that take jobs with random ready, read the windows through their own clients with random gaps, and return tokens from sync (no-burst jobs) or the loader. ``gen_sched.py`` builds each case with the transaction model ``sched_model.py``, written from this page, and writes the expected take, strobe, drop, acquire and FRAME_NOW of every word, every job descriptor and the event counts. The testbench checks each of them at its stated latency, compares every sample read back with the word written, and checks each read response's cycle. It drives an input count and an NCO word in force that change every cycle, so the cycle in which each window samples them is checked too. Words come faster than in the system (4.75 times with 35 carriers, more with fewer), and the testbench's back end releases fast enough for that, so the release budget is met in scaled time.
+The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words, register writes, holds and resets, and models the register block (a take copies the shadow set at its edge) and the back end: sync, estimator and loader stages that take jobs with random ready, read the windows through their own clients with random gaps, and return tokens from sync (no-burst jobs) or the loader. ``gen_sched.py`` builds each case with the transaction model ``sched_model.py``, written from this page, and writes the expected take, strobe, drop, acquire and FRAME_NOW of every word, every job descriptor and the event counts, the bank releases of idle closes included. The model cannot tell in which tick period an idle close falls, so a case never lets a disabled carrier with an open window stand between 2,040 and 4,104 cycles after its last word at a commit, a reset or its end. The testbench checks each of them at its stated latency, compares every sample read back with the word written, and checks each read response's cycle. It drives an input count and an NCO word in force that change every cycle, so the cycle in which each window samples them is checked too. Words come faster than in the system (4.75 times with 35 carriers, more with fewer), and the testbench's back end releases fast enough for that, so the release budget is met in scaled time.
 
 .. list-table::
    :header-rows: 1
@@ -321,5 +351,9 @@ The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words,
      - ``rst_n`` with windows open and a word in the first cycle after it, enabling through word-decided commits, then drain, ``regs_dp_clear`` and a word in the first cycle after it. No output is active and no read accepted during either reset.
    * - ``scheduler_release_fault``
      - A job released twice, a job released by both ports in one cycle, a free region released and read: the checker counts exactly 3 release faults and 1 read fault.
+   * - ``scheduler_disable``
+     - Seven carriers with traffic on every slot. Carriers disabled with the window of slot 7 open, some stopping at the take (the window is closed at the idle tick, without a job, and counted) and some sending words up to their slot 2 strobe (the window finishes). A disable combined with an early move decided in slot 3 with its window open, two carriers disabled together, holds returned on both table banks, and three disable and enable cycles on one carrier. Each enable is taken at once after the carrier is idle. The generator checks with the model that no job holds words more than 1,500 cycles apart, and the testbench counts the bank releases per bank.
+   * - ``scheduler_moves``
+     - Seven carriers with traffic on every slot and frame numbers starting 2 to 4 below the wrap. 33 moves of 1 to 2,500 quarter symbols in both directions (among them 560 to 625 earlier, decided while the window of slot 7 is open and before some of its strobes), then a short pre-window (7 symbols) with early moves of 615 to 622 that leave owed strobes on a take word which also carries the slot 0 channelizer strobe. The generator checks with the model that no (frame, slot) is captured twice or out of order, that every skipped one is counted, and that strobes of a kind never repeat or go back.
 
-Run ``make test-scheduler_<name>``. Each test takes about one minute, most of it the build. We have not tested: carrier numbers above 34 on the stream (they are dropped at the input), ``WINDOW`` or ``GUARD`` changed while ``ENABLE`` is high, the shadow offset rewritten while ``COMMIT`` is pending, offsets from 5000 to 8191, frame moves of more than 2,500 quarter symbols, or the real word rate. Four-state simulation and formal runs of the checkers have not been made for this unit alone.
+Run ``make test-scheduler_<name>``. Each test takes about one minute, most of it the build. We have not tested: carrier numbers above 34 on the stream (they are dropped at the input), ``WINDOW`` or ``GUARD`` changed while ``ENABLE`` is high, the shadow offset rewritten while ``COMMIT`` is pending, offsets from 5000 to 8191, or the real word rate. Four-state simulation and formal runs of the checkers have not been made for this unit alone.

@@ -13,17 +13,18 @@ module pyr_sched_agc
     input  logic                                       frame_win_valid_s6,
     input  logic           [   CarrierW-1:0]           frame_win_carrier_s6,
     input  open_request_t                              frame_win_open_s6,
-    input  strobe_event_t                              frame_win_strobe_s6,
+    input  strobe_set_t                                frame_win_strobe_s6,
     // MEASUREMENT (S7)
     input  logic                                       win_agc_valid_s7,
-    input  logic           [   CarrierW-1:0]           win_agc_carrier_s7,
+    input  logic           [NumCarriers-1:0]           win_agc_select_s7,
     input  logic           [ NumBuffers-1:0]           win_agc_measure_s7,
     input  logic           [ NumBuffers-1:0]           win_agc_start_s7,
     input  logic           [      SlotW-1:0]           win_agc_slot_s7,
     input  logic           [   WinAddrW-1:0]           win_agc_count_s7,
     input  logic                                       win_agc_gain_latch_s7,
+    input  logic                                       win_agc_gain_buffer_s7,
     input  logic                                       win_agc_nco_latch_s7,
-    input  logic                                       win_agc_latch_buffer_s7,
+    input  logic                                       win_agc_nco_buffer_s7,
     input  logic           [ WordPowerW-1:0]           data_power_s7,
     input  logic           [NumCarriers-1:0][NcoW-1:0] nco_sched_freq_now,
     input  logic                                       data_clipped_s7,
@@ -61,8 +62,20 @@ module pyr_sched_agc
   logic [SlotW-1:0] lookup_slot;
   logic [GainW-1:0] lookup_gain;
 
-  assign lookup_slot = frame_win_strobe_s6.valid ? frame_win_strobe_s6.slot
-                                                 : frame_win_open_s6.slot;
+  // Strobes of one word name one slot, except on a take word, where the gain follows the first
+  // valid strobe in the order channelizer, NCO, resampler.
+  always_comb begin
+    if (frame_win_strobe_s6.chan.valid) begin
+      lookup_slot = frame_win_strobe_s6.chan.slot;
+    end else if (frame_win_strobe_s6.nco.valid) begin
+      lookup_slot = frame_win_strobe_s6.nco.slot;
+    end else if (frame_win_strobe_s6.resamp.valid) begin
+      lookup_slot = frame_win_strobe_s6.resamp.slot;
+    end else begin
+      lookup_slot = frame_win_open_s6.slot;
+    end
+  end
+
   assign lookup_gain = regs_sched_cfg.agc_enable
                      ? gain_table_q[frame_win_carrier_s6][lookup_slot]
                      : regs_sched_cfg.agc_fixed_gain;
@@ -70,15 +83,17 @@ module pyr_sched_agc
   // S7 STROBES
   logic [GainW-1:0] gain_s7;
   logic [ NcoW-1:0] nco_s7;
-  guard_strobe_t    strobe_next;
 
-  always_comb begin
-    strobe_next.carrier  = frame_win_carrier_s6;
-    strobe_next.frame    = frame_win_strobe_s6.frame;
-    strobe_next.slot     = frame_win_strobe_s6.slot;
-    strobe_next.gain     = lookup_gain;
-    strobe_next.boundary = (frame_win_strobe_s6.slot == '0);
-  end
+  function automatic guard_strobe_t strobe_out(input logic [FrameW-1:0] frame,
+                                               input logic [SlotW-1:0] slot);
+    guard_strobe_t result;
+    result.carrier  = frame_win_carrier_s6;
+    result.frame    = frame;
+    result.slot     = slot;
+    result.gain     = lookup_gain;
+    result.boundary = (slot == '0);
+    return result;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,16 +108,19 @@ module pyr_sched_agc
       sched_nco_strobe_valid    <= 1'b0;
       sched_resamp_strobe_valid <= 1'b0;
     end else begin
-      sched_chan_strobe_valid <= frame_win_valid_s6 && frame_win_strobe_s6.valid
-                               && (frame_win_strobe_s6.kind == STROBE_CHAN);
-      sched_nco_strobe_valid <= frame_win_valid_s6 && frame_win_strobe_s6.valid
-                              && (frame_win_strobe_s6.kind == STROBE_NCO);
-      sched_resamp_strobe_valid <= frame_win_valid_s6 && frame_win_strobe_s6.valid
-                                 && (frame_win_strobe_s6.kind == STROBE_RESAMP);
-      if (frame_win_valid_s6 && frame_win_strobe_s6.valid) begin
-        sched_chan_strobe   <= strobe_next;
-        sched_nco_strobe    <= strobe_next;
-        sched_resamp_strobe <= strobe_next;
+      sched_chan_strobe_valid   <= frame_win_valid_s6 && frame_win_strobe_s6.chan.valid;
+      sched_nco_strobe_valid    <= frame_win_valid_s6 && frame_win_strobe_s6.nco.valid;
+      sched_resamp_strobe_valid <= frame_win_valid_s6 && frame_win_strobe_s6.resamp.valid;
+      if (frame_win_valid_s6 && frame_win_strobe_s6.chan.valid) begin
+        sched_chan_strobe <=
+            strobe_out(frame_win_strobe_s6.chan.frame, frame_win_strobe_s6.chan.slot);
+      end
+      if (frame_win_valid_s6 && frame_win_strobe_s6.nco.valid) begin
+        sched_nco_strobe <= strobe_out(frame_win_strobe_s6.nco.frame, frame_win_strobe_s6.nco.slot);
+      end
+      if (frame_win_valid_s6 && frame_win_strobe_s6.resamp.valid) begin
+        sched_resamp_strobe <=
+            strobe_out(frame_win_strobe_s6.resamp.frame, frame_win_strobe_s6.resamp.slot);
       end
     end
   end
@@ -115,16 +133,36 @@ module pyr_sched_agc
   end
 
   // REGION MEASUREMENT
-  logic    [    AccW-1:0] acc_q          [NumBuffers][NumCarriers];
-  logic    [   ClipW-1:0] clip_q         [NumBuffers][NumCarriers];
-  logic    [   GainW-1:0] gain_q         [NumBuffers][NumCarriers];
-  logic    [WinAddrW-1:0] count_q        [NumBuffers][NumCarriers];
-  logic    [   SlotW-1:0] slot_q         [NumBuffers][NumCarriers];
+  logic [      AccW-1:0]            acc_q    [NumBuffers][NumCarriers];
+  logic [     ClipW-1:0]            clip_q   [NumBuffers][NumCarriers];
+  logic [     GainW-1:0]            gain_q   [NumBuffers][NumCarriers];
+  logic [  WinAddrW-1:0]            count_q  [NumBuffers][NumCarriers];
+  logic [     SlotW-1:0]            slot_q   [NumBuffers][NumCarriers];
+
+  // The window stage decodes the carrier a stage ahead into a one-hot select, so the sum reads
+  // its accumulator through an AND-OR and each accumulator sees only its own enable.
+  logic [NumBuffers-1:0][ AccW-1:0] acc_sum;
+  logic [NumBuffers-1:0][ClipW-1:0] clip_sum;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      logic [ AccW-1:0] acc_now;
+      logic [ClipW-1:0] clip_now;
+      acc_now  = '0;
+      clip_now = '0;
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        acc_now |= win_agc_select_s7[c] ? acc_q[b][c] : '0;
+        clip_now |= win_agc_select_s7[c] ? clip_q[b][c] : '0;
+      end
+      acc_sum[b]  = acc_now + AccW'(data_power_s7);
+      clip_sum[b] = clip_now + ClipW'(data_clipped_s7);
+    end
+  end
 
   // Finalizer write-back of the mean power
-  logic                   final_write;
-  region_t                final_region_q;
-  logic    [  PowerW-1:0] final_power_q;
+  logic                 final_write;
+  region_t              final_region_q;
+  logic    [PowerW-1:0] final_power_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,19 +192,22 @@ module pyr_sched_agc
       end
       if (win_agc_valid_s7) begin
         for (int unsigned b = 0; b < NumBuffers; b++) begin
-          if (win_agc_start_s7[b]) begin
-            acc_q[b][win_agc_carrier_s7]   <= win_agc_measure_s7[b] ? AccW'(data_power_s7) : '0;
-            clip_q[b][win_agc_carrier_s7]  <= ClipW'(win_agc_measure_s7[b] && data_clipped_s7);
-            count_q[b][win_agc_carrier_s7] <= win_agc_count_s7;
-            slot_q[b][win_agc_carrier_s7]  <= win_agc_slot_s7;
-          end else if (win_agc_measure_s7[b]) begin
-            acc_q[b][win_agc_carrier_s7] <= acc_q[b][win_agc_carrier_s7] + AccW'(data_power_s7);
-            clip_q[b][win_agc_carrier_s7] <= clip_q[b][win_agc_carrier_s7]
-                                           + ClipW'(data_clipped_s7);
-          end
-          if (win_agc_start_s7[b]
-              || (win_agc_gain_latch_s7 && (win_agc_latch_buffer_s7 == 1'(b)))) begin
-            gain_q[b][win_agc_carrier_s7] <= gain_s7;
+          for (int unsigned c = 0; c < NumCarriers; c++) begin
+            if (win_agc_select_s7[c]) begin
+              if (win_agc_start_s7[b]) begin
+                acc_q[b][c]   <= win_agc_measure_s7[b] ? AccW'(data_power_s7) : '0;
+                clip_q[b][c]  <= ClipW'(win_agc_measure_s7[b] && data_clipped_s7);
+                count_q[b][c] <= win_agc_count_s7;
+                slot_q[b][c]  <= win_agc_slot_s7;
+              end else if (win_agc_measure_s7[b]) begin
+                acc_q[b][c]  <= acc_sum[b];
+                clip_q[b][c] <= clip_sum[b];
+              end
+              if (win_agc_start_s7[b]
+                  || (win_agc_gain_latch_s7 && (win_agc_gain_buffer_s7 == 1'(b)))) begin
+                gain_q[b][c] <= gain_s7;
+              end
+            end
           end
         end
       end
@@ -179,9 +220,12 @@ module pyr_sched_agc
   always_ff @(posedge clk) begin
     if (win_agc_valid_s7) begin
       for (int unsigned b = 0; b < NumBuffers; b++) begin
-        if (win_agc_start_s7[b]
-            || (win_agc_nco_latch_s7 && (win_agc_latch_buffer_s7 == 1'(b)))) begin
-          nco_q[b][win_agc_carrier_s7] <= nco_s7;
+        for (int unsigned c = 0; c < NumCarriers; c++) begin
+          if (win_agc_select_s7[c] && (win_agc_start_s7[b] || (win_agc_nco_latch_s7
+                                                               && (win_agc_nco_buffer_s7 == 1'(b)))))
+          begin
+            nco_q[b][c] <= nco_s7;
+          end
         end
       end
     end

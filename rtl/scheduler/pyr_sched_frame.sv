@@ -23,10 +23,11 @@ module pyr_sched_frame
     output logic                                                  frame_win_valid_s6,
     output logic              [   CarrierW-1:0]                   frame_win_carrier_s6,
     output open_request_t                                         frame_win_open_s6,
-    output strobe_event_t                                         frame_win_strobe_s6,
+    output strobe_set_t                                           frame_win_strobe_s6,
     output logic                                                  frame_win_take_s6,
     output logic              [   CarrierW-1:0]                   frame_win_take_carrier_s6,
-    output logic              [      SkipW-1:0]                   frame_win_skip_s6
+    output logic              [      SkipW-1:0]                   frame_win_skip_s6,
+    output logic              [NumCarriers-1:0]                   frame_win_idle_close
 );
 
   // HELPERS
@@ -154,6 +155,21 @@ module pyr_sched_frame
       if (valid_s1) begin
         recent_q[carrier_s1] <= 1'b1;
         idle_q[carrier_s1]   <= 1'b0;
+      end
+    end
+  end
+
+  // Windows still open on a disabled carrier found idle at a tick can never finish, so they
+  // are closed without a job. A word in S1 in the tick cycle keeps its carrier busy.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_win_idle_close <= '0;
+    end else if (regs_dp_clear) begin
+      frame_win_idle_close <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        frame_win_idle_close[c] <= tick && !recent_q[c] && !regs_sched_active[c].enable
+                                 && !(valid_s1 && (carrier_s1 == CarrierW'(c)));
       end
     end
   end
@@ -307,16 +323,22 @@ module pyr_sched_frame
   end
 
   // S5 CARRIER STATE
-  logic              decided_q    [NumCarriers];
-  logic [ SlotW-1:0] next_slot_q  [NumCarriers];
-  logic [FrameW-1:0] frame_next_q [NumCarriers];
-  logic              decided_x;
-  logic [ SlotW-1:0] next_slot_x;
-  logic [FrameW-1:0] frame_next_x;
+  logic                             decided_q     [NumCarriers];
+  logic [     SlotW-1:0]            next_slot_q   [NumCarriers];
+  logic [    FrameW-1:0]            frame_next_q  [NumCarriers];
+  logic                             strobe_sync_q [NumCarriers];  // strobes follow strobe_next
+  logic [NumStrobes-1:0][SlotW-1:0] strobe_next_q [NumCarriers];  // chan, nco, resamp
+  logic                             decided_x;
+  logic [     SlotW-1:0]            next_slot_x;
+  logic [    FrameW-1:0]            frame_next_x;
+  logic                             strobe_sync_x;
+  logic [NumStrobes-1:0][SlotW-1:0] strobe_next_x;
 
-  assign decided_x    = decided_q[carrier_s5];
-  assign next_slot_x  = next_slot_q[carrier_s5];
-  assign frame_next_x = frame_next_q[carrier_s5];
+  assign decided_x     = decided_q[carrier_s5];
+  assign next_slot_x   = next_slot_q[carrier_s5];
+  assign frame_next_x  = frame_next_q[carrier_s5];
+  assign strobe_sync_x = strobe_sync_q[carrier_s5];
+  assign strobe_next_x = strobe_next_q[carrier_s5];
 
   // A take changes the active offset only from the cycle after the register block copies the
   // shadow set. Younger words of the same carrier were placed with the old offset, so they are
@@ -335,26 +357,29 @@ module pyr_sched_frame
   end
 
   // S5 DECISION
-  logic                                  pending;
-  word_points_t                          points_base;
-  carrier_settings_t                     settings_base;
-  logic                                  normal_decision;
-  logic                                  early_decision;
-  logic                                  decide;
-  logic                                  take;
-  word_points_t                          points;
-  carrier_settings_t                     settings;
-  logic              [       FrameW-1:0] frame_base;
-  logic              [       FrameW-1:0] frame_now;
-  logic              [        SlotW-1:0] slot_after;
-  logic                                  decided_after;
-  logic                                  open;
-  logic              [       FrameW-1:0] open_frame;
-  logic              [SlotsPerFrame-1:0] skip_mask;
-  logic              [        SkipW-1:0] skip_due;
-  logic                                  windows_allowed;
-  window_geometry_t                      open_geometry;
-  strobe_event_t                         strobe;
+  logic                                             pending;
+  word_points_t                                     points_base;
+  carrier_settings_t                                settings_base;
+  logic                                             normal_decision;
+  logic                                             early_decision;
+  logic                                             decide;
+  logic                                             take;
+  word_points_t                                     points;
+  carrier_settings_t                                settings;
+  logic              [       FrameW-1:0]            frame_base;
+  logic              [       FrameW-1:0]            frame_now;
+  logic              [        SlotW-1:0]            slot_after;
+  logic                                             decided_after;
+  logic                                             open;
+  logic              [       FrameW-1:0]            open_frame;
+  logic              [SlotsPerFrame-1:0]            skip_mask;
+  logic              [        SkipW-1:0]            skip_due;
+  logic                                             windows_allowed;
+  window_geometry_t                                 open_geometry;
+  strobe_set_t                                      strobe;
+  logic              [   NumStrobes-1:0]            strobe_sent;
+  logic              [   NumStrobes-1:0][SlotW-1:0] strobe_next_after;
+  logic              [   NumStrobes-1:0][SlotW-1:0] strobe_point_slot;
 
   assign pending = pending_s5 && !stale;
   assign points_base = stale ? points_shadow_s5 : points_active_s5;
@@ -396,24 +421,45 @@ module pyr_sched_frame
   end
 
   // STROBES
+  // Strobes of each kind follow one another in slot order once the carrier has made a decision,
+  // so a frame move never repeats one. An early decision sends the strobes still owed for the
+  // slot whose window opened last, and skips those of later slots, whose windows are skipped.
+  logic [SlotW-1:0] last_slot;
+  logic             strobe_sync_after;
+
+  assign last_slot = next_slot_x - 1'b1;
+  assign strobe_sync_after = strobe_sync_x || decide;
+
   always_comb begin
+    point_t point_of[NumStrobes];
+    point_of[0] = points.chan;
+    point_of[1] = points.nco;
+    point_of[2] = points.resamp;
     strobe = '0;
-    if (valid_s5) begin
-      if (points.chan.hit) begin
-        strobe.valid = 1'b1;
-        strobe.kind  = STROBE_CHAN;
-        strobe.slot  = points.chan.slot;
-      end else if (points.nco.hit) begin
-        strobe.valid = 1'b1;
-        strobe.kind  = STROBE_NCO;
-        strobe.slot  = points.nco.slot;
-      end else if (points.resamp.hit) begin
-        strobe.valid = 1'b1;
-        strobe.kind  = STROBE_RESAMP;
-        strobe.slot  = points.resamp.slot;
+    for (int unsigned k = 0; k < NumStrobes; k++) begin
+      strobe_event_t event_k;
+      logic          owed;
+      strobe_next_after[k] = decide ? '0 : strobe_next_x[k];
+      strobe_point_slot[k] = point_of[k].slot;
+      owed = decide && strobe_sync_x && (strobe_next_x[k] == last_slot);
+      strobe_sent[k] = valid_s5 && point_of[k].hit
+                     && (!strobe_sync_after || (point_of[k].slot == strobe_next_after[k]));
+      event_k = '0;
+      if (strobe_sent[k]) begin
+        event_k.valid = 1'b1;
+        event_k.slot  = point_of[k].slot;
+        event_k.frame = ((point_of[k].slot == '0) && !points.wrap) ? frame_base : frame_now;
+      end else if (valid_s5 && owed) begin
+        event_k.valid = 1'b1;
+        event_k.slot  = last_slot;
+        event_k.frame = frame_next_x - 1'b1;
       end
+      case (k)
+        0: strobe.chan = event_k;
+        1: strobe.nco = event_k;
+        default: strobe.resamp = event_k;
+      endcase
     end
-    strobe.frame = ((strobe.slot == '0) && !points.wrap) ? frame_base : frame_now;
   end
 
   // IDLE TAKE
@@ -452,6 +498,8 @@ module pyr_sched_frame
         decided_q[c]            <= 1'b0;
         next_slot_q[c]          <= '0;
         frame_next_q[c]         <= '0;
+        strobe_sync_q[c]        <= 1'b0;
+        strobe_next_q[c]        <= '0;
         sched_regs_frame_now[c] <= '0;
       end
     end else if (regs_dp_clear) begin
@@ -459,6 +507,8 @@ module pyr_sched_frame
         decided_q[c]            <= 1'b0;
         next_slot_q[c]          <= '0;
         frame_next_q[c]         <= regs_sched_active[c].frame_number;
+        strobe_sync_q[c]        <= 1'b0;
+        strobe_next_q[c]        <= '0;
         sched_regs_frame_now[c] <= '0;
       end
     end else begin
@@ -467,10 +517,16 @@ module pyr_sched_frame
         next_slot_q[carrier_s5]          <= open ? slot_after + 1'b1 : slot_after;
         frame_next_q[carrier_s5]         <= points.wrap ? frame_base + 1'b1 : frame_base;
         sched_regs_frame_now[carrier_s5] <= {frame_now, points.word_slot};
+        strobe_sync_q[carrier_s5]        <= strobe_sync_after;
+        for (int unsigned k = 0; k < NumStrobes; k++) begin
+          strobe_next_q[carrier_s5][k] <= strobe_sent[k] ? strobe_point_slot[k] + 1'b1
+                                                         : strobe_next_after[k];
+        end
       end
       if (idle_take) begin
-        decided_q[idle_carrier]   <= 1'b0;
-        next_slot_q[idle_carrier] <= '0;
+        decided_q[idle_carrier]     <= 1'b0;
+        next_slot_q[idle_carrier]   <= '0;
+        strobe_sync_q[idle_carrier] <= 1'b0;
         if (regs_sched_shadow[idle_carrier].frame_load) begin
           frame_next_q[idle_carrier] <= regs_sched_shadow[idle_carrier].frame_number;
         end

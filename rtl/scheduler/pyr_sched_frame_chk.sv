@@ -12,6 +12,7 @@ module pyr_sched_frame_chk
     input logic                                pending,
     input logic                                decided_x,
     input word_points_t                        points,
+    input strobe_set_t                         strobe,
     input logic                                open,
     input logic              [      SlotW-1:0] slot_after,
     input logic              [     FrameW-1:0] open_frame,
@@ -45,6 +46,45 @@ module pyr_sched_frame_chk
       {points.chan.hit, points.nco.hit, points.resamp.hit}
   ))
   else $error("pyr_sched_frame: two strobe points in one word");
+
+  // Once a carrier has decided, no strobe of a kind is sent twice in a row for one (frame, slot).
+  logic          [NumStrobes-1:0]                   strobe_seen_q [NumCarriers];
+  logic          [NumStrobes-1:0][FrameW+SlotW-1:0] strobe_last_q [NumCarriers];
+  strobe_event_t                                    strobe_of     [ NumStrobes];
+  logic          [NumStrobes-1:0]                   strobe_repeat;
+
+  always_comb begin
+    strobe_of[0] = strobe.chan;
+    strobe_of[1] = strobe.nco;
+    strobe_of[2] = strobe.resamp;
+    for (int unsigned k = 0; k < NumStrobes; k++) begin
+      strobe_repeat[k] = valid_s5 && strobe_of[k].valid && strobe_seen_q[carrier_s5][k]
+                       && (strobe_last_q[carrier_s5][k] == {strobe_of[k].frame, strobe_of[k].slot});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        strobe_seen_q[c] <= '0;
+      end
+    end else if (regs_dp_clear) begin
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        strobe_seen_q[c] <= '0;
+      end
+    end else if (valid_s5) begin
+      for (int unsigned k = 0; k < NumStrobes; k++) begin
+        if (strobe_of[k].valid) begin
+          strobe_seen_q[carrier_s5][k] <= 1'b1;
+          strobe_last_q[carrier_s5][k] <= {strobe_of[k].frame, strobe_of[k].slot};
+        end
+      end
+    end
+  end
+
+  a_strobe_once :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) strobe_repeat == '0)
+  else $error("pyr_sched_frame: strobe repeated for one (frame, slot)");
 
   // WINDOW ORDER
   // Windows of a carrier open in slot order and never twice for one (frame, slot).
@@ -93,6 +133,7 @@ bind pyr_sched_frame pyr_sched_frame_chk u_sched_frame_chk (
     .pending                  (pending),
     .decided_x                (decided_x),
     .points                   (points),
+    .strobe                   (strobe),
     .open                     (open),
     .slot_after               (slot_after),
     .open_frame               (open_frame),

@@ -14,6 +14,7 @@ package pyr_sched_pkg;
   localparam int unsigned AccW = 34;  // |x|^2 summed over a window
   localparam int unsigned SkipW = 3;
   localparam int unsigned NumClients = 3;
+  localparam int unsigned NumStrobes = 3;  // channelizer, NCO, resampler
   localparam int unsigned TakeHistory = 5;  // cycles a take is forwarded to younger words
 
   // QUARTER-SYMBOL CONSTANTS
@@ -29,12 +30,6 @@ package pyr_sched_pkg;
     REGION_OPEN = 2'd1,
     REGION_BUSY = 2'd2
   } region_state_e;
-
-  typedef enum logic [1:0] {
-    STROBE_CHAN   = 2'd0,
-    STROBE_NCO    = 2'd1,
-    STROBE_RESAMP = 2'd2
-  } strobe_kind_e;
 
   // One slot-relative point covered by a word
   typedef struct packed {
@@ -88,10 +83,16 @@ package pyr_sched_pkg;
 
   typedef struct packed {
     logic              valid;
-    strobe_kind_e      kind;
     logic [SlotW-1:0]  slot;
     logic [FrameW-1:0] frame;
   } strobe_event_t;
+
+  // Strobes of one word, one per kind
+  typedef struct packed {
+    strobe_event_t chan;
+    strobe_event_t nco;
+    strobe_event_t resamp;
+  } strobe_set_t;
 
   // Fields of a window kept from its opening to its dispatch
   typedef struct packed {

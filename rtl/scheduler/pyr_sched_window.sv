@@ -3,49 +3,54 @@ module pyr_sched_window
   import pyr_pkg::*;
   import pyr_sched_pkg::*;
 (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              regs_dp_clear,
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               regs_dp_clear,
     // EVENTS OF ONE WORD
-    input  logic                                              frame_win_valid_s6,
-    input  logic            [  CarrierW-1:0]                  frame_win_carrier_s6,
-    input  open_request_t                                     frame_win_open_s6,
-    input  strobe_event_t                                     frame_win_strobe_s6,
-    input  logic                                              frame_win_take_s6,
-    input  logic            [  CarrierW-1:0]                  frame_win_take_carrier_s6,
-    input  logic            [     SkipW-1:0]                  frame_win_skip_s6,
+    input  logic                                               frame_win_valid_s6,
+    input  logic            [   CarrierW-1:0]                  frame_win_carrier_s6,
+    input  open_request_t                                      frame_win_open_s6,
+    input  strobe_set_t                                        frame_win_strobe_s6,
+    input  logic                                               frame_win_take_s6,
+    input  logic            [   CarrierW-1:0]                  frame_win_take_carrier_s6,
+    input  logic            [      SkipW-1:0]                  frame_win_skip_s6,
+    input  logic            [NumCarriers-1:0]                  frame_win_idle_close,
     // RELEASE TOKENS
-    input  logic                                              sync_sched_release_valid,
-    input  region_t                                           sync_sched_release_region,
-    input  logic                                              load_sched_release_valid,
-    input  region_t                                           load_sched_release_region,
+    input  logic                                               sync_sched_release_valid,
+    input  region_t                                            sync_sched_release_region,
+    input  logic                                               load_sched_release_valid,
+    input  region_t                                            load_sched_release_region,
     // BURST MEMORY WRITES
-    output logic            [NumBuffers-1:0]                  sched_bmem_wr_valid,
-    output logic            [  CarrierW-1:0]                  sched_bmem_wr_carrier,
-    output logic            [NumBuffers-1:0][   WinAddrW-1:0] sched_bmem_wr_addr,
+    output logic            [ NumBuffers-1:0]                  sched_bmem_wr_valid,
+    output logic            [   CarrierW-1:0]                  sched_bmem_wr_carrier,
+    output logic            [ NumBuffers-1:0][   WinAddrW-1:0] sched_bmem_wr_addr,
     // MEASUREMENT
-    output logic                                              win_agc_valid_s7,
-    output logic            [  CarrierW-1:0]                  win_agc_carrier_s7,
-    output logic            [NumBuffers-1:0]                  win_agc_measure_s7,
-    output logic            [NumBuffers-1:0]                  win_agc_start_s7,
-    output logic            [     SlotW-1:0]                  win_agc_slot_s7,
-    output logic            [  WinAddrW-1:0]                  win_agc_count_s7,
-    output logic                                              win_agc_gain_latch_s7,
-    output logic                                              win_agc_nco_latch_s7,
-    output logic                                              win_agc_latch_buffer_s7,
+    output logic                                               win_agc_valid_s7,
+    output logic            [NumCarriers-1:0]                  win_agc_select_s7,
+    output logic            [ NumBuffers-1:0]                  win_agc_measure_s7,
+    output logic            [ NumBuffers-1:0]                  win_agc_start_s7,
+    output logic            [      SlotW-1:0]                  win_agc_slot_s7,
+    output logic            [   WinAddrW-1:0]                  win_agc_count_s7,
+    output logic                                               win_agc_gain_latch_s7,
+    output logic                                               win_agc_gain_buffer_s7,
+    output logic                                               win_agc_nco_latch_s7,
+    output logic                                               win_agc_nco_buffer_s7,
     // WINDOW OPENING AND CLOSE
-    output logic                                              win_disp_open_s7,
-    output region_t                                           win_disp_open_region_s7,
-    output window_context_t                                   win_disp_open_context_s7,
-    output logic            [NumBuffers-1:0]                  win_disp_close_s7,
-    output logic            [  CarrierW-1:0]                  win_disp_close_carrier_s7,
+    output logic                                               win_disp_open_s7,
+    output region_t                                            win_disp_open_region_s7,
+    output window_context_t                                    win_disp_open_context_s7,
+    output logic            [ NumBuffers-1:0]                  win_disp_close_s7,
+    output logic            [   CarrierW-1:0]                  win_disp_close_carrier_s7,
     // EVENTS
-    output logic                                              sched_regs_drop,
-    output logic                                              sched_regs_suppress,
-    output logic                                              sched_regs_bank_acquire,
-    output logic                                              sched_regs_bank_acquire_bank,
+    output logic                                               sched_regs_drop,
+    output logic                                               sched_regs_suppress,
+    output logic                                               sched_regs_bank_acquire,
+    output logic                                               sched_regs_bank_acquire_bank,
+    output logic                                               sched_regs_bank_release,
+    output logic                                               sched_regs_bank_release_bank,
+    output logic            [ NumBuffers-1:0][NumCarriers-1:0] win_idle_close,
     // REGION STATE
-    output region_state_e   [NumBuffers-1:0][NumCarriers-1:0] win_region_state
+    output region_state_e   [ NumBuffers-1:0][NumCarriers-1:0] win_region_state
 );
 
   localparam int unsigned DebtW = 8;
@@ -56,6 +61,7 @@ module pyr_sched_window
   window_geometry_t                   geometry_q[NumBuffers][NumCarriers];
   logic             [      SlotW-1:0] slot_q    [NumBuffers][NumCarriers];
   logic             [NumCarriers-1:0] changed_q;
+  logic                               bank_q    [NumBuffers][NumCarriers];  // table bank held
 
   always_comb begin
     for (int unsigned b = 0; b < NumBuffers; b++) begin
@@ -142,6 +148,13 @@ module pyr_sched_window
         state_q[load_sched_release_region.buffer][load_sched_release_region.carrier] <= REGION_FREE;
       end
       for (int unsigned b = 0; b < NumBuffers; b++) begin
+        for (int unsigned c = 0; c < NumCarriers; c++) begin
+          if (win_idle_close[b][c]) begin
+            state_q[b][c] <= REGION_FREE;
+          end
+        end
+      end
+      for (int unsigned b = 0; b < NumBuffers; b++) begin
         if (step[b].write) begin
           state_q[b][carrier] <= step[b].next_state;
           index_q[b][carrier] <= step[b].addr + 1'b1;
@@ -155,6 +168,7 @@ module pyr_sched_window
       if (step[b].capture) begin
         geometry_q[b][carrier] <= frame_win_open_s6.geometry;
         slot_q[b][carrier]     <= frame_win_open_s6.slot;
+        bank_q[b][carrier]     <= frame_win_open_s6.table_bank;
       end
     end
   end
@@ -177,24 +191,87 @@ module pyr_sched_window
   // LATCHES AT THE STROBES
   // The channelizer strobe of a window's slot carries the gain in force for it, and the NCO
   // word in force is read at the resampler strobe, after the NCO has switched.
-  logic strobe_latch;
-  logic latch_buffer;
+  logic gain_latch;
+  logic nco_latch;
 
-  assign latch_buffer = frame_win_strobe_s6.slot[0];
-  assign strobe_latch = frame_win_valid_s6 && frame_win_strobe_s6.valid
-                      && (((state_q[latch_buffer][carrier] == REGION_OPEN)
-                           && (slot_q[latch_buffer][carrier] == frame_win_strobe_s6.slot))
-                          || (step[latch_buffer].capture
-                              && (frame_win_open_s6.slot == frame_win_strobe_s6.slot)));
+  always_comb begin
+    strobe_event_t latch_strobe[2];
+    logic          latch       [2];
+    latch_strobe[0] = frame_win_strobe_s6.chan;
+    latch_strobe[1] = frame_win_strobe_s6.resamp;
+    for (int unsigned k = 0; k < 2; k++) begin
+      logic buffer;
+      buffer = latch_strobe[k].slot[0];
+      latch[k] = frame_win_valid_s6 && latch_strobe[k].valid
+               && (((state_q[buffer][carrier] == REGION_OPEN)
+                    && (slot_q[buffer][carrier] == latch_strobe[k].slot))
+                   || (step[buffer].capture && (frame_win_open_s6.slot == latch_strobe[k].slot)));
+    end
+    gain_latch = latch[0];
+    nco_latch  = latch[1];
+  end
+
+  // IDLE CLOSES
+  // A tick can close the open windows of many carriers at once. Each closed region keeps a
+  // pending bit and its bank apart from the region state, which may reopen at once, and the
+  // pending regions leave one a cycle, buffer A first and then in carrier order.
+  localparam int unsigned RegionW = $clog2(NumRegions);
+
+  logic [NumRegions-1:0] close_pending_q;
+  logic [NumRegions-1:0] close_bank_q;
+  logic                  close_pop;
+  logic [   RegionW-1:0] close_index;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        win_idle_close[b][c] = frame_win_idle_close[c] && (state_q[b][c] == REGION_OPEN);
+      end
+    end
+  end
+
+  always_comb begin
+    close_pop   = 1'b0;
+    close_index = '0;
+    for (int i = NumRegions - 1; i >= 0; i--) begin
+      if (close_pending_q[i]) begin
+        close_pop   = 1'b1;
+        close_index = RegionW'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_pending_q <= '0;
+      close_bank_q    <= '0;
+    end else if (regs_dp_clear) begin
+      close_pending_q <= '0;
+      close_bank_q    <= '0;
+    end else begin
+      if (close_pop) begin
+        close_pending_q[close_index] <= 1'b0;
+      end
+      for (int unsigned b = 0; b < NumBuffers; b++) begin
+        for (int unsigned c = 0; c < NumCarriers; c++) begin
+          if (win_idle_close[b][c]) begin
+            close_pending_q[b*NumCarriers+c] <= 1'b1;
+            close_bank_q[b*NumCarriers+c]    <= bank_q[b][c];
+          end
+        end
+      end
+    end
+  end
 
   // SUPPRESSED WINDOWS
-  // Windows skipped by an early commit can come several at once; they leave one pulse a cycle.
+  // Windows skipped by an early commit can come several at once, and idle closes add one a
+  // cycle. They leave one pulse a cycle.
   logic [DebtW-1:0] debt_q;
   logic [  DebtW:0] debt_total;
   logic             suppress_pulse;
 
   assign debt_total = {1'b0, debt_q} + (DebtW + 1)'(frame_win_skip_s6)
-                    + (DebtW + 1)'(step[0].suppress || step[1].suppress);
+                    + (DebtW + 1)'(step[0].suppress || step[1].suppress) + (DebtW + 1)'(close_pop);
   assign suppress_pulse = (debt_total != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -208,7 +285,8 @@ module pyr_sched_window
   end
 
   logic unused_strobe;
-  assign unused_strobe = ^frame_win_strobe_s6.frame;
+  assign unused_strobe = ^{frame_win_strobe_s6.chan.frame, frame_win_strobe_s6.nco,
+                           frame_win_strobe_s6.resamp.frame};
 
   // S7 OUTPUTS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,6 +303,8 @@ module pyr_sched_window
       sched_regs_suppress          <= 1'b0;
       sched_regs_bank_acquire      <= 1'b0;
       sched_regs_bank_acquire_bank <= 1'b0;
+      sched_regs_bank_release      <= 1'b0;
+      sched_regs_bank_release_bank <= 1'b0;
     end else if (regs_dp_clear) begin
       sched_bmem_wr_valid          <= '0;
       win_agc_valid_s7             <= 1'b0;
@@ -238,19 +318,23 @@ module pyr_sched_window
       sched_regs_suppress          <= 1'b0;
       sched_regs_bank_acquire      <= 1'b0;
       sched_regs_bank_acquire_bank <= 1'b0;
+      sched_regs_bank_release      <= 1'b0;
+      sched_regs_bank_release_bank <= 1'b0;
     end else begin
       sched_bmem_wr_valid          <= {step[1].write, step[0].write};
       win_agc_valid_s7             <= frame_win_valid_s6;
       win_agc_measure_s7           <= {step[1].measure, step[0].measure};
       win_agc_start_s7             <= {step[1].capture, step[0].capture};
-      win_agc_gain_latch_s7        <= strobe_latch && (frame_win_strobe_s6.kind == STROBE_CHAN);
-      win_agc_nco_latch_s7         <= strobe_latch && (frame_win_strobe_s6.kind == STROBE_RESAMP);
+      win_agc_gain_latch_s7        <= gain_latch;
+      win_agc_nco_latch_s7         <= nco_latch;
       win_disp_open_s7             <= capture_any;
       win_disp_close_s7            <= {step[1].last, step[0].last};
       sched_regs_drop              <= step[0].drop || step[1].drop;
       sched_regs_suppress          <= suppress_pulse;
       sched_regs_bank_acquire      <= capture_any;
       sched_regs_bank_acquire_bank <= capture_any && frame_win_open_s6.table_bank;
+      sched_regs_bank_release      <= close_pop;
+      sched_regs_bank_release_bank <= close_pop && close_bank_q[close_index];
     end
   end
 
@@ -272,11 +356,14 @@ module pyr_sched_window
     if (frame_win_valid_s6) begin
       sched_bmem_wr_carrier <= carrier;
       sched_bmem_wr_addr <= {step[1].addr, step[0].addr};
-      win_agc_carrier_s7 <= carrier;
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        win_agc_select_s7[c] <= (carrier == CarrierW'(c));
+      end
       win_agc_slot_s7 <= frame_win_open_s6.slot;
       win_agc_count_s7          <= frame_win_open_s6.geometry.guard_close
                                  - frame_win_open_s6.geometry.guard_open;
-      win_agc_latch_buffer_s7 <= latch_buffer;
+      win_agc_gain_buffer_s7 <= frame_win_strobe_s6.chan.slot[0];
+      win_agc_nco_buffer_s7 <= frame_win_strobe_s6.resamp.slot[0];
       win_disp_close_carrier_s7 <= carrier;
     end
     if (capture_any) begin

@@ -23,6 +23,8 @@ module pyr_scheduler
     output logic              [   CarrierW-1:0]                   sched_regs_commit_carrier,
     output logic                                                  sched_regs_bank_acquire,
     output logic                                                  sched_regs_bank_acquire_bank,
+    output logic                                                  sched_regs_bank_release,
+    output logic                                                  sched_regs_bank_release_bank,
     output logic              [NumCarriers-1:0][FrameW+SlotW-1:0] sched_regs_frame_now,
     output logic                                                  sched_regs_drop,
     output logic                                                  sched_regs_clip,
@@ -71,13 +73,14 @@ module pyr_scheduler
   );
 
   // FRAME MODEL
-  logic                         frame_win_valid_s6;
-  logic          [CarrierW-1:0] frame_win_carrier_s6;
-  open_request_t                frame_win_open_s6;
-  strobe_event_t                frame_win_strobe_s6;
-  logic                         frame_win_take_s6;
-  logic          [CarrierW-1:0] frame_win_take_carrier_s6;
-  logic          [   SkipW-1:0] frame_win_skip_s6;
+  logic                            frame_win_valid_s6;
+  logic          [   CarrierW-1:0] frame_win_carrier_s6;
+  open_request_t                   frame_win_open_s6;
+  strobe_set_t                     frame_win_strobe_s6;
+  logic                            frame_win_take_s6;
+  logic          [   CarrierW-1:0] frame_win_take_carrier_s6;
+  logic          [      SkipW-1:0] frame_win_skip_s6;
+  logic          [NumCarriers-1:0] frame_win_idle_close;
 
   pyr_sched_frame u_frame (
       .clk                      (clk),
@@ -100,7 +103,8 @@ module pyr_scheduler
       .frame_win_strobe_s6      (frame_win_strobe_s6),
       .frame_win_take_s6        (frame_win_take_s6),
       .frame_win_take_carrier_s6(frame_win_take_carrier_s6),
-      .frame_win_skip_s6        (frame_win_skip_s6)
+      .frame_win_skip_s6        (frame_win_skip_s6),
+      .frame_win_idle_close     (frame_win_idle_close)
   );
 
   // SAMPLES AND WORD POWER
@@ -122,24 +126,26 @@ module pyr_scheduler
   );
 
   // WINDOWS
-  logic            [NumBuffers-1:0]                  sched_bmem_wr_valid;
-  logic            [  CarrierW-1:0]                  sched_bmem_wr_carrier;
-  logic            [NumBuffers-1:0][   WinAddrW-1:0] sched_bmem_wr_addr;
-  logic                                              win_agc_valid_s7;
-  logic            [  CarrierW-1:0]                  win_agc_carrier_s7;
-  logic            [NumBuffers-1:0]                  win_agc_measure_s7;
-  logic            [NumBuffers-1:0]                  win_agc_start_s7;
-  logic            [     SlotW-1:0]                  win_agc_slot_s7;
-  logic            [  WinAddrW-1:0]                  win_agc_count_s7;
-  logic                                              win_agc_gain_latch_s7;
-  logic                                              win_agc_nco_latch_s7;
-  logic                                              win_agc_latch_buffer_s7;
-  logic                                              win_disp_open_s7;
-  region_t                                           win_disp_open_region_s7;
-  window_context_t                                   win_disp_open_context_s7;
-  logic            [NumBuffers-1:0]                  win_disp_close_s7;
-  logic            [  CarrierW-1:0]                  win_disp_close_carrier_s7;
-  region_state_e   [NumBuffers-1:0][NumCarriers-1:0] win_region_state;
+  logic            [ NumBuffers-1:0]                  sched_bmem_wr_valid;
+  logic            [   CarrierW-1:0]                  sched_bmem_wr_carrier;
+  logic            [ NumBuffers-1:0][   WinAddrW-1:0] sched_bmem_wr_addr;
+  logic                                               win_agc_valid_s7;
+  logic            [NumCarriers-1:0]                  win_agc_select_s7;
+  logic            [ NumBuffers-1:0]                  win_agc_measure_s7;
+  logic            [ NumBuffers-1:0]                  win_agc_start_s7;
+  logic            [      SlotW-1:0]                  win_agc_slot_s7;
+  logic            [   WinAddrW-1:0]                  win_agc_count_s7;
+  logic                                               win_agc_gain_latch_s7;
+  logic                                               win_agc_nco_latch_s7;
+  logic                                               win_agc_gain_buffer_s7;
+  logic                                               win_agc_nco_buffer_s7;
+  logic                                               win_disp_open_s7;
+  region_t                                            win_disp_open_region_s7;
+  window_context_t                                    win_disp_open_context_s7;
+  logic            [ NumBuffers-1:0]                  win_disp_close_s7;
+  logic            [   CarrierW-1:0]                  win_disp_close_carrier_s7;
+  region_state_e   [ NumBuffers-1:0][NumCarriers-1:0] win_region_state;
+  logic            [ NumBuffers-1:0][NumCarriers-1:0] win_idle_close;
 
   pyr_sched_window u_window (
       .clk                         (clk),
@@ -152,6 +158,7 @@ module pyr_scheduler
       .frame_win_take_s6           (frame_win_take_s6),
       .frame_win_take_carrier_s6   (frame_win_take_carrier_s6),
       .frame_win_skip_s6           (frame_win_skip_s6),
+      .frame_win_idle_close        (frame_win_idle_close),
       .sync_sched_release_valid    (sync_sched_release_valid),
       .sync_sched_release_region   (sync_sched_release_region),
       .load_sched_release_valid    (load_sched_release_valid),
@@ -160,14 +167,15 @@ module pyr_scheduler
       .sched_bmem_wr_carrier       (sched_bmem_wr_carrier),
       .sched_bmem_wr_addr          (sched_bmem_wr_addr),
       .win_agc_valid_s7            (win_agc_valid_s7),
-      .win_agc_carrier_s7          (win_agc_carrier_s7),
+      .win_agc_select_s7           (win_agc_select_s7),
       .win_agc_measure_s7          (win_agc_measure_s7),
       .win_agc_start_s7            (win_agc_start_s7),
       .win_agc_slot_s7             (win_agc_slot_s7),
       .win_agc_count_s7            (win_agc_count_s7),
       .win_agc_gain_latch_s7       (win_agc_gain_latch_s7),
       .win_agc_nco_latch_s7        (win_agc_nco_latch_s7),
-      .win_agc_latch_buffer_s7     (win_agc_latch_buffer_s7),
+      .win_agc_gain_buffer_s7      (win_agc_gain_buffer_s7),
+      .win_agc_nco_buffer_s7       (win_agc_nco_buffer_s7),
       .win_disp_open_s7            (win_disp_open_s7),
       .win_disp_open_region_s7     (win_disp_open_region_s7),
       .win_disp_open_context_s7    (win_disp_open_context_s7),
@@ -177,6 +185,9 @@ module pyr_scheduler
       .sched_regs_suppress         (sched_regs_suppress),
       .sched_regs_bank_acquire     (sched_regs_bank_acquire),
       .sched_regs_bank_acquire_bank(sched_regs_bank_acquire_bank),
+      .sched_regs_bank_release     (sched_regs_bank_release),
+      .sched_regs_bank_release_bank(sched_regs_bank_release_bank),
+      .win_idle_close              (win_idle_close),
       .win_region_state            (win_region_state)
   );
 
@@ -202,14 +213,15 @@ module pyr_scheduler
       .frame_win_open_s6        (frame_win_open_s6),
       .frame_win_strobe_s6      (frame_win_strobe_s6),
       .win_agc_valid_s7         (win_agc_valid_s7),
-      .win_agc_carrier_s7       (win_agc_carrier_s7),
+      .win_agc_select_s7        (win_agc_select_s7),
       .win_agc_measure_s7       (win_agc_measure_s7),
       .win_agc_start_s7         (win_agc_start_s7),
       .win_agc_slot_s7          (win_agc_slot_s7),
       .win_agc_count_s7         (win_agc_count_s7),
       .win_agc_gain_latch_s7    (win_agc_gain_latch_s7),
       .win_agc_nco_latch_s7     (win_agc_nco_latch_s7),
-      .win_agc_latch_buffer_s7  (win_agc_latch_buffer_s7),
+      .win_agc_gain_buffer_s7   (win_agc_gain_buffer_s7),
+      .win_agc_nco_buffer_s7    (win_agc_nco_buffer_s7),
       .data_power_s7            (data_power_s7),
       .nco_sched_freq_now       (nco_sched_freq_now),
       .data_clipped_s7          (data_clipped_s7),

@@ -102,6 +102,8 @@ module pyr_rx_core
   logic             [   CarrierW-1:0]                   sched_regs_commit_carrier;
   logic                                                 sched_regs_bank_acquire;
   logic                                                 sched_regs_bank_acquire_bank;
+  logic                                                 sched_regs_bank_release;
+  logic                                                 sched_regs_bank_release_bank;
   logic             [NumCarriers-1:0][FrameW+SlotW-1:0] sched_regs_frame_now;
   logic                                                 sched_regs_drop;
   logic                                                 sched_regs_clip;
@@ -255,6 +257,8 @@ module pyr_rx_core
       .regs_est_pinv_rd_data       (regs_est_pinv_rd_data),
       .sched_regs_bank_acquire     (sched_regs_bank_acquire),
       .sched_regs_bank_acquire_bank(sched_regs_bank_acquire_bank),
+      .sched_regs_bank_release     (sched_regs_bank_release),
+      .sched_regs_bank_release_bank(sched_regs_bank_release_bank),
       .demap_regs_bank_release     (demap_regs_bank_release),
       .demap_regs_bank_release_bank(demap_regs_bank_release_bank),
       .regs_chan_proto_wr_en       (regs_chan_proto_wr_en),
@@ -369,6 +373,8 @@ module pyr_rx_core
       .sched_regs_commit_carrier   (sched_regs_commit_carrier),
       .sched_regs_bank_acquire     (sched_regs_bank_acquire),
       .sched_regs_bank_acquire_bank(sched_regs_bank_acquire_bank),
+      .sched_regs_bank_release     (sched_regs_bank_release),
+      .sched_regs_bank_release_bank(sched_regs_bank_release_bank),
       .sched_regs_frame_now        (sched_regs_frame_now),
       .sched_regs_drop             (sched_regs_drop),
       .sched_regs_clip             (sched_regs_clip),

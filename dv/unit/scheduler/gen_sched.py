@@ -12,16 +12,21 @@ START_CYCLE = 40  # first cycle after the testbench releases rst_n
 PAD = 10  # idle cycles on each side of a register event
 
 # WORD ENTRY (256 bits)
-# [255:224] cycle, [223:218] carrier, [217] clipped, [216] take, [215] strobe,
-# [214:213] strobe kind, [212:210] slot, [209:188] frame, [187:181] gain,
-# [180] drop, [179] acquire, [178] acquire bank, [177:153] frame_now, [95:0] samples
+# [255:224] cycle, [223:218] carrier, [217] clipped, [216] take,
+# [215:190] channelizer strobe, [189:183] strobe gain, [180] drop, [179] acquire,
+# [178] acquire bank, [177:153] frame_now, [152:127] NCO strobe, [126:101] resampler strobe,
+# [95:0] samples. A strobe is {valid, slot[2:0], frame[21:0]}.
+STROBE_LSB = (190, 127, 101)
 
 
 def pack_word(cycle, c, clipped, data, ev):
     v = cycle << 224 | c << 218 | clipped << 217 | int(ev["take"]) << 216
-    if ev["strobe"] is not None:
-        kind, slot, frame, gain = ev["strobe"]
-        v |= 1 << 215 | kind << 213 | slot << 210 | frame << 188 | gain << 181
+    for kind, strobe in enumerate(ev["strobes"]):
+        if strobe is not None:
+            slot, frame = strobe
+            v |= (1 << 25 | slot << 22 | frame) << STROBE_LSB[kind]
+    if ev["strobe_gain"] is not None:
+        v |= ev["strobe_gain"] << 183
     v |= int(ev["drop"]) << 180
     if ev["acquire"] is not None:
         v |= 1 << 179 | ev["acquire"] << 178
@@ -50,9 +55,15 @@ class Case:
         self.noburst = lambda w: (w["carrier"] * 7 + w["frame"] * 3 + w["slot"]) % 3 == 0
         self.fault_jobs = {}
         self.follow_takes = False
-        # With gating, a carrier sends no words while disabled, as the channelizer does.
+        # With gating, a carrier sends no words while disabled, as the channelizer does: its
+        # words stop after its channelizer strobe for slot 2 of the first disabled frame, or at
+        # the take itself for a carrier in stop_at_take (a front end that stops early).
         self.gate_disabled = False
+        self.stop_at_take = set()
+        self.stopping = set()
         self.silent = set()
+        self.strobe_order = False  # check that strobes of a kind never repeat or go back
+        self.last_strobe = {}
         self.model.hw_reset()
 
     # REGISTER AND CONTROL EVENTS
@@ -84,6 +95,7 @@ class Case:
         if self.model.commit(c, self.cycle):
             self.events.append((self.cycle, f"ITAKE {c}"))
             self.silent.discard(c)
+            self.stopping.discard(c)
         self.cycle += PAD
 
     def set_hold(self, on):
@@ -103,22 +115,26 @@ class Case:
     def clear(self):
         assert self.cycle - self.last_close > self.quiet, "clear too close to a window close"
         self.cycle += PAD
+        self.model.settle_all(self.cycle)
         self.events.append((self.cycle, "CLEARHI"))
         self.events.append((self.cycle + 2, "CLEARLO"))
         self.cycle += 2
         self.model.clear()
         self.held = []
         self.silent = set()
+        self.stopping = set()
 
     def reset(self, length=5):
         assert self.cycle - self.last_close > self.quiet, "reset too close to a window close"
         self.cycle += PAD
+        self.model.settle_all(self.cycle)
         self.events.append((self.cycle, "RSTLO"))
         self.events.append((self.cycle + length, "RSTHI"))
         self.cycle += length
         self.model.hw_reset()
         self.held = []
         self.silent = set()
+        self.stopping = set()
 
     # WORDS
     def _samples(self, c):
@@ -149,8 +165,25 @@ class Case:
             else:
                 self.model.release(b, c)
         self.words.append(pack_word(cycle, c, clipped, data, ev))
-        if ev["take"] and self.gate_disabled and not self.model.active[c].enable:
-            self.silent.add(c)
+        if self.strobe_order:
+            for kind, strobe in enumerate(ev["strobes"]):
+                if strobe is not None:
+                    last = self.last_strobe.get((c, kind))
+                    self.last_strobe[(c, kind)] = strobe
+                    if last is not None:
+                        step = (((strobe[1] - last[1]) % M.FRAME_MOD) * M.SLOTS + strobe[0]
+                                - last[0]) % (M.FRAME_MOD * M.SLOTS)
+                        assert 0 < step < 4 * M.SLOTS, \
+                            f"carrier {c} strobe kind {kind}: {last} followed by {strobe}"
+        if self.gate_disabled and not self.model.active[c].enable:
+            if ev["take"] and c in self.stop_at_take:
+                self.silent.add(c)
+            elif ev["take"]:
+                self.stopping.add(c)
+            elif c in self.stopping and ev["strobes"][M.CHAN] is not None \
+                    and ev["strobes"][M.CHAN][0] == 2:
+                self.stopping.discard(c)
+                self.silent.add(c)
         # Words that follow a take closely were placed with the old offset in the pipeline.
         if ev["take"] and self.follow_takes:
             self.word(c, int(self.rng.integers(0, 5)))
@@ -182,6 +215,7 @@ class Case:
 
     # OUTPUT
     def write(self, outdir):
+        self.model.settle_all(self.cycle + 2)
         os.makedirs(outdir, exist_ok=True)
         with open(os.path.join(outdir, "stim.hex"), "w") as f:
             for v in self.words:
@@ -201,7 +235,8 @@ class Case:
         counts = self.model.counts
         with open(os.path.join(outdir, "counts.txt"), "w") as f:
             f.write(f"{len(self.words)} {len(self.events)} {len(self.model.jobs)} {counts['drop']} "
-                    f"{counts['suppress']} {counts['clip']} {counts['acquire']} {counts['take']}\n")
+                    f"{counts['suppress']} {counts['clip']} {counts['acquire']} {counts['take']} "
+                    f"{counts['closed0']} {counts['closed1']}\n")
         print(f"{self.name}: {len(self.words)} words, {len(self.events)} events, "
               f"{len(self.model.jobs)} jobs, counts {counts}")
 
@@ -274,6 +309,7 @@ def case_commit(outdir):
     case = Case("commit", 41)
     case.follow_takes = True
     case.gate_disabled = True
+    case.stop_at_take = {3}
     carriers = list(range(8))
     offsets = [0, 130, 1000, 1771, 2600, 3333, 4400, 4999]
     start(case, carriers, offsets)
@@ -325,6 +361,165 @@ def case_commit(outdir):
                     fn=int(case.rng.integers(0, 1 << 22)))
         rs(int(case.rng.integers(200, 600)))
     rs(int(0.6 * WORDS_PER_FRAME))
+    case.write(outdir)
+
+
+def in_order(case, carriers, first_job=0, base=(0, 0)):
+    """Each carrier captures every (frame, slot) at most once and in order, and every one it
+    skips is counted as suppressed or dropped."""
+    skipped = 0
+    for c in carriers:
+        seq = [(w["frame"], w["slot"]) for w in case.model.jobs[first_job:] if w["carrier"] == c]
+        for (f0, s0), (f1, s1) in zip(seq, seq[1:]):
+            step = (((f1 - f0) % M.FRAME_MOD) * M.SLOTS + s1 - s0) % (M.FRAME_MOD * M.SLOTS)
+            assert 0 < step < 4 * M.SLOTS, f"carrier {c}: ({f0}, {s0}) followed by ({f1}, {s1})"
+            skipped += step - 1
+    counts = case.model.counts
+    assert skipped == counts["suppress"] - base[0] + counts["drop"] - base[1], \
+        f"{skipped} windows skipped, {counts['suppress']} suppressed, {counts['drop']} dropped"
+
+
+def case_moves(outdir):
+    case = Case("moves", 91)
+    case.follow_takes = True
+    case.strobe_order = True
+    carriers = [0, 3, 7, 12, 20, 27, 34]
+    offsets = [0, 625, 1250, 2100, 3001, 3750, 4998]
+    # Frame numbers start just below the wrap, so that moves cross it.
+    case.set_global(enable=1)
+    for n, (c, off) in enumerate(zip(carriers, offsets)):
+        case.commit(c, enable=1, bin=c, ring=c % 4, nco=int(case.rng.integers(0, 1 << 32)),
+                    offset=off, mask=0xFF, fn=M.FRAME_MOD - 4 + n % 3, fload=1)
+    rs = lambda n: case.rounds(carriers, n, gap=(1, 4), double=0.05)
+    rs(int(1.2 * WORDS_PER_FRAME))
+    for c in carriers:
+        case.set_shadow(c, fload=0)
+
+    def at(c, ahead):
+        case.run_to(carriers, c, (case.position(c) + ahead) % M.FRAME, gap=(1, 4), double=0.05)
+
+    # Later moves are positive. An earlier move of 560 to 625 is decided while the window of
+    # slot 7 is open and before some of its strobes.
+    moves = [560, -560, 600, -600, 625, -625, 1300, -1300, 2000, -2000, 2499, -2499, 2500, 1,
+             -1, -578, -590, 700, -1900, 2400, -2400, -1000, 1000, 3100, -3100]
+    rng = case.rng
+    for n, move in enumerate(moves):
+        c = carriers[n % len(carriers)]
+        at(c, int(rng.integers(20, 1200)))
+        case.commit(c, offset=(case.model.shadow[c].offset + move) % M.FRAME)
+        rs(int(rng.integers(100, 500)))
+    rs(int(1.2 * WORDS_PER_FRAME))
+    in_order(case, carriers)
+
+    # Short pre-window: the decision falls on the channelizer strobe of slot 0, and early moves
+    # of 615 to 622 leave NCO and resampler strobes of slot 7 owed on the take word. ENABLE
+    # stays low for a frame around the change of geometry. Short windows and slower words give
+    # the back end time to release a region before an early move reopens it.
+    rs = lambda n: case.rounds(carriers, n, gap=(2, 8), double=0.05)
+    case.set_global(enable=0)
+    rs(int(0.5 * WORDS_PER_FRAME))
+    case.set_global(win_pre=7, win_len=80)
+    rs(int(1.1 * WORDS_PER_FRAME))
+    case.set_global(enable=1)
+    rs(int(0.3 * WORDS_PER_FRAME))
+    first_job = len(case.model.jobs)
+    base = (case.model.counts["suppress"], case.model.counts["drop"])
+    for n, move in enumerate([-615, -617, -619, -620, -622, 619, -2499, 2499]):
+        c = carriers[n % len(carriers)]
+        case.run_to(carriers, c, (case.position(c) + int(rng.integers(20, 1200))) % M.FRAME,
+                    gap=(2, 8), double=0.05)
+        case.commit(c, offset=(case.model.shadow[c].offset + move) % M.FRAME)
+        rs(int(rng.integers(100, 500)))
+    rs(int(1.2 * WORDS_PER_FRAME))
+    in_order(case, carriers, first_job, base)
+    case.write(outdir)
+
+
+def no_gaps(case, limit=1500):
+    """No job holds words of its carrier that are further apart than limit cycles."""
+    cycles = {}
+    for v in case.words:
+        c = (v >> 218) & 0x3F
+        cycles.setdefault(c, []).append(v >> 224)
+    position = {}
+    count = {}
+    for n, v in enumerate(case.words):
+        c = (v >> 218) & 0x3F
+        position[n] = count.get(c, 0)
+        count[c] = position[n] + 1
+    for w in case.model.jobs:
+        c = w["carrier"]
+        first = position[w["first"]]
+        span = cycles[c][first:first + w["length"]]
+        assert len(span) == w["length"], f"job {w['frame']}/{w['slot']} of {c} past the words"
+        gap = max(b - a for a, b in zip(span, span[1:]))
+        assert gap < limit, f"carrier {c} job ({w['frame']}, {w['slot']}) spans {gap} cycles"
+
+
+def case_disable(outdir):
+    case = Case("disable", 101)
+    case.gate_disabled = True
+    carriers = [1, 6, 10, 15, 22, 29, 33]
+    start(case, carriers, [0, 900, 1800, 2700, 3600, 4500, 333])
+    live = lambda: [c for c in carriers if c not in case.silent]
+    rs = lambda n: case.rounds(carriers, n, gap=(1, 4), double=0.05)
+    rs(int(1.2 * WORDS_PER_FRAME))
+
+    def at(c, pos):
+        case.run_to(carriers, c, pos, gap=(1, 4), double=0.05)
+
+    def idle(c):
+        """Run the others until carrier c has been silent long enough to be idle."""
+        assert c in case.silent
+        last = case.model.last_word[c]
+        while case.cycle - last <= M.IDLE_AFTER:
+            case.rounds(live(), 1, gap=(1, 4), double=0.05)
+
+    # Carrier 1 stops at the take with the window of slot 7 open: the window is closed at the
+    # idle tick, without a job. Carrier 6 keeps its words to the slot 2 strobe, so its window
+    # finishes.
+    case.stop_at_take = {1, 15, 29}
+    at(1, 3 * M.SLOT + 100)
+    case.commit(1, enable=0)
+    at(6, 4 * M.SLOT + 200)
+    case.commit(6, enable=0)
+    rs(int(0.4 * WORDS_PER_FRAME))
+    idle(1)
+    case.commit(1, enable=1)
+    rs(int(0.6 * WORDS_PER_FRAME))
+    idle(6)
+    case.commit(6, enable=1)
+    rs(int(1.0 * WORDS_PER_FRAME))
+
+    # The other table bank, so that closed windows return holds on both banks
+    case.set_global(table_bank=1)
+    rs(int(0.3 * WORDS_PER_FRAME))
+
+    # Two carriers disabled together, one of them with an early move that is decided in slot 3
+    # with its window open
+    at(15, 1 * M.SLOT)
+    case.commit(15, enable=0, offset=(case.model.shadow[15].offset - 1900) % M.FRAME)
+    case.commit(22, enable=0)
+    rs(int(1.1 * WORDS_PER_FRAME))
+    idle(15)
+    case.commit(15, enable=1)
+    idle(22)
+    case.commit(22, enable=1, mask=0x7E)
+    rs(int(1.0 * WORDS_PER_FRAME))
+
+    # Disable, re-enable and disable again, a frame after each enable, on a carrier that stops
+    # at the take, while the others keep their traffic
+    for _ in range(3):
+        at(29, int(case.rng.integers(100, 4000)))
+        case.commit(29, enable=0)
+        rs(int(0.6 * WORDS_PER_FRAME))
+        idle(29)
+        case.commit(29, enable=1)
+        rs(int(case.rng.integers(3000, 3600)))
+    rs(int(0.5 * WORDS_PER_FRAME))
+    no_gaps(case)
+    assert case.model.counts["closed0"] > 0 and case.model.counts["closed1"] > 0, \
+        case.model.counts
     case.write(outdir)
 
 
@@ -427,6 +622,8 @@ CASES = {
     "mon1": case_mon1,
     "reset": case_reset,
     "release_fault": case_release_fault,
+    "moves": case_moves,
+    "disable": case_disable,
 }
 
 

@@ -160,6 +160,11 @@ class Carrier:
     frame_next: int = 0
     changed: bool = False
     frame_now: tuple = (0, 0)
+    strobe_sync: bool = False
+    strobe_next: list = None
+
+    def __post_init__(self):
+        self.strobe_next = [0, 0, 0]
 
 
 class SchedulerModel:
@@ -168,7 +173,8 @@ class SchedulerModel:
         self.power_shift = 8 if num_ant == 1 else 6
         self.hw_reset()
         self.jobs = []  # in close order
-        self.counts = dict(drop=0, suppress=0, clip=0, acquire=0, take=0)
+        self.counts = dict(drop=0, suppress=0, clip=0, acquire=0, take=0, closed0=0,
+                           closed1=0)
 
     # RESETS
     def hw_reset(self):
@@ -193,8 +199,31 @@ class SchedulerModel:
         self.gain_table = [[0] * SLOTS for _ in range(NUM_CARRIERS)]
 
     # REGISTER SIDE
+    def settle(self, c, cycle):
+        """Close, without a job, the open windows of a disabled carrier that is idle by now."""
+        if self.active[c].enable:
+            return
+        open_regions = [r for r in (self.regions[0][c], self.regions[1][c]) if r.state == OPEN]
+        last = self.last_word[c]
+        if not open_regions or last is None:
+            return
+        if cycle - last <= IDLE_AFTER:
+            if cycle - last >= BUSY_WITHIN:
+                raise ValueError(f"carrier {c}: idle close undecided {cycle - last} cycles "
+                                 "after its last word")
+            return
+        for r in open_regions:
+            r.state = FREE
+            self.counts["suppress"] += 1
+            self.counts["closed1" if r.window["bank"] else "closed0"] += 1
+
+    def settle_all(self, cycle):
+        for c in range(NUM_CARRIERS):
+            self.settle(c, cycle)
+
     def commit(self, c, cycle):
         """Request a commit; returns True if it is taken at once (disabled, idle carrier)."""
+        self.settle(c, cycle)
         self.pending[c] = True
         if self.active[c].enable or not self._idle(c, cycle):
             return False
@@ -204,6 +233,7 @@ class SchedulerModel:
         self.pending[c] = False
         st.decided = False
         st.next_slot = 0
+        st.strobe_sync = False
         if shd.fload:
             st.frame_next = shd.fn
         st.changed = True
@@ -229,8 +259,10 @@ class SchedulerModel:
         g = self.g
         dv = derive(g)
         st = self.carriers[c]
-        ev = dict(take=False, strobe=None, drop=False, acquire=None, closes=[])
+        ev = dict(take=False, strobes=None, strobe_gain=None, drop=False, acquire=None,
+                  closes=[])
 
+        self.settle(c, cycle)
         self.last_word[c] = cycle
         phase = st.phase
         st.phase = (phase + 2) % FRAME
@@ -282,15 +314,32 @@ class SchedulerModel:
         due = opening and allowed and settings.enable and ((settings.mask >> slot_after) & 1) \
             and geometry[0] != 0
 
-        # Strobe
-        strobe = None
+        # Strobes: in slot order per kind once the carrier has decided. An early decision sends
+        # the strobes still owed for the slot of the last window event and skips later ones.
+        last_slot = (st.next_slot - 1) % SLOTS
+        sync_after = st.strobe_sync or decide
+        next_after = [0, 0, 0] if decide else list(st.strobe_next)
+        strobes = [None, None, None]
+        sent = [None, None, None]
         for kind, lead in ((CHAN, dv.lead_chan), (NCO, dv.lead_nco), (RESAMP, dv.lead_resamp)):
             for s in range(SLOTS):
-                if covers((SLOT * s - lead) % FRAME, position)[0] and strobe is None:
-                    frame = frame_base if (s == 0 and not wrap) else frame_now
-                    gain = self.gain_table[c][s] if g.agc_enable else g.agc_fixed_gain
-                    strobe = (kind, s, frame, gain)
-        ev["strobe"] = strobe
+                if covers((SLOT * s - lead) % FRAME, position)[0]:
+                    if not sync_after or s == next_after[kind]:
+                        frame = frame_base if (s == 0 and not wrap) else frame_now
+                        strobes[kind] = (s, frame)
+                        sent[kind] = s
+            if strobes[kind] is None and decide and st.strobe_sync \
+                    and st.strobe_next[kind] == last_slot:
+                strobes[kind] = (last_slot, (st.frame_next - 1) % FRAME_MOD)
+        lookup = next((x[0] for x in strobes if x is not None), None)
+        strobe_gain = None
+        if lookup is not None:
+            strobe_gain = self.gain_table[c][lookup] if g.agc_enable else g.agc_fixed_gain
+        ev["strobes"] = strobes
+        ev["strobe_gain"] = strobe_gain
+        st.strobe_sync = sync_after
+        st.strobe_next = [(sent[k] + 1) % SLOTS if sent[k] is not None else next_after[k]
+                          for k in range(3)]
 
         # Carrier state
         st.decided = False if (opening and slot_after == 0) else decided_after
@@ -341,13 +390,15 @@ class SchedulerModel:
                     suppress += 1
         # The channelizer strobe of a window's slot carries its gain, and the NCO word in force
         # is read at the resampler strobe.
-        if strobe is not None and strobe[0] in (CHAN, RESAMP):
-            s = strobe[1]
+        for kind in (CHAN, RESAMP):
+            if strobes[kind] is None:
+                continue
+            s = strobes[kind][0]
             r = self.regions[s & 1][c]
             if r.window is not None and r.window["slot"] == s \
                     and (states[s & 1] == OPEN or (captured and slot_after == s)):
-                if strobe[0] == CHAN:
-                    r.window["gain"] = strobe[3]
+                if kind == CHAN:
+                    r.window["gain"] = strobe_gain
                 else:
                     r.window["nco"] = nco_now(c, cycle + NCO_LATENCY)
         st.changed = (st.changed or take) and not captured

@@ -7,6 +7,7 @@ module tb_scheduler #(
   localparam int TakeLatency = 6;
   localparam int FrameNowLatency = 6;
   localparam int StrobeLatency = 7;
+  localparam int StrobeLsb[3] = '{190, 127, 101};  // channelizer, NCO, resampler fields
   localparam int EventLatency = 7;
   localparam int ReadLatency = 3;
   localparam int HistoryDepth = 16;
@@ -38,6 +39,8 @@ module tb_scheduler #(
   logic [CarrierW-1:0] sched_regs_commit_carrier;
   logic sched_regs_bank_acquire;
   logic sched_regs_bank_acquire_bank;
+  logic sched_regs_bank_release;
+  logic sched_regs_bank_release_bank;
   logic [NumCarriers-1:0][FrameW+SlotW-1:0] sched_regs_frame_now;
   logic sched_regs_drop;
   logic sched_regs_clip;
@@ -91,6 +94,8 @@ module tb_scheduler #(
       .sched_regs_commit_carrier   (sched_regs_commit_carrier),
       .sched_regs_bank_acquire     (sched_regs_bank_acquire),
       .sched_regs_bank_acquire_bank(sched_regs_bank_acquire_bank),
+      .sched_regs_bank_release     (sched_regs_bank_release),
+      .sched_regs_bank_release_bank(sched_regs_bank_release_bank),
       .sched_regs_frame_now        (sched_regs_frame_now),
       .sched_regs_drop             (sched_regs_drop),
       .sched_regs_clip             (sched_regs_clip),
@@ -148,6 +153,7 @@ module tb_scheduler #(
   int num_events;
   int expect_drops;
   int expect_suppress;
+  int expect_closed[2];
   int expect_clips;
   int expect_acquires;
   int expect_takes;
@@ -226,7 +232,7 @@ module tb_scheduler #(
     if (fd == 0) $fatal(1, "no counts.txt in %s", casedir);
     code = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d",
         num_words,
         num_events,
         num_jobs,
@@ -234,8 +240,11 @@ module tb_scheduler #(
         expect_suppress,
         expect_clips,
         expect_acquires,
-        expect_takes
+        expect_takes,
+        expect_closed[0],
+        expect_closed[1]
     );
+    if (code != 10) $fatal(1, "counts.txt: %0d fields", code);
     $fclose(fd);
     if (num_words > MaxWords || num_jobs > MaxJobs || num_events + 1 > MaxEvents)
       $fatal(1, "case too large");
@@ -463,6 +472,7 @@ module tb_scheduler #(
   int clips_seen = 0;
   int acquires_seen = 0;
   int takes_seen = 0;
+  int closed_seen[2] = '{0, 0};
 
   // Nothing leaves or is accepted while rst_n is asserted.
   always @(posedge clk) begin
@@ -470,7 +480,7 @@ module tb_scheduler #(
       check(
           !job_valid && !rd_ready[0] && !rd_ready[1] && !rd_ready[2] && !chan_strobe_valid
             && !nco_strobe_valid && !resamp_strobe_valid && !sched_regs_commit_take
-            && !sched_regs_drop && !sched_regs_bank_acquire,
+            && !sched_regs_drop && !sched_regs_bank_acquire && !sched_regs_bank_release,
           "output active in reset");
     end
     if (regs_dp_clear) begin
@@ -526,29 +536,32 @@ module tb_scheduler #(
 
       // Strobes
       n = word_at(StrobeLatency);
-      if (n >= 0 && stim[n][215]) begin
-        guard_strobe_t expected;
-        logic [2:0] valid_expected;
-        expected.carrier  = 6'(word_carrier(n));
-        expected.slot     = stim[n][212:210];
-        expected.frame    = stim[n][209:188];
-        expected.gain     = stim[n][187:181];
-        expected.boundary = (stim[n][212:210] == 3'd0);
-        valid_expected    = 3'b001 << stim[n][214:213];
+      begin
+        logic          [2:0] valid_expected;
+        guard_strobe_t       expected       [3];
+        valid_expected = '0;
+        for (int k = 0; k < 3; k++) begin
+          logic [25:0] field;
+          field                = (n >= 0) ? stim[n][StrobeLsb[k]+:26] : '0;
+          valid_expected[k]    = field[25];
+          expected[k].carrier  = (n >= 0) ? 6'(word_carrier(n)) : '0;
+          expected[k].slot     = field[24:22];
+          expected[k].frame    = field[21:0];
+          expected[k].gain     = (n >= 0) ? stim[n][189:183] : '0;
+          expected[k].boundary = (field[24:22] == 3'd0);
+        end
         check({resamp_strobe_valid, nco_strobe_valid, chan_strobe_valid} == valid_expected,
-              $sformatf("strobe kind after word %0d", n));
+              $sformatf("strobes after word %0d", n));
         if (chan_strobe_valid)
-          check(chan_strobe == expected, $sformatf(
-                "channelizer strobe after word %0d: %p, expected %p", n, chan_strobe, expected));
+          check(chan_strobe == expected[0], $sformatf(
+                "channelizer strobe after word %0d: %p, expected %p", n, chan_strobe, expected[0]));
         if (nco_strobe_valid)
-          check(nco_strobe == expected, $sformatf(
-                "NCO strobe after word %0d: %p, expected %p", n, nco_strobe, expected));
+          check(nco_strobe == expected[1], $sformatf(
+                "NCO strobe after word %0d: %p, expected %p", n, nco_strobe, expected[1]));
         if (resamp_strobe_valid)
-          check(resamp_strobe == expected, $sformatf(
-                "resampler strobe after word %0d: %p, expected %p", n, resamp_strobe, expected));
-        strobes_seen++;
-      end else begin
-        check(!chan_strobe_valid && !nco_strobe_valid && !resamp_strobe_valid, "unexpected strobe");
+          check(resamp_strobe == expected[2], $sformatf(
+                "resampler strobe after word %0d: %p, expected %p", n, resamp_strobe, expected[2]));
+        strobes_seen += int'(chan_strobe_valid) + int'(nco_strobe_valid) + int'(resamp_strobe_valid);
       end
 
       // Drop and bank acquire
@@ -561,6 +574,7 @@ module tb_scheduler #(
       end
       drops_seen += int'(sched_regs_drop);
       acquires_seen += int'(sched_regs_bank_acquire);
+      if (sched_regs_bank_release) closed_seen[sched_regs_bank_release_bank]++;
       suppress_seen += int'(sched_regs_suppress);
       clips_seen += int'(sched_regs_clip);
     end
@@ -908,6 +922,14 @@ module tb_scheduler #(
           ));
     check(suppress_seen == expect_suppress, $sformatf(
           "%0d suppressed, %0d expected", suppress_seen, expect_suppress));
+    for (int b = 0; b < 2; b++) begin
+      check(closed_seen[b] == expect_closed[b], $sformatf(
+            "%0d bank %0d holds returned by idle closes, %0d expected",
+            closed_seen[b],
+            b,
+            expect_closed[b]
+            ));
+    end
     check(clips_seen == expect_clips, $sformatf(
           "%0d clip events, %0d expected", clips_seen, expect_clips));
     check(acquires_seen == expect_acquires, $sformatf(

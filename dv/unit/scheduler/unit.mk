@@ -17,3 +17,5 @@ $(eval $(call vl_test,scheduler_agc,tb_scheduler,$(SCHED_FLISTS),+load_prob=80,s
 $(eval $(call vl_test,scheduler_mon1,tb_scheduler_mon1,$(SCHED_FLISTS),+load_prob=70 +est_prob=60 +sync_prob=60 +ready_prob=50,scheduler-gen-mon1))
 $(eval $(call vl_test,scheduler_reset,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-reset))
 $(eval $(call vl_test,scheduler_release_fault,tb_scheduler,$(SCHED_FLISTS),+load_prob=90 +sched_chk_expect_faults +expect_release_faults=3 +expect_read_faults=1,scheduler-gen-release_fault))
+$(eval $(call vl_test,scheduler_moves,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-moves))
+$(eval $(call vl_test,scheduler_disable,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-disable))
