@@ -97,9 +97,23 @@ module pyr_loop_hold
   logic                late_by_state;
   logic                late_by_strobe;
 
-  assign late_by_state = seen_q[est_carrier_q1] && !index_after(
-      est_target_q1, last_q[est_carrier_q1]
-  );
+  // Per-carrier reads are decoded over the 35 carriers, so every carrier number has a
+  // defined value.
+  logic                est_seen_q1;
+  logic [  IndexW-1:0] est_last_q1;
+
+  always_comb begin
+    est_seen_q1 = 1'b0;
+    est_last_q1 = '0;
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (est_carrier_q1 == CarrierW'(c)) begin
+        est_seen_q1 = seen_q[c];
+        est_last_q1 = last_q[c];
+      end
+    end
+  end
+
+  assign late_by_state = est_seen_q1 && !index_after(est_target_q1, est_last_q1);
   assign late_by_strobe = strobe_valid_q2 && (strobe_carrier_q2 == est_carrier_q1) && !index_after(
       est_target_q1, strobe_index_q2
   );
@@ -139,9 +153,20 @@ module pyr_loop_hold
   logic est_keep;
   logic est_replace;
 
-  assign est_late    = est_valid_q2 && est_late_q2;
-  assign est_keep    = est_valid_q2 && !est_late_q2;
-  assign est_replace = est_keep && pend_valid_q[est_carrier_q2];
+  assign est_late = est_valid_q2 && est_late_q2;
+  assign est_keep = est_valid_q2 && !est_late_q2;
+  logic est_pending_q2;
+
+  always_comb begin
+    est_pending_q2 = 1'b0;
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (est_carrier_q2 == CarrierW'(c)) begin
+        est_pending_q2 = pend_valid_q[c];
+      end
+    end
+  end
+
+  assign est_replace = est_keep && est_pending_q2;
 
   // Q2: STROBE
   // The strobe is compared with the stored estimate and with the arriving one in
@@ -158,9 +183,22 @@ module pyr_loop_hold
   logic [  ErrW-1:0] held_error;
   logic              strobe_hit;
   logic              strobe_stale;
+  logic [  ErrW-1:0] stored_error;
 
-  assign stored_valid  = pend_valid_q[strobe_carrier_q2];
-  assign stored_target = pend_target_q[strobe_carrier_q2];
+  always_comb begin
+    stored_valid  = 1'b0;
+    stored_target = '0;
+    stored_error  = '0;
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (strobe_carrier_q2 == CarrierW'(c)) begin
+        stored_valid  = pend_valid_q[c];
+        stored_target = pend_target_q[c];
+        stored_error  = pend_error_q[c];
+      end
+    end
+  end
+
+
   assign stored_hit    = (stored_target == strobe_index_q2);
   assign stored_stale  = index_after(strobe_index_q2, stored_target);
   assign bypass_hit    = (est_target_q2 == strobe_index_q2);
@@ -169,7 +207,7 @@ module pyr_loop_hold
   assign bypass = est_keep && strobe_valid_q2 && (est_carrier_q2 == strobe_carrier_q2);
   assign held_valid = bypass || stored_valid;
   assign held_target = bypass ? est_target_q2 : stored_target;
-  assign held_error = bypass ? est_error_q2 : pend_error_q[strobe_carrier_q2];
+  assign held_error = bypass ? est_error_q2 : stored_error;
   assign strobe_hit = strobe_valid_q2 && (bypass ? bypass_hit : stored_valid && stored_hit);
   assign strobe_stale = strobe_valid_q2
       && (bypass ? bypass_stale : stored_valid && stored_stale);

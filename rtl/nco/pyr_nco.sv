@@ -243,17 +243,43 @@ module pyr_nco
   // A: STATE READ, SETTINGS AT A BOUNDARY, GAIN SHIFTS
   // A shift of 0 turns its term off, because a gain of 1 would oscillate with the
   // loop's one-burst delay. The rounding bit is the last bit shifted out.
-  logic [  NcoW-1:0] base_a;
+  logic [NcoW-1:0] base_a;
   logic [ShiftW-1:0] kp_shift_a;
   logic [ShiftW-1:0] ki_shift_a;
-  logic [  NcoW-1:0] kp_partial;
-  logic [  NcoW-1:0] ki_partial;
+  logic [NcoW-1:0] kp_partial;
+  logic [NcoW-1:0] ki_partial;
 
-  assign base_a = regs_nco_settings[apply_carrier_a].nco_freq;
-  assign kp_shift_a = apply_boundary_a ? regs_nco_settings[apply_carrier_a].loop_kp_shift
-      : kp_shift_q[apply_carrier_a];
-  assign ki_shift_a = apply_boundary_a ? regs_nco_settings[apply_carrier_a].loop_ki_shift
-      : ki_shift_q[apply_carrier_a];
+  // Per-carrier reads are decoded over the 35 carriers, so every carrier number has a
+  // defined value.
+  carrier_settings_t settings_a;
+  logic [ShiftW-1:0] kp_state_a;
+  logic [ShiftW-1:0] ki_state_a;
+  logic [NcoW-1:0] rate_a;
+  logic [NcoW-1:0] freq_a;
+  logic [NcoW-1:0] word_a;
+
+  always_comb begin
+    settings_a = '0;
+    kp_state_a = '0;
+    ki_state_a = '0;
+    rate_a     = '0;
+    freq_a     = '0;
+    word_a     = '0;
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (apply_carrier_a == CarrierW'(c)) begin
+        settings_a = regs_nco_settings[c];
+        kp_state_a = kp_shift_q[c];
+        ki_state_a = ki_shift_q[c];
+        rate_a     = loop_rate_q[c];
+        freq_a     = loop_freq_q[c];
+        word_a     = word_q[c];
+      end
+    end
+  end
+
+  assign base_a = settings_a.nco_freq;
+  assign kp_shift_a = apply_boundary_a ? settings_a.loop_kp_shift : kp_state_a;
+  assign ki_shift_a = apply_boundary_a ? settings_a.loop_ki_shift : ki_state_a;
   assign kp_partial = shift_arith(apply_error_a, kp_shift_a - 1'b1);
   assign ki_partial = shift_arith(apply_error_a, ki_shift_a - 1'b1);
 
@@ -289,9 +315,9 @@ module pyr_nco
       kp_round_b <= (kp_shift_a != '0) && kp_partial[0];
       ki_term_b  <= (ki_shift_a == '0) ? '0 : shift_arith(ki_partial, ShiftW'(1));
       ki_round_b <= (ki_shift_a != '0) && ki_partial[0];
-      rate_b     <= loop_rate_q[apply_carrier_a];
-      freq_b     <= loop_freq_q[apply_carrier_a];
-      word_b     <= word_q[apply_carrier_a];
+      rate_b     <= rate_a;
+      freq_b     <= freq_a;
+      word_b     <= word_a;
       base_b     <= base_a;
     end
   end
@@ -424,6 +450,6 @@ module pyr_nco
     assign unused_antennas = ^chan_nco_word.sample[MaxAnt-1:NumAnt];
   end
 
-  assign unused_fields = ^{sched_nco_strobe.gain, regs_nco_settings};
+  assign unused_fields = ^{sched_nco_strobe.gain, regs_nco_settings, settings_a};
 
 endmodule
