@@ -120,9 +120,12 @@ FIFO
    * - ``WIDTH``, ``DEPTH``
      - param
      - bits per word and capacity (defaults 32 and 4)
+   * - ``clear``
+     - in
+     - synchronous clear, 0 when not connected
    * - ``in_valid`` / ``in_ready``, ``in_data``
      - in / out
-     - write side, ``in_ready`` is high exactly when ``count`` is below ``DEPTH`` and ``rst_n`` is high
+     - write side, ``in_ready`` is high exactly when ``count`` is below ``DEPTH``, ``rst_n`` is high and ``clear`` is low
    * - ``out_valid`` / ``out_ready``, ``out_data``
      - out / in
      - read side, ``out_data`` holds while ``out_valid`` is high and ``out_ready`` low
@@ -148,6 +151,8 @@ FIFO
      - does not occur
 
 A full FIFO takes a new word in the cycle after a word leaves, because ``in_ready`` is registered. With ``DEPTH`` 1 this halves the rate.
+
+A cycle with ``clear`` high transfers nothing: ``in_ready`` and ``out_valid`` are low in it, whatever the FIFO holds. At the end of that cycle the FIFO is empty, a RAM read still in flight is dropped, and ``in_ready`` is high again in the next cycle. Units that flush on the soft reset connect ``regs_dp_clear`` here. ``in_ready`` and ``out_valid`` then depend on ``clear`` through gates only, so ``clear`` should come from a flop. The read of the flop array is decoded over ``DEPTH`` entries, so a depth that is not a power of two leaves no pointer value undefined.
 
 Skid buffer
 -----------
@@ -308,7 +313,7 @@ Each block has a checker ``pyr_<block>_chk`` that is bound into every instance. 
 
 - RAMs: the address is below ``DEPTH`` and the controls are known whenever an enable is high.
 - Reset synchronizer: the output is low whenever the input was low at an edge, rises exactly ``STAGES`` edges after a release, and never sooner.
-- FIFO and skid buffer: ready and valid low in reset, the fill count against a count of transfers, no write when full and no valid when empty, ready exactly when there is room, output held while stalled, and the order of the data against a shadow queue.
+- FIFO and skid buffer: ready and valid low in reset, the fill count against a count of transfers, no write when full and no valid when empty, ready exactly when there is room, output held while stalled, and the order of the data against a shadow queue. For the FIFO also: no transfer offered during a clear, empty after it.
 - Divider: ready and valid low in reset, the result exactly ``WIDTH`` + 1 cycles after the request, no request taken while busy, a one-cycle result, and quotient · denominator + remainder = numerator with the remainder below the denominator.
 - Pipelines: valid low in reset, ``out_valid`` equal to ``in_valid`` delayed by the latency, known outputs. The complex multiplier's checker also recomputes the product, and the reciprocal square root's checks the zero flag and the mantissa range.
 
@@ -334,8 +339,8 @@ Each block has a testbench in ``dv/unit/common``. A Python generator (``gen_case
      - 2 and 3 stages, power-on, 300 random assertions and releases at random points of the cycle, including pulses that fall between two edges
      - output low at once, release on exactly the 2nd or 3rd edge, 3,491 checks
    * - ``common_fifo``
-     - 8x5 and 16x2 in flops, 4x1, 32x300 in RAM (32x46 macros); streaming, fill while stalled, drain, random backpressure, slow and bursty sides, 4 resets in mid-traffic per size, each followed by a write in the first cycle after release
-     - data order, count, ready, valid, latency, full rate while streaming, 73,494 checks
+     - 8x5 and 16x2 in flops, 4x1, 32x300 in RAM (32x46 macros); streaming, fill while stalled, drain, random backpressure, slow and bursty sides, 4 resets in mid-traffic per size, each followed by a write in the first cycle after release, clears of one and two cycles with the FIFO full and in random traffic, each followed by a write in the first cycle after it
+     - data order, count, ready, valid, latency, full rate while streaming, ready and valid low during a clear, empty after it, 72,749 checks
    * - ``common_skid``
      - widths 8 and 37, the same traffic as the FIFO
      - data order, ready, valid, full rate while streaming, 19,104 checks

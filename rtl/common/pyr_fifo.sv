@@ -6,6 +6,7 @@ module pyr_fifo #(
 ) (
     input  logic              clk,
     input  logic              rst_n,
+    input  logic              clear = 1'b0,
     input  logic              in_valid,
     output logic              in_ready,
     input  logic [ WIDTH-1:0] in_data,
@@ -31,10 +32,14 @@ module pyr_fifo #(
   logic              space_q;
 
   // FILL COUNT
-  // Ready is low in reset and high from the first cycle after release.
-  assign in_ready = rst_n && space_q;
-  assign in_fire  = in_valid && in_ready;
-  assign out_fire = out_valid && out_ready;
+  // Ready is low in reset and high from the first cycle after release. A cycle with the
+  // synchronous clear transfers nothing on either side and leaves the FIFO empty.
+  logic              out_filled;
+
+  assign in_ready  = rst_n && !clear && space_q;
+  assign out_valid = out_filled && !clear;
+  assign in_fire   = in_valid && in_ready;
+  assign out_fire  = out_valid && out_ready;
 
   always_comb begin
     count_next = count_q;
@@ -47,6 +52,9 @@ module pyr_fifo #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_q <= '0;
+      space_q <= 1'b1;
+    end else if (clear) begin
       count_q <= '0;
       space_q <= 1'b1;
     end else if (in_fire || out_fire) begin
@@ -68,6 +76,8 @@ module pyr_fifo #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wr_ptr_q <= '0;
+      end else if (clear) begin
+        wr_ptr_q <= '0;
       end else if (in_fire) begin
         wr_ptr_q <= (wr_ptr_q == PtrLast) ? '0 : wr_ptr_q + 1'b1;
       end
@@ -76,6 +86,8 @@ module pyr_fifo #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rd_ptr_q <= '0;
+      end else if (clear) begin
+        rd_ptr_q <= '0;
       end else if (out_fire) begin
         rd_ptr_q <= (rd_ptr_q == PtrLast) ? '0 : rd_ptr_q + 1'b1;
       end
@@ -83,6 +95,8 @@ module pyr_fifo #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        filled_q <= 1'b0;
+      end else if (clear) begin
         filled_q <= 1'b0;
       end else if (in_fire || out_fire) begin
         filled_q <= (count_next != '0);
@@ -95,8 +109,18 @@ module pyr_fifo #(
       end
     end
 
-    assign out_valid = filled_q;
-    assign out_data  = mem[rd_ptr_q];
+    // The read is decoded over DEPTH entries, so a depth that is not a power of two leaves no
+    // undefined pointer value.
+    always_comb begin
+      out_data = '0;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (rd_ptr_q == PtrW'(i)) begin
+          out_data = mem[i];
+        end
+      end
+    end
+
+    assign out_filled = filled_q;
 
   end else begin : g_ram
 
@@ -122,7 +146,7 @@ module pyr_fifo #(
     logic [  BufCountW:0] buf_pending;
 
     assign buf_pending = {1'b0, buf_count_q} + {{BufCountW{1'b0}}, inflight_q};
-    assign issue = (ram_count_q != '0) && (buf_pending < (BufCountW + 1)'(BufDepth));
+    assign issue = !clear && (ram_count_q != '0) && (buf_pending < (BufCountW + 1)'(BufDepth));
 
     pyr_ram_1r1w #(
         .DEPTH(DEPTH),
@@ -140,6 +164,8 @@ module pyr_fifo #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wr_ptr_q <= '0;
+      end else if (clear) begin
+        wr_ptr_q <= '0;
       end else if (in_fire) begin
         wr_ptr_q <= (wr_ptr_q == PtrLast) ? '0 : wr_ptr_q + 1'b1;
       end
@@ -147,6 +173,8 @@ module pyr_fifo #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        rd_ptr_q <= '0;
+      end else if (clear) begin
         rd_ptr_q <= '0;
       end else if (issue) begin
         rd_ptr_q <= (rd_ptr_q == PtrLast) ? '0 : rd_ptr_q + 1'b1;
@@ -156,13 +184,18 @@ module pyr_fifo #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ram_count_q <= '0;
+      end else if (clear) begin
+        ram_count_q <= '0;
       end else if (in_fire != issue) begin
         ram_count_q <= in_fire ? ram_count_q + 1'b1 : ram_count_q - 1'b1;
       end
     end
 
+    // A read issued before a clear returns into the cleared buffer, so it is dropped.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        inflight_q <= 1'b0;
+      end else if (clear) begin
         inflight_q <= 1'b0;
       end else begin
         inflight_q <= issue;
@@ -181,6 +214,11 @@ module pyr_fifo #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        buf_head_q   <= '0;
+        buf_tail_q   <= '0;
+        buf_count_q  <= '0;
+        buf_filled_q <= 1'b0;
+      end else if (clear) begin
         buf_head_q   <= '0;
         buf_tail_q   <= '0;
         buf_count_q  <= '0;
@@ -205,8 +243,16 @@ module pyr_fifo #(
       end
     end
 
-    assign out_valid = buf_filled_q;
-    assign out_data  = buf_data_q[buf_head_q];
+    always_comb begin
+      out_data = '0;
+      for (int unsigned i = 0; i < BufDepth; i++) begin
+        if (buf_head_q == BufPtrW'(i)) begin
+          out_data = buf_data_q[i];
+        end
+      end
+    end
+
+    assign out_filled = buf_filled_q;
 
   end
 

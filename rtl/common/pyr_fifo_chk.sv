@@ -6,6 +6,7 @@ module pyr_fifo_chk #(
 ) (
     input logic              clk,
     input logic              rst_n,
+    input logic              clear,
     input logic              in_valid,
     input logic              in_ready,
     input logic [ WIDTH-1:0] in_data,
@@ -32,6 +33,10 @@ module pyr_fifo_chk #(
   // SHADOW QUEUE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fill_q      <= '0;
+      shadow_wr_q <= '0;
+      shadow_rd_q <= '0;
+    end else if (clear) begin
       fill_q      <= '0;
       shadow_wr_q <= '0;
       shadow_rd_q <= '0;
@@ -64,6 +69,19 @@ module pyr_fifo_chk #(
   else $error("pyr_fifo: ready, valid or count nonzero in reset");
   /* verilator lint_on SYNCASYNCNET */
 
+  // CLEAR
+  // A cycle with the clear transfers nothing, and the FIFO is empty in the next one.
+  a_clear_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !in_ready && !out_valid)
+  else $error("pyr_fifo: transfer offered during a clear");
+
+  a_clear_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> count == '0 && !out_valid)
+  else $error("pyr_fifo: not empty after a clear");
+
+  c_clear_held :
+  cover property (@(posedge clk) disable iff (!rst_n) clear && count != '0);
+
   // FILL COUNT
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) count == fill_q)
@@ -80,21 +98,23 @@ module pyr_fifo_chk #(
   a_ready_not_full :
   // The reset is sampled here as well, because the edge that ends it sees the disable
   // off while the sampled ready is still low.
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (rst_n && (32'(count) < DEPTH)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_ready == (rst_n && !clear && (32'(count) < DEPTH)))
   else $error("pyr_fifo: ready does not match the fill count");
 
   if (UseFlops) begin : g_flop_valid
     a_valid_not_empty :
-    assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != '0))
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid == (!clear && (count != '0)))
     else $error("pyr_fifo: valid does not match the fill count");
   end
 
   // OUTPUT HANDSHAKE
+  // Only a clear may take back a word on offer.
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid && !out_ready |=> out_valid && $stable(
+                   out_valid && !out_ready |=> clear || (out_valid && $stable(
       out_data
-  ))
+  )))
   else $error("pyr_fifo: output changed while stalled");
 
   // ORDER
@@ -110,6 +130,7 @@ bind pyr_fifo pyr_fifo_chk #(
 ) u_pyr_fifo_chk (
     .clk      (clk),
     .rst_n    (rst_n),
+    .clear    (clear),
     .in_valid (in_valid),
     .in_ready (in_ready),
     .in_data  (in_data),

@@ -338,10 +338,28 @@ def stream_cycles(rng, n, width):
 
 
 def gen_fifo(case):
+    """Stream cycles with a sixth column, the synchronous clear. Clears of one and two cycles
+    come at the end of the full phase and in random traffic, each followed by a valid input in
+    the first cycle after it."""
     rng = np.random.default_rng(1801)
+    clear_rng = np.random.default_rng(1802)
     for index, (width, depth) in enumerate([(8, 5), (32, 300), (4, 1), (16, 2)]):
         n = max(4000, 8 * 4 * depth)
-        write_lines(case / f"cycles_{index}.txt", stream_cycles(rng, n, width))
+        rows = stream_cycles(rng, n, width)
+        for row in rows:
+            row.append(0)
+        phase_len = n // 8
+        starts = [2 * phase_len - 3]
+        starts += [int(x) for x in clear_rng.choice(np.arange(3 * phase_len, len(rows) - 20),
+                                                     8, replace=False)]
+        for k, at in enumerate(starts):
+            span = 2 if k % 2 else 1
+            if any(rows[at + d][0] for d in range(-1, span + 2)):
+                continue
+            for d in range(span):
+                rows[at + d][5] = 1
+            rows[at + span][1] = 1
+        write_lines(case / f"cycles_{index}.txt", rows)
 
 
 def gen_skid(case):

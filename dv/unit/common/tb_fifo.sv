@@ -23,6 +23,7 @@ module tb_fifo;
 
   logic clk = 1'b0;
   logic rst_n[NumCfg];
+  logic clear[NumCfg];
   logic in_valid[NumCfg];
   logic in_ready[NumCfg];
   logic [MaxW-1:0] in_data[NumCfg];
@@ -47,6 +48,7 @@ module tb_fifo;
     ) u_dut (
         .clk      (clk),
         .rst_n    (rst_n[k]),
+        .clear    (clear[k]),
         .in_valid (in_valid[k]),
         .in_ready (in_ready[k]),
         .in_data  (in_data[k][Width-1:0]),
@@ -64,6 +66,7 @@ module tb_fifo;
   int errors = 0;
   int transfers = 0;
   int resets = 0;
+  int clears = 0;
   string casedir;
 
   task automatic fail(input string text);
@@ -80,6 +83,7 @@ module tb_fifo;
     int op_valid;
     int op_ready;
     int op_stream;
+    int op_clear;
     logic [MaxW-1:0] op_data;
     logic [MaxW-1:0] queue[$];
     int pushed_at[$];
@@ -95,8 +99,9 @@ module tb_fifo;
     #1 rst_n[index] = 1'b1;
     line = 0;
     while (1) begin
-      got = $fscanf(fd, "%d %d %h %d %d", op_rst, op_valid, op_data, op_ready, op_stream);
-      if (got != 5) break;
+      got = $fscanf(fd, "%d %d %h %d %d %d", op_rst, op_valid, op_data, op_ready, op_stream,
+                    op_clear);
+      if (got != 6) break;
       line++;
       if (op_rst != 0) begin
         // Reset inside the cycle. Everything held is lost.
@@ -118,7 +123,29 @@ module tb_fifo;
       in_valid[index]  = op_valid[0];
       in_data[index]   = op_data;
       out_ready[index] = op_ready[0];
+      clear[index]     = op_clear[0];
       @(negedge clk);
+
+      // CLEAR
+      // Nothing is offered or accepted in a clear cycle, and the FIFO is empty after it.
+      if (op_clear != 0) begin
+        checks++;
+        if (in_ready[index] || out_valid[index]) begin
+          fail($sformatf(
+               "config %0d line %0d: in_ready %0b, out_valid %0b in a clear",
+               index,
+               line,
+               in_ready[index],
+               out_valid[index]
+               ));
+        end
+        queue.delete();
+        pushed_at.delete();
+        clears++;
+        @(posedge clk);
+        #1 clear[index] = 1'b0;
+        continue;
+      end
 
       // STATE RULES
       checks += 3;
@@ -189,6 +216,7 @@ module tb_fifo;
   initial begin
     for (int k = 0; k < NumCfg; k++) begin
       rst_n[k] = 1'b1;
+      clear[k] = 1'b0;
       in_valid[k] = 1'b0;
       in_data[k] = '0;
       out_ready[k] = 1'b0;
@@ -203,8 +231,10 @@ module tb_fifo;
     end
     if (checks == 0) $fatal(1, "no checks ran");
     if (errors == 0) begin
-      $display("TEST PASSED %0d checks, %0d transfers, %0d resets in mid-traffic", checks,
-               transfers, resets);
+      if (clears == 0) $fatal(1, "no clear was applied");
+      $display(
+          "TEST PASSED %0d checks, %0d transfers, %0d resets and %0d clear cycles in mid-traffic",
+          checks, transfers, resets, clears);
     end else begin
       $display("TEST FAILED %0d errors in %0d checks", errors, checks);
     end
