@@ -17,76 +17,38 @@ module pyr_chan_in_fifo
     output in_iq_t [NumAnt-1:0] out_data
 );
 
-  localparam int unsigned PtrW = $clog2(InFifoDepth);
   localparam int unsigned CountW = $clog2(InFifoDepth + 1);
+  localparam int unsigned WordW = $bits(in_iq_t) * NumAnt;
 
-  logic                in_fire;
-  logic                pop_fire;
-  logic   [CountW-1:0] count_q;
-  logic   [CountW-1:0] count_next;
-  logic                space_q;
-  logic   [  PtrW-1:0] wr_ptr_q;
-  logic   [  PtrW-1:0] rd_ptr_q;
-  in_iq_t [NumAnt-1:0] mem        [InFifoDepth];
+  typedef in_iq_t [NumAnt-1:0] ant_word_t;
+
+  logic              fifo_ready;
+  logic [ WordW-1:0] fifo_in_data;
+  logic [ WordW-1:0] fifo_out_data;
+  logic [CountW-1:0] count_q;
+  logic              space_q;
 
   // HANDSHAKE
   // Ready looks only at registered state and the reset inputs, never at valid.
-  assign in_ready = rst_n && !regs_dp_drain && !regs_dp_clear && space_q;
-  assign in_fire  = in_valid && in_ready;
-  assign pop_fire = out_pop && out_valid;
+  assign in_ready = fifo_ready && !regs_dp_drain;
+  assign space_q = (count_q != CountW'(InFifoDepth));
+  assign fifo_in_data = WordW'(in_data);
+  assign out_data = ant_word_t'(fifo_out_data);
 
-  // FILL COUNT
-  always_comb begin
-    count_next = count_q;
-    if (in_fire && !pop_fire) begin
-      count_next = count_q + 1'b1;
-    end else if (pop_fire && !in_fire) begin
-      count_next = count_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_q <= '0;
-      space_q <= 1'b1;
-    end else if (regs_dp_clear) begin
-      count_q <= '0;
-      space_q <= 1'b1;
-    end else if (in_fire || pop_fire) begin
-      count_q <= count_next;
-      space_q <= (count_next != CountW'(InFifoDepth));
-    end
-  end
-
-  // POINTERS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_ptr_q <= '0;
-    end else if (regs_dp_clear) begin
-      wr_ptr_q <= '0;
-    end else if (in_fire) begin
-      wr_ptr_q <= wr_ptr_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_ptr_q <= '0;
-    end else if (regs_dp_clear) begin
-      rd_ptr_q <= '0;
-    end else if (pop_fire) begin
-      rd_ptr_q <= rd_ptr_q + 1'b1;
-    end
-  end
-
-  // STORAGE
-  always_ff @(posedge clk) begin
-    if (in_fire) begin
-      mem[wr_ptr_q] <= in_data;
-    end
-  end
-
-  assign out_valid = (count_q != '0);
-  assign out_data  = mem[rd_ptr_q];
+  pyr_fifo #(
+      .WIDTH(WordW),
+      .DEPTH(InFifoDepth)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (regs_dp_clear),
+      .in_valid (in_valid && !regs_dp_drain),
+      .in_ready (fifo_ready),
+      .in_data  (fifo_in_data),
+      .out_valid(out_valid),
+      .out_ready(out_pop),
+      .out_data (fifo_out_data),
+      .count    (count_q)
+  );
 
 endmodule

@@ -491,6 +491,7 @@ module pyr_dma
   ) u_btag_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (regs_dp_clear),
       .in_valid (gen_fire),
       .in_ready (btag_in_ready),
       .in_data  (btag_in),
@@ -537,6 +538,7 @@ module pyr_dma
   ) u_wcmd_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (regs_dp_clear),
       .in_valid (gen_fire),
       .in_ready (wcmd_in_ready),
       .in_data  (wcmd_in),

@@ -108,7 +108,10 @@ module pyr_resampler
   assign fifo_in.tap.clipped = nco_resamp_word.clipped;
   assign fifo_in.tap.sample  = nco_resamp_word.sample[NumAnt-1:0];
 
-  pyr_resamp_fifo #(
+  // The NCO has no ready, so the queue is sized never to fill (its checker asserts it).
+  logic fifo_ready;
+
+  pyr_fifo #(
       .WIDTH($bits(in_word_t)),
       .DEPTH(FifoDepth)
   ) u_fifo (
@@ -116,9 +119,10 @@ module pyr_resampler
       .rst_n    (rst_n),
       .clear    (regs_dp_clear),
       .in_valid (nco_resamp_valid),
+      .in_ready (fifo_ready),
       .in_data  (fifo_in),
       .out_valid(fifo_valid),
-      .out_pop  (pop),
+      .out_ready(!busy_q),
       .out_data (fifo_out),
       .count    (fifo_count)
   );
@@ -529,6 +533,6 @@ module pyr_resampler
   end
 
   assign unused_fields = ^{regs_resamp_config, sched_resamp_strobe.gain, unused_boundary,
-                           fifo_count, pos_second[PosW+1:PosW], pos_end[PosW+1:PosW]};
+                           fifo_count, fifo_ready, pos_second[PosW+1:PosW], pos_end[PosW+1:PosW]};
 
 endmodule

@@ -75,7 +75,8 @@ module pyr_resampler_chk
   else $error("pyr_resampler: input word with the queue full");
 
   a_queue_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_valid == (fifo_count != '0))
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   fifo_valid == (fifo_count != '0))
   else $error("pyr_resampler: queue valid does not match its count");
 
   a_pop_spacing :

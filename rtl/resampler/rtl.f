@@ -1,4 +1,3 @@
-rtl/resampler/pyr_resamp_fifo.sv
 rtl/resampler/pyr_resamp_weights.sv
 rtl/resampler/pyr_resamp_fir.sv
 rtl/resampler/pyr_resampler.sv

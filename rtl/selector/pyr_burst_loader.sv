@@ -121,18 +121,16 @@ module pyr_burst_loader
   localparam int unsigned TagDepth = 4;
   localparam int unsigned TagPtrW = $clog2(TagDepth);
 
-  tag_t               tag_queue   [TagDepth];
-  logic [TagPtrW-1:0] tag_wr_ptr;
-  logic [TagPtrW-1:0] tag_rd_ptr;
-  logic [  TagPtrW:0] outstanding;
-  logic               resp_take;
-  tag_t               resp_tag;
+  logic [TagPtrW:0] tag_count;
+  logic             resp_take;
+  tag_t             resp_tag;
+  tag_t             issue_tag;
+  logic             tag_in_ready;
+  logic             tag_out_valid;
 
-  assign issue_go   = (state == LOAD_READ) && !issue_done && buf_load_free
-                   && (outstanding < (TagPtrW + 1)'(TagDepth));
+  assign issue_go = (state == LOAD_READ) && !issue_done && buf_load_free && tag_in_ready;
   assign issue_fire = issue_go && load_bmem_rd_ready;
-  assign resp_take = bmem_load_rd_valid && (outstanding != '0);
-  assign resp_tag = tag_queue[tag_rd_ptr];
+  assign resp_take = bmem_load_rd_valid && tag_out_valid;
 
   assign load_bmem_rd_valid = issue_go;
   assign load_bmem_rd_req = '{
@@ -140,31 +138,31 @@ module pyr_burst_loader
           addr: issue_zero ? '0 : issue_pos[WinAddrW-1:0]
       };
 
-  always_ff @(posedge clk) begin
-    if (issue_fire) begin
-      tag_queue[tag_wr_ptr] <= '{
+  assign issue_tag = '{
           zero: issue_zero,
           addr: {issue_phase, issue_entry},
           index: issue_pos[PhaseW-1:0]
       };
-    end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_wr_ptr  <= '0;
-      tag_rd_ptr  <= '0;
-      outstanding <= '0;
-    end else if (regs_dp_clear) begin
-      tag_wr_ptr  <= '0;
-      tag_rd_ptr  <= '0;
-      outstanding <= '0;
-    end else begin
-      if (issue_fire) tag_wr_ptr <= tag_wr_ptr + 1'b1;
-      if (resp_take) tag_rd_ptr <= tag_rd_ptr + 1'b1;
-      outstanding <= outstanding + (TagPtrW + 1)'(issue_fire) - (TagPtrW + 1)'(resp_take);
-    end
-  end
+  // The issue stops while TagDepth reads are outstanding.
+  pyr_fifo #(
+      .WIDTH($bits(tag_t)),
+      .DEPTH(TagDepth)
+  ) u_tag_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (regs_dp_clear),
+      .in_valid (issue_fire),
+      .in_ready (tag_in_ready),
+      .in_data  (issue_tag),
+      .out_valid(tag_out_valid),
+      .out_ready(resp_take),
+      .out_data (resp_tag),
+      .count    (tag_count)
+  );
+
+  logic unused_tag_count;
+  assign unused_tag_count = ^tag_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -335,10 +335,17 @@ module pyr_selector
   logic   [        1:0] queue_count;
   logic                 queue_push;
   logic                 queue_pop;
-  logic                 queue_head;
-  logic   [ ZAddrW-1:0] queue_entry   [2];
-  ch_iq_t               queue_data    [2];
+  logic                 queue_ready;
+  logic                 queue_valid;
   ch_iq_t               copy_data_s1;
+
+  typedef struct packed {
+    logic [ZAddrW-1:0] entry;
+    ch_iq_t            data;
+  } copy_word_t;
+
+  copy_word_t queue_in;
+  copy_word_t queue_out;
 
   assign copy_stream = best_stream;
   assign copy_phase = copy_stream[0];
@@ -347,7 +354,25 @@ module pyr_selector
   assign buf_rd_en = copy_issue;
   assign buf_rd_addr = {work_bank, copy_phase, copy_entry};
   assign queue_push = copy_valid_s1;
-  assign queue_pop = (queue_count != '0) && sel_pre_free;
+  assign queue_pop = queue_valid && sel_pre_free;
+  assign queue_in = '{entry: copy_entry_s1, data: copy_data_s1};
+
+  // The issue keeps at most two reads ahead of the writes, so the queue never refuses a word.
+  pyr_fifo #(
+      .WIDTH($bits(copy_word_t)),
+      .DEPTH(2)
+  ) u_copy_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (regs_dp_clear),
+      .in_valid (queue_push),
+      .in_ready (queue_ready),
+      .in_data  (queue_in),
+      .out_valid(queue_valid),
+      .out_ready(sel_pre_free),
+      .out_data (queue_out),
+      .count    (queue_count)
+  );
 
   if (NumAnt > 1) begin : g_pick_antenna
     assign copy_data_s1 = buf_rd_data[copy_stream[StreamW-1:1]];
@@ -358,35 +383,25 @@ module pyr_selector
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_valid_s1 <= 1'b0;
-      queue_count   <= '0;
-      queue_head    <= 1'b0;
     end else if (regs_dp_clear) begin
       copy_valid_s1 <= 1'b0;
-      queue_count   <= '0;
-      queue_head    <= 1'b0;
     end else begin
       copy_valid_s1 <= copy_issue;
-      queue_count   <= queue_count + 2'(queue_push) - 2'(queue_pop);
-      if (queue_pop) queue_head <= !queue_head;
     end
   end
 
   always_ff @(posedge clk) begin
     if (copy_issue) copy_entry_s1 <= copy_entry;
-    if (queue_push) begin
-      queue_entry[queue_head^queue_count[0]] <= copy_entry_s1;
-      queue_data[queue_head^queue_count[0]]  <= copy_data_s1;
-    end
   end
 
   assign copy_busy       = (queue_count != '0) || copy_valid_s1;
   assign sel_pre_wr_en   = queue_pop;
-  assign sel_pre_wr_addr = queue_entry[queue_head];
-  assign sel_pre_wr_data = queue_data[queue_head];
+  assign sel_pre_wr_addr = queue_out.entry;
+  assign sel_pre_wr_data = queue_out.data;
 
   // The covariance and the other configuration fields serve the MON4 combiner.
   logic unused_inputs;
-  assign unused_inputs = ^{regs_sel_cfg, load_buf_job_chan};
+  assign unused_inputs = ^{regs_sel_cfg, load_buf_job_chan, queue_ready};
 
   // JOB TO THE PREFILTER
   assign sel_pre_job_valid = state == SEL_HAND;
