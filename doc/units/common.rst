@@ -152,7 +152,7 @@ FIFO
 
 A full FIFO takes a new word in the cycle after a word leaves, because ``in_ready`` is registered. With ``DEPTH`` 1 this halves the rate.
 
-A cycle with ``clear`` high transfers nothing: ``in_ready`` and ``out_valid`` are low in it, whatever the FIFO holds. At the end of that cycle the FIFO is empty, a RAM read still in flight is dropped, and ``in_ready`` is high again in the next cycle. Units that flush on the soft reset connect ``regs_dp_clear`` here. ``in_ready`` and ``out_valid`` then depend on ``clear`` through gates only, so ``clear`` should come from a flop. The read of the flop array is decoded over ``DEPTH`` entries, so a depth that is not a power of two leaves no pointer value undefined.
+``in_ready``, ``out_valid`` and ``count`` are gated by ``rst_n``, so they are low in reset even before a clock edge has applied it. A cycle with ``clear`` high transfers nothing: ``in_ready`` and ``out_valid`` are low in it, whatever the FIFO holds. At the end of that cycle the FIFO is empty, a RAM read still in flight is dropped, and ``in_ready`` is high again in the next cycle. Units that flush on the soft reset connect ``regs_dp_clear`` here. ``in_ready`` and ``out_valid`` then depend on ``clear`` through gates only, so ``clear`` should come from a flop. The read of the flop array is decoded over ``DEPTH`` entries, so a depth that is not a power of two leaves no pointer value undefined.
 
 Skid buffer
 -----------

@@ -32,12 +32,14 @@ module pyr_fifo #(
   logic              space_q;
 
   // FILL COUNT
-  // Ready is low in reset and high from the first cycle after release. A cycle with the
-  // synchronous clear transfers nothing on either side and leaves the FIFO empty.
+  // Ready is low in reset and high from the first cycle after release. Valid and count are
+  // gated by the reset as well, so they are quiet from the start of a reset that no clock edge
+  // has applied yet. A cycle with the synchronous clear transfers nothing on either side and
+  // leaves the FIFO empty.
   logic              out_filled;
 
   assign in_ready  = rst_n && !clear && space_q;
-  assign out_valid = out_filled && !clear;
+  assign out_valid = rst_n && !clear && out_filled;
   assign in_fire   = in_valid && in_ready;
   assign out_fire  = out_valid && out_ready;
 
@@ -63,7 +65,7 @@ module pyr_fifo #(
     end
   end
 
-  assign count = count_q;
+  assign count = rst_n ? count_q : '0;
 
   if (UseFlops) begin : g_flops
 
