@@ -60,9 +60,9 @@ Ports
 Operation
 ---------
 
-The record buffer is a 32 x 128-bit ``pyr_ram_1r1w`` (4,096 bits, so flops) with a ``last`` flag per entry, written in order from the input. ``demap_out_rec_ready`` is high while the buffer holds fewer than 32 words, so a full buffer stalls the demapper and, through it, the rest of the back end. The largest record is 26 words, so a whole record always fits behind a buffer that has just been emptied.
+The record buffer is a ``pyr_fifo`` of 31 words of 129 bits (the word and its ``last`` flag, 3,999 bits, so flops), cleared by the soft reset. ``demap_out_rec_ready`` is the FIFO's ``in_ready``, high while it holds fewer than 31 words, so a full buffer stalls the demapper and, through it, the rest of the back end. The largest record is 26 words, so a whole record always fits behind a buffer that has just been emptied.
 
-A count of complete records goes up when a word with ``last`` is written and down when such a record is started. The read side starts a record only when that count is not zero and ``regs_dp_drain`` is low, and then reads the record to its last word without checking either again. Read words pass through two registers: the word register, which drives the port and shows its low half and then its high half, and a next register for a word that returns while the port is still busy. A read is issued while fewer than two words are held or in flight, which keeps the port busy on every cycle of a record.
+A count of complete records goes up when a word with ``last`` is written and down when such a record is started. The read side starts a record only when that count is not zero and ``regs_dp_drain`` is low, and then takes the record to its last word without checking either again. The word register drives the port, low half first, and takes the next word from the head of the buffer in the cycle its high half leaves, which keeps the port busy on every cycle of a record.
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +71,7 @@ A count of complete records goes up when a word with ``last`` is written and dow
    * - figure
      - value
    * - first beat after the last word of a record is taken (buffer idle)
-     - 3 cycles
+     - 2 cycles
    * - beats inside a record
      - one per cycle while ``tready`` is high, never a gap
    * - next record, already complete in the buffer

@@ -15,16 +15,13 @@ module pyr_stream_out_chk
     input logic      [63:0] m_axis_rec_tdata,
     input logic      [ 7:0] m_axis_rec_tkeep,
     input logic             m_axis_rec_tlast,
-    input logic      [ 5:0] count_q,
+    input logic      [ 4:0] count_q,
     input logic      [ 3:0] complete_q,
-    input logic             rd_en,
-    input logic             record_start,
-    input logic             next_valid_q,
-    input logic             next_from_ram,
-    input logic             word_from_next
+    input logic             buf_pop,
+    input logic             record_start
 );
 
-  localparam int unsigned BufWords = 32;
+  localparam int unsigned BufWords = 31;
 
   logic in_fire;
   logic beat_fire;
@@ -110,18 +107,13 @@ module pyr_stream_out_chk
   else $error("pyr_stream_out: write into a full buffer");
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) rd_en |-> count_q != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) buf_pop |-> count_q != '0)
   else $error("pyr_stream_out: read from an empty buffer");
 
   a_start_complete :
   assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
                    record_start |-> complete_q != '0 && !regs_dp_drain)
   else $error("pyr_stream_out: record started before it was complete or during the drain");
-
-  a_next_room :
-  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
-                   next_from_ram |-> !next_valid_q || word_from_next)
-  else $error("pyr_stream_out: read data with no register free");
 
   a_complete_range :
   assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) 32'(complete_q) <= BufWords / 4)
@@ -151,9 +143,6 @@ bind pyr_stream_out pyr_stream_out_chk u_pyr_stream_out_chk (
     .m_axis_rec_tlast   (m_axis_rec_tlast),
     .count_q            (count_q),
     .complete_q         (complete_q),
-    .rd_en              (rd_en),
-    .record_start       (record_start),
-    .next_valid_q       (next_valid_q),
-    .next_from_ram      (next_from_ram),
-    .word_from_next     (word_from_next)
+    .buf_pop            (buf_pop),
+    .record_start       (record_start)
 );
