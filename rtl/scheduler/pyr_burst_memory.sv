@@ -75,8 +75,10 @@ module pyr_burst_memory
       sum = {1'b0, last_grant_q} + (ClientW + 1)'(k);
       candidate = (sum >= (ClientW + 1)'(NumClients)) ? ClientW'(sum - (ClientW + 1)'(NumClients))
                                                       : ClientW'(sum);
-      if ((grant == '0) && eligible[candidate]) begin
-        grant[candidate] = 1'b1;
+      for (int unsigned i = 0; i < NumClients; i++) begin
+        if ((grant == '0) && (candidate == ClientW'(i)) && eligible[i]) begin
+          grant[i] = 1'b1;
+        end
       end
     end
   end

@@ -76,9 +76,23 @@ module pyr_sched_agc
     end
   end
 
-  assign lookup_gain = regs_sched_cfg.agc_enable
-                     ? gain_table_q[frame_win_carrier_s6][lookup_slot]
-                     : regs_sched_cfg.agc_fixed_gain;
+  // Per-carrier and per-region reads are decoded over the carriers, so every carrier number
+  // has a defined value.
+  logic [GainW-1:0] table_gain;
+  logic [ NcoW-1:0] nco_now_s6;
+
+  always_comb begin
+    table_gain = '0;
+    nco_now_s6 = '0;
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (frame_win_carrier_s6 == CarrierW'(c)) begin
+        table_gain = gain_table_q[c][lookup_slot];
+        nco_now_s6 = nco_sched_freq_now[c];
+      end
+    end
+  end
+
+  assign lookup_gain = regs_sched_cfg.agc_enable ? table_gain : regs_sched_cfg.agc_fixed_gain;
 
   // S7 STROBES
   logic [GainW-1:0] gain_s7;
@@ -128,7 +142,7 @@ module pyr_sched_agc
   always_ff @(posedge clk) begin
     if (frame_win_valid_s6) begin
       gain_s7 <= lookup_gain;
-      nco_s7  <= nco_sched_freq_now[frame_win_carrier_s6];
+      nco_s7  <= nco_now_s6;
     end
   end
 
@@ -232,10 +246,23 @@ module pyr_sched_agc
   end
 
   // DISPATCH READOUT
-  assign agc_disp_power = PowerW'(acc_q[disp_agc_read_region.buffer][disp_agc_read_region.carrier]);
-  assign agc_disp_clip_count = clip_q[disp_agc_read_region.buffer][disp_agc_read_region.carrier];
-  assign agc_disp_gain = gain_q[disp_agc_read_region.buffer][disp_agc_read_region.carrier];
-  assign agc_disp_nco_freq = nco_q[disp_agc_read_region.buffer][disp_agc_read_region.carrier];
+  always_comb begin
+    agc_disp_power      = '0;
+    agc_disp_clip_count = '0;
+    agc_disp_gain       = '0;
+    agc_disp_nco_freq   = '0;
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        if ((disp_agc_read_region.buffer == 1'(b))
+            && (disp_agc_read_region.carrier == CarrierW'(c))) begin
+          agc_disp_power      = PowerW'(acc_q[b][c]);
+          agc_disp_clip_count = clip_q[b][c];
+          agc_disp_gain       = gain_q[b][c];
+          agc_disp_nco_freq   = nco_q[b][c];
+        end
+      end
+    end
+  end
 
   // FINALIZER
   // Closed windows are finalized one at a time in close order: mean power by a sequential
@@ -293,29 +320,54 @@ module pyr_sched_agc
     end
   end
 
+  logic [    AccW-1:0] pick_acc;
+  logic [   ClipW-1:0] pick_clip;
+  logic [   GainW-1:0] pick_gain;
+  logic [   SlotW-1:0] pick_slot;
+  logic [WinAddrW-1:0] pick_count;
+
+  always_comb begin
+    pick_acc   = '0;
+    pick_clip  = '0;
+    pick_gain  = '0;
+    pick_slot  = '0;
+    pick_count = '0;
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        if ((disp_agc_final_region.buffer == 1'(b))
+            && (disp_agc_final_region.carrier == CarrierW'(c))) begin
+          pick_acc   = acc_q[b][c];
+          pick_clip  = clip_q[b][c];
+          pick_gain  = gain_q[b][c];
+          pick_slot  = slot_q[b][c];
+          pick_count = count_q[b][c];
+        end
+      end
+    end
+  end
+
   // The region of the job being finalized is busy, so its measurement no longer changes.
   always_ff @(posedge clk) begin
     if (div_in_valid && div_in_ready) begin
       final_region_q <= disp_agc_final_region;
-      final_clip_q   <= clip_q[disp_agc_final_region.buffer][disp_agc_final_region.carrier];
-      final_gain_q   <= gain_q[disp_agc_final_region.buffer][disp_agc_final_region.carrier];
-      final_slot_q   <= slot_q[disp_agc_final_region.buffer][disp_agc_final_region.carrier];
+      final_clip_q   <= pick_clip;
+      final_gain_q   <= pick_gain;
+      final_slot_q   <= pick_slot;
     end
   end
 
   pyr_div_seq #(
       .WIDTH(DivW)
   ) u_div (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(div_in_valid),
-      .in_ready(div_in_ready),
-      .in_num      (DivW'(acc_q[disp_agc_final_region.buffer][disp_agc_final_region.carrier])
-                    << PowerShift),
-      .in_den(DivW'(count_q[disp_agc_final_region.buffer][disp_agc_final_region.carrier])),
-      .out_valid(div_out_valid),
-      .out_quot(div_quot),
-      .out_rem(div_rem),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (div_in_valid),
+      .in_ready    (div_in_ready),
+      .in_num      (DivW'(pick_acc) << PowerShift),
+      .in_den      (DivW'(pick_count)),
+      .out_valid   (div_out_valid),
+      .out_quot    (div_quot),
+      .out_rem     (div_rem),
       .out_div_zero(div_zero)
   );
 

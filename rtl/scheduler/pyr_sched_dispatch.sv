@@ -105,7 +105,24 @@ module pyr_sched_dispatch
   end
 
   assign disp_agc_final_valid = (waiting_q != '0);
-  assign disp_agc_final_region = queue_q[final_ptr_q];
+  // Queue reads are decoded over the 70 entries, so every pointer value has a defined result.
+  region_t final_entry;
+  region_t read_entry;
+
+  always_comb begin
+    final_entry = '0;
+    read_entry  = '0;
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
+      if (final_ptr_q == PtrW'(i)) begin
+        final_entry = queue_q[i];
+      end
+      if (read_ptr_q == PtrW'(i)) begin
+        read_entry = queue_q[i];
+      end
+    end
+  end
+
+  assign disp_agc_final_region = final_entry;
 
   assign fetch = (ready_q != '0) && !fetch_q && !sched_sync_job_valid && !regs_dp_clear;
   assign job_fire = sched_sync_job_valid && sched_sync_job_ready;
@@ -152,7 +169,7 @@ module pyr_sched_dispatch
       .wr_addr(region_index(open_region_s8)),
       .wr_data(context_write),
       .rd_en  (fetch),
-      .rd_addr(region_index(queue_q[read_ptr_q])),
+      .rd_addr(region_index(read_entry)),
       .rd_data(context_read)
   );
 
@@ -202,7 +219,7 @@ module pyr_sched_dispatch
 
   always_ff @(posedge clk) begin
     if (fetch) begin
-      fetch_region_q <= queue_q[read_ptr_q];
+      fetch_region_q <= read_entry;
     end
     if (fetch_q) begin
       sched_sync_job_desc <= desc_next;

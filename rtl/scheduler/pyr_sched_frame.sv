@@ -105,9 +105,26 @@ module pyr_sched_frame
     end
   end
 
-  assign phase_s1         = phase_q[carrier_s1];
-  assign offset_active_s1 = fold_offset(regs_sched_active[carrier_s1].frame_offset);
-  assign offset_shadow_s1 = fold_offset(regs_sched_shadow[carrier_s1].frame_offset);
+  // Per-carrier reads are decoded over the 35 carriers, so that every carrier number has a
+  // defined value. The same holds for every stage below.
+  logic [QsymW-1:0] offset_active_raw_s1;
+  logic [QsymW-1:0] offset_shadow_raw_s1;
+
+  always_comb begin
+    phase_s1             = '0;
+    offset_active_raw_s1 = '0;
+    offset_shadow_raw_s1 = '0;
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (carrier_s1 == CarrierW'(c)) begin
+        phase_s1             = phase_q[c];
+        offset_active_raw_s1 = regs_sched_active[c].frame_offset;
+        offset_shadow_raw_s1 = regs_sched_shadow[c].frame_offset;
+      end
+    end
+  end
+
+  assign offset_active_s1 = fold_offset(offset_active_raw_s1);
+  assign offset_shadow_s1 = fold_offset(offset_shadow_raw_s1);
 
   // The stream phase counts quarter symbols of each carrier's resampled stream, two per word.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -310,15 +327,32 @@ module pyr_sched_frame
     end
   end
 
+  logic              pending_s4;
+  carrier_settings_t active_s4;
+  carrier_settings_t shadow_s4;
+
+  always_comb begin
+    pending_s4 = 1'b0;
+    active_s4  = '0;
+    shadow_s4  = '0;
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (carrier_s4 == CarrierW'(c)) begin
+        pending_s4 = regs_sched_commit_pending[c];
+        active_s4  = regs_sched_active[c];
+        shadow_s4  = regs_sched_shadow[c];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_s4) begin
       carrier_s5       <= carrier_s4;
       points_active_s5 <= word_points(positions_active_s4);
       points_shadow_s5 <= word_points(positions_shadow_s4);
       ahead_s5         <= ahead_s4;
-      pending_s5       <= regs_sched_commit_pending[carrier_s4];
-      active_s5        <= regs_sched_active[carrier_s4];
-      shadow_s5        <= regs_sched_shadow[carrier_s4];
+      pending_s5       <= pending_s4;
+      active_s5        <= active_s4;
+      shadow_s5        <= shadow_s4;
     end
   end
 
@@ -334,11 +368,22 @@ module pyr_sched_frame
   logic                             strobe_sync_x;
   logic [NumStrobes-1:0][SlotW-1:0] strobe_next_x;
 
-  assign decided_x     = decided_q[carrier_s5];
-  assign next_slot_x   = next_slot_q[carrier_s5];
-  assign frame_next_x  = frame_next_q[carrier_s5];
-  assign strobe_sync_x = strobe_sync_q[carrier_s5];
-  assign strobe_next_x = strobe_next_q[carrier_s5];
+  always_comb begin
+    decided_x     = 1'b0;
+    next_slot_x   = '0;
+    frame_next_x  = '0;
+    strobe_sync_x = 1'b0;
+    strobe_next_x = '0;
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (carrier_s5 == CarrierW'(c)) begin
+        decided_x     = decided_q[c];
+        next_slot_x   = next_slot_q[c];
+        frame_next_x  = frame_next_q[c];
+        strobe_sync_x = strobe_sync_q[c];
+        strobe_next_x = strobe_next_q[c];
+      end
+    end
+  end
 
   // A take changes the active offset only from the cycle after the register block copies the
   // shadow set. Younger words of the same carrier were placed with the old offset, so they are
@@ -491,6 +536,17 @@ module pyr_sched_frame
     idle_take = (idle_candidate != '0) && !take;
   end
 
+  carrier_settings_t idle_shadow;
+
+  always_comb begin
+    idle_shadow = '0;
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (idle_carrier == CarrierW'(c)) begin
+        idle_shadow = regs_sched_shadow[c];
+      end
+    end
+  end
+
   // CARRIER STATE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -527,8 +583,8 @@ module pyr_sched_frame
         decided_q[idle_carrier]     <= 1'b0;
         next_slot_q[idle_carrier]   <= '0;
         strobe_sync_q[idle_carrier] <= 1'b0;
-        if (regs_sched_shadow[idle_carrier].frame_load) begin
-          frame_next_q[idle_carrier] <= regs_sched_shadow[idle_carrier].frame_number;
+        if (idle_shadow.frame_load) begin
+          frame_next_q[idle_carrier] <= idle_shadow.frame_number;
         end
       end
     end
@@ -608,6 +664,6 @@ module pyr_sched_frame
 
   // Settings fields and points read by other units
   logic unused_fields;
-  assign unused_fields = ^{regs_sched_cfg, settings, points};
+  assign unused_fields = ^{regs_sched_cfg, settings, points, idle_shadow};
 
 endmodule

@@ -77,8 +77,36 @@ module pyr_sched_window
   logic                capture_any;
 
   assign carrier = frame_win_carrier_s6;
-  assign changed = changed_q[carrier]
-                 || (frame_win_take_s6 && (frame_win_take_carrier_s6 == carrier));
+
+  // Region reads are decoded over the 35 carriers, so every carrier number has a defined value.
+  logic                                            changed_now;
+  region_state_e    [NumBuffers-1:0]               state_now;
+  logic             [NumBuffers-1:0][WinAddrW-1:0] index_now;
+  window_geometry_t [NumBuffers-1:0]               geometry_now;
+  logic             [NumBuffers-1:0][   SlotW-1:0] slot_now;
+
+  always_comb begin
+    changed_now  = 1'b0;
+    index_now    = '0;
+    geometry_now = '0;
+    slot_now     = '0;
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      state_now[b] = REGION_FREE;
+    end
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (carrier == CarrierW'(c)) begin
+        changed_now = changed_q[c];
+        for (int unsigned b = 0; b < NumBuffers; b++) begin
+          state_now[b]    = state_q[b][c];
+          index_now[b]    = index_q[b][c];
+          geometry_now[b] = geometry_q[b][c];
+          slot_now[b]     = slot_q[b][c];
+        end
+      end
+    end
+  end
+
+  assign changed = changed_now || (frame_win_take_s6 && (frame_win_take_carrier_s6 == carrier));
 
   typedef struct packed {
     logic                open_here;
@@ -100,7 +128,7 @@ module pyr_sched_window
     for (int unsigned b = 0; b < NumBuffers; b++) begin
       region_state_e state;
       logic          valid;
-      state = state_q[b][carrier];
+      state = state_now[b];
       valid = frame_win_valid_s6;
       step[b].open_here = valid && frame_win_open_s6.valid && frame_win_open_s6.due
                         && (frame_win_open_s6.slot[0] == b[0]);
@@ -109,8 +137,8 @@ module pyr_sched_window
       step[b].drop = step[b].open_here && (state == REGION_BUSY);
       step[b].suppress = step[b].open_here && (state == REGION_OPEN);
       step[b].write = step[b].continuing || step[b].capture;
-      step[b].addr = step[b].capture ? '0 : index_q[b][carrier];
-      step[b].geometry = step[b].capture ? frame_win_open_s6.geometry : geometry_q[b][carrier];
+      step[b].addr = step[b].capture ? '0 : index_now[b];
+      step[b].geometry = step[b].capture ? frame_win_open_s6.geometry : geometry_now[b];
       step[b].measure = step[b].write && (step[b].addr >= step[b].geometry.guard_open)
                       && (step[b].addr < step[b].geometry.guard_close);
       step[b].last = step[b].write && (step[b].addr == step[b].geometry.length - 1'b1);
@@ -119,6 +147,20 @@ module pyr_sched_window
   end
 
   assign capture_any = step[0].capture || step[1].capture;
+
+  // RELEASE TOKENS
+  logic [NumBuffers-1:0][NumCarriers-1:0] releasing;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        releasing[b][c] = (sync_sched_release_valid && (sync_sched_release_region.buffer == 1'(b))
+                           && (sync_sched_release_region.carrier == CarrierW'(c)))
+                       || (load_sched_release_valid && (load_sched_release_region.buffer == 1'(b))
+                           && (load_sched_release_region.carrier == CarrierW'(c)));
+      end
+    end
+  end
 
   // REGION UPDATE
   // The window stage only changes free or open regions and a release only a busy one, so the
@@ -139,16 +181,11 @@ module pyr_sched_window
         end
       end
     end else begin
-      if (sync_sched_release_valid && (state_q[sync_sched_release_region.buffer]
-                                       [sync_sched_release_region.carrier] == REGION_BUSY)) begin
-        state_q[sync_sched_release_region.buffer][sync_sched_release_region.carrier] <= REGION_FREE;
-      end
-      if (load_sched_release_valid && (state_q[load_sched_release_region.buffer]
-                                       [load_sched_release_region.carrier] == REGION_BUSY)) begin
-        state_q[load_sched_release_region.buffer][load_sched_release_region.carrier] <= REGION_FREE;
-      end
       for (int unsigned b = 0; b < NumBuffers; b++) begin
         for (int unsigned c = 0; c < NumCarriers; c++) begin
+          if (releasing[b][c] && (state_q[b][c] == REGION_BUSY)) begin
+            state_q[b][c] <= REGION_FREE;
+          end
           if (win_idle_close[b][c]) begin
             state_q[b][c] <= REGION_FREE;
           end
@@ -203,8 +240,7 @@ module pyr_sched_window
       logic buffer;
       buffer = latch_strobe[k].slot[0];
       latch[k] = frame_win_valid_s6 && latch_strobe[k].valid
-               && (((state_q[buffer][carrier] == REGION_OPEN)
-                    && (slot_q[buffer][carrier] == latch_strobe[k].slot))
+               && (((state_now[buffer] == REGION_OPEN) && (slot_now[buffer] == latch_strobe[k].slot))
                    || (step[buffer].capture && (frame_win_open_s6.slot == latch_strobe[k].slot)));
     end
     gain_latch = latch[0];
@@ -221,6 +257,7 @@ module pyr_sched_window
   logic [NumRegions-1:0] close_bank_q;
   logic                  close_pop;
   logic [   RegionW-1:0] close_index;
+  logic                  close_bank;
 
   always_comb begin
     for (int unsigned b = 0; b < NumBuffers; b++) begin
@@ -233,10 +270,12 @@ module pyr_sched_window
   always_comb begin
     close_pop   = 1'b0;
     close_index = '0;
+    close_bank  = 1'b0;
     for (int i = NumRegions - 1; i >= 0; i--) begin
       if (close_pending_q[i]) begin
         close_pop   = 1'b1;
         close_index = RegionW'(i);
+        close_bank  = close_bank_q[i];
       end
     end
   end
@@ -334,7 +373,7 @@ module pyr_sched_window
       sched_regs_bank_acquire      <= capture_any;
       sched_regs_bank_acquire_bank <= capture_any && frame_win_open_s6.table_bank;
       sched_regs_bank_release      <= close_pop;
-      sched_regs_bank_release_bank <= close_pop && close_bank_q[close_index];
+      sched_regs_bank_release_bank <= close_pop && close_bank;
     end
   end
 
