@@ -191,9 +191,25 @@ module pyr_resampler
   logic        [LeftW-1:0] left_q2;
   logic signed [StepW-1:0] step_first_q2;
 
-  assign pos_now    = pos_q[carrier_q[1]];
-  assign ramp_now   = $signed(ramp_q[carrier_q[1]]);
-  assign left_now   = left_q[carrier_q[1]];
+  // Per-carrier reads are decoded over the 35 carriers, so every carrier number has a defined
+  // value.
+  logic                    primed_now;
+
+  always_comb begin
+    pos_now    = '0;
+    ramp_now   = '0;
+    left_now   = '0;
+    primed_now = 1'b0;
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (carrier_q[1] == CarrierW'(c)) begin
+        pos_now    = pos_q[c];
+        ramp_now   = $signed(ramp_q[c]);
+        left_now   = left_q[c];
+        primed_now = primed_q[c];
+      end
+    end
+  end
+
   assign step_first = (left_now != '0) ? ramp_step(ramp_now, ramp_max_q) : NoStep;
 
   always_ff @(posedge clk) begin
@@ -202,7 +218,7 @@ module pyr_resampler
       ramp_q2          <= ramp_now;
       left_q2          <= left_now;
       step_first_q2    <= step_first;
-      primed_held_q[2] <= primed_q[carrier_q[1]];
+      primed_held_q[2] <= primed_now;
     end
   end
 
