@@ -65,7 +65,15 @@ module pyr_chan_seq
 
   assign seq_hist_wr_en   = drain_fire;
   assign seq_hist_wr_bank = wr_bank_q;
-  assign seq_hist_wr_data = fifo_seq_data[drain_ant_q];
+  // The antenna is decoded over NumAnt, so the read is defined in MON1 as well.
+  always_comb begin
+    seq_hist_wr_data = '0;
+    for (int unsigned a = 0; a < NumAnt; a++) begin
+      if (drain_ant_q == AntW'(a)) begin
+        seq_hist_wr_data = fifo_seq_data[a];
+      end
+    end
+  end
 
   if (NumAnt > 1) begin : g_wr_addr_ant
     assign seq_hist_wr_addr = {drain_ant_q, wr_offset_q};
