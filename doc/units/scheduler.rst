@@ -225,7 +225,7 @@ Drop and bank acquire leave 7 cycles after the opening word. Suppressions leave 
 Windows of a disabled carrier
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A commit that disables a carrier is taken at D, and the take word applies the new settings to everything it does, so the slot 0 window of the first disabled frame is not due and does not open. The window of the last slot of the old frame opened before D and needs words up to ``625 · 8 − 4 WINDOW.pre + 2 length`` (5047 at the defaults). The channelizer follows the enable of the active set, so the carrier's words stop about one channelizer lead (24 quarter symbols) after D, and that window cannot finish.
+A commit that disables a carrier is taken at D, and the take word applies the new settings to everything it does, so the slot 0 window of the first disabled frame is not due and does not open. The window of the last slot of the old frame opened before D and needs words up to ``625 · 7 − 4 WINDOW.pre + 2 length`` (5047 at the defaults). The channelizer follows the enable of the active set, so the carrier's words stop about one channelizer lead (24 quarter symbols) after D, and that window cannot finish.
 
 At the tick that finds a disabled carrier idle, every window still open on it is closed without a job:
 
