@@ -13,17 +13,18 @@ module pyr_sched_agc
     input  logic                                       frame_win_valid_s6,
     input  logic           [   CarrierW-1:0]           frame_win_carrier_s6,
     input  open_request_t                              frame_win_open_s6,
-    input  strobe_event_t                              frame_win_strobe_s6,
+    input  strobe_set_t                                frame_win_strobe_s6,
     // MEASUREMENT (S7)
     input  logic                                       win_agc_valid_s7,
-    input  logic           [   CarrierW-1:0]           win_agc_carrier_s7,
+    input  logic           [NumCarriers-1:0]           win_agc_select_s7,
     input  logic           [ NumBuffers-1:0]           win_agc_measure_s7,
     input  logic           [ NumBuffers-1:0]           win_agc_start_s7,
     input  logic           [      SlotW-1:0]           win_agc_slot_s7,
     input  logic           [   WinAddrW-1:0]           win_agc_count_s7,
     input  logic                                       win_agc_gain_latch_s7,
+    input  logic                                       win_agc_gain_buffer_s7,
     input  logic                                       win_agc_nco_latch_s7,
-    input  logic                                       win_agc_latch_buffer_s7,
+    input  logic                                       win_agc_nco_buffer_s7,
     input  logic           [ WordPowerW-1:0]           data_power_s7,
     input  logic           [NumCarriers-1:0][NcoW-1:0] nco_sched_freq_now,
     input  logic                                       data_clipped_s7,
@@ -61,24 +62,52 @@ module pyr_sched_agc
   logic [SlotW-1:0] lookup_slot;
   logic [GainW-1:0] lookup_gain;
 
-  assign lookup_slot = frame_win_strobe_s6.valid ? frame_win_strobe_s6.slot
-                                                 : frame_win_open_s6.slot;
-  assign lookup_gain = regs_sched_cfg.agc_enable
-                     ? gain_table_q[frame_win_carrier_s6][lookup_slot]
-                     : regs_sched_cfg.agc_fixed_gain;
+  // Strobes of one word name one slot, except on a take word, where the gain follows the first
+  // valid strobe in the order channelizer, NCO, resampler.
+  always_comb begin
+    if (frame_win_strobe_s6.chan.valid) begin
+      lookup_slot = frame_win_strobe_s6.chan.slot;
+    end else if (frame_win_strobe_s6.nco.valid) begin
+      lookup_slot = frame_win_strobe_s6.nco.slot;
+    end else if (frame_win_strobe_s6.resamp.valid) begin
+      lookup_slot = frame_win_strobe_s6.resamp.slot;
+    end else begin
+      lookup_slot = frame_win_open_s6.slot;
+    end
+  end
+
+  // Per-carrier and per-region reads are decoded over the carriers, so every carrier number
+  // has a defined value.
+  logic [GainW-1:0] table_gain;
+  logic [ NcoW-1:0] nco_now_s6;
+
+  always_comb begin
+    table_gain = '0;
+    nco_now_s6 = '0;
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (frame_win_carrier_s6 == CarrierW'(c)) begin
+        table_gain = gain_table_q[c][lookup_slot];
+        nco_now_s6 = nco_sched_freq_now[c];
+      end
+    end
+  end
+
+  assign lookup_gain = regs_sched_cfg.agc_enable ? table_gain : regs_sched_cfg.agc_fixed_gain;
 
   // S7 STROBES
   logic [GainW-1:0] gain_s7;
   logic [ NcoW-1:0] nco_s7;
-  guard_strobe_t    strobe_next;
 
-  always_comb begin
-    strobe_next.carrier  = frame_win_carrier_s6;
-    strobe_next.frame    = frame_win_strobe_s6.frame;
-    strobe_next.slot     = frame_win_strobe_s6.slot;
-    strobe_next.gain     = lookup_gain;
-    strobe_next.boundary = (frame_win_strobe_s6.slot == '0);
-  end
+  function automatic guard_strobe_t strobe_out(input logic [FrameW-1:0] frame,
+                                               input logic [SlotW-1:0] slot);
+    guard_strobe_t result;
+    result.carrier  = frame_win_carrier_s6;
+    result.frame    = frame;
+    result.slot     = slot;
+    result.gain     = lookup_gain;
+    result.boundary = (slot == '0);
+    return result;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,16 +122,19 @@ module pyr_sched_agc
       sched_nco_strobe_valid    <= 1'b0;
       sched_resamp_strobe_valid <= 1'b0;
     end else begin
-      sched_chan_strobe_valid <= frame_win_valid_s6 && frame_win_strobe_s6.valid
-                               && (frame_win_strobe_s6.kind == STROBE_CHAN);
-      sched_nco_strobe_valid <= frame_win_valid_s6 && frame_win_strobe_s6.valid
-                              && (frame_win_strobe_s6.kind == STROBE_NCO);
-      sched_resamp_strobe_valid <= frame_win_valid_s6 && frame_win_strobe_s6.valid
-                                 && (frame_win_strobe_s6.kind == STROBE_RESAMP);
-      if (frame_win_valid_s6 && frame_win_strobe_s6.valid) begin
-        sched_chan_strobe   <= strobe_next;
-        sched_nco_strobe    <= strobe_next;
-        sched_resamp_strobe <= strobe_next;
+      sched_chan_strobe_valid   <= frame_win_valid_s6 && frame_win_strobe_s6.chan.valid;
+      sched_nco_strobe_valid    <= frame_win_valid_s6 && frame_win_strobe_s6.nco.valid;
+      sched_resamp_strobe_valid <= frame_win_valid_s6 && frame_win_strobe_s6.resamp.valid;
+      if (frame_win_valid_s6 && frame_win_strobe_s6.chan.valid) begin
+        sched_chan_strobe <=
+            strobe_out(frame_win_strobe_s6.chan.frame, frame_win_strobe_s6.chan.slot);
+      end
+      if (frame_win_valid_s6 && frame_win_strobe_s6.nco.valid) begin
+        sched_nco_strobe <= strobe_out(frame_win_strobe_s6.nco.frame, frame_win_strobe_s6.nco.slot);
+      end
+      if (frame_win_valid_s6 && frame_win_strobe_s6.resamp.valid) begin
+        sched_resamp_strobe <=
+            strobe_out(frame_win_strobe_s6.resamp.frame, frame_win_strobe_s6.resamp.slot);
       end
     end
   end
@@ -110,21 +142,41 @@ module pyr_sched_agc
   always_ff @(posedge clk) begin
     if (frame_win_valid_s6) begin
       gain_s7 <= lookup_gain;
-      nco_s7  <= nco_sched_freq_now[frame_win_carrier_s6];
+      nco_s7  <= nco_now_s6;
     end
   end
 
   // REGION MEASUREMENT
-  logic    [    AccW-1:0] acc_q          [NumBuffers][NumCarriers];
-  logic    [   ClipW-1:0] clip_q         [NumBuffers][NumCarriers];
-  logic    [   GainW-1:0] gain_q         [NumBuffers][NumCarriers];
-  logic    [WinAddrW-1:0] count_q        [NumBuffers][NumCarriers];
-  logic    [   SlotW-1:0] slot_q         [NumBuffers][NumCarriers];
+  logic [      AccW-1:0]            acc_q    [NumBuffers][NumCarriers];
+  logic [     ClipW-1:0]            clip_q   [NumBuffers][NumCarriers];
+  logic [     GainW-1:0]            gain_q   [NumBuffers][NumCarriers];
+  logic [  WinAddrW-1:0]            count_q  [NumBuffers][NumCarriers];
+  logic [     SlotW-1:0]            slot_q   [NumBuffers][NumCarriers];
+
+  // The window stage decodes the carrier a stage ahead into a one-hot select, so the sum reads
+  // its accumulator through an AND-OR and each accumulator sees only its own enable.
+  logic [NumBuffers-1:0][ AccW-1:0] acc_sum;
+  logic [NumBuffers-1:0][ClipW-1:0] clip_sum;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      logic [ AccW-1:0] acc_now;
+      logic [ClipW-1:0] clip_now;
+      acc_now  = '0;
+      clip_now = '0;
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        acc_now |= win_agc_select_s7[c] ? acc_q[b][c] : '0;
+        clip_now |= win_agc_select_s7[c] ? clip_q[b][c] : '0;
+      end
+      acc_sum[b]  = acc_now + AccW'(data_power_s7);
+      clip_sum[b] = clip_now + ClipW'(data_clipped_s7);
+    end
+  end
 
   // Finalizer write-back of the mean power
-  logic                   final_write;
-  region_t                final_region_q;
-  logic    [  PowerW-1:0] final_power_q;
+  logic                 final_write;
+  region_t              final_region_q;
+  logic    [PowerW-1:0] final_power_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,19 +206,22 @@ module pyr_sched_agc
       end
       if (win_agc_valid_s7) begin
         for (int unsigned b = 0; b < NumBuffers; b++) begin
-          if (win_agc_start_s7[b]) begin
-            acc_q[b][win_agc_carrier_s7]   <= win_agc_measure_s7[b] ? AccW'(data_power_s7) : '0;
-            clip_q[b][win_agc_carrier_s7]  <= ClipW'(win_agc_measure_s7[b] && data_clipped_s7);
-            count_q[b][win_agc_carrier_s7] <= win_agc_count_s7;
-            slot_q[b][win_agc_carrier_s7]  <= win_agc_slot_s7;
-          end else if (win_agc_measure_s7[b]) begin
-            acc_q[b][win_agc_carrier_s7] <= acc_q[b][win_agc_carrier_s7] + AccW'(data_power_s7);
-            clip_q[b][win_agc_carrier_s7] <= clip_q[b][win_agc_carrier_s7]
-                                           + ClipW'(data_clipped_s7);
-          end
-          if (win_agc_start_s7[b]
-              || (win_agc_gain_latch_s7 && (win_agc_latch_buffer_s7 == 1'(b)))) begin
-            gain_q[b][win_agc_carrier_s7] <= gain_s7;
+          for (int unsigned c = 0; c < NumCarriers; c++) begin
+            if (win_agc_select_s7[c]) begin
+              if (win_agc_start_s7[b]) begin
+                acc_q[b][c]   <= win_agc_measure_s7[b] ? AccW'(data_power_s7) : '0;
+                clip_q[b][c]  <= ClipW'(win_agc_measure_s7[b] && data_clipped_s7);
+                count_q[b][c] <= win_agc_count_s7;
+                slot_q[b][c]  <= win_agc_slot_s7;
+              end else if (win_agc_measure_s7[b]) begin
+                acc_q[b][c]  <= acc_sum[b];
+                clip_q[b][c] <= clip_sum[b];
+              end
+              if (win_agc_start_s7[b]
+                  || (win_agc_gain_latch_s7 && (win_agc_gain_buffer_s7 == 1'(b)))) begin
+                gain_q[b][c] <= gain_s7;
+              end
+            end
           end
         end
       end
@@ -179,19 +234,35 @@ module pyr_sched_agc
   always_ff @(posedge clk) begin
     if (win_agc_valid_s7) begin
       for (int unsigned b = 0; b < NumBuffers; b++) begin
-        if (win_agc_start_s7[b]
-            || (win_agc_nco_latch_s7 && (win_agc_latch_buffer_s7 == 1'(b)))) begin
-          nco_q[b][win_agc_carrier_s7] <= nco_s7;
+        for (int unsigned c = 0; c < NumCarriers; c++) begin
+          if (win_agc_select_s7[c] && (win_agc_start_s7[b] || (win_agc_nco_latch_s7
+                                                               && (win_agc_nco_buffer_s7 == 1'(b)))))
+          begin
+            nco_q[b][c] <= nco_s7;
+          end
         end
       end
     end
   end
 
   // DISPATCH READOUT
-  assign agc_disp_power = PowerW'(acc_q[disp_agc_read_region.buffer][disp_agc_read_region.carrier]);
-  assign agc_disp_clip_count = clip_q[disp_agc_read_region.buffer][disp_agc_read_region.carrier];
-  assign agc_disp_gain = gain_q[disp_agc_read_region.buffer][disp_agc_read_region.carrier];
-  assign agc_disp_nco_freq = nco_q[disp_agc_read_region.buffer][disp_agc_read_region.carrier];
+  always_comb begin
+    agc_disp_power      = '0;
+    agc_disp_clip_count = '0;
+    agc_disp_gain       = '0;
+    agc_disp_nco_freq   = '0;
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        if ((disp_agc_read_region.buffer == 1'(b))
+            && (disp_agc_read_region.carrier == CarrierW'(c))) begin
+          agc_disp_power      = PowerW'(acc_q[b][c]);
+          agc_disp_clip_count = clip_q[b][c];
+          agc_disp_gain       = gain_q[b][c];
+          agc_disp_nco_freq   = nco_q[b][c];
+        end
+      end
+    end
+  end
 
   // FINALIZER
   // Closed windows are finalized one at a time in close order: mean power by a sequential
@@ -249,29 +320,54 @@ module pyr_sched_agc
     end
   end
 
+  logic [    AccW-1:0] pick_acc;
+  logic [   ClipW-1:0] pick_clip;
+  logic [   GainW-1:0] pick_gain;
+  logic [   SlotW-1:0] pick_slot;
+  logic [WinAddrW-1:0] pick_count;
+
+  always_comb begin
+    pick_acc   = '0;
+    pick_clip  = '0;
+    pick_gain  = '0;
+    pick_slot  = '0;
+    pick_count = '0;
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        if ((disp_agc_final_region.buffer == 1'(b))
+            && (disp_agc_final_region.carrier == CarrierW'(c))) begin
+          pick_acc   = acc_q[b][c];
+          pick_clip  = clip_q[b][c];
+          pick_gain  = gain_q[b][c];
+          pick_slot  = slot_q[b][c];
+          pick_count = count_q[b][c];
+        end
+      end
+    end
+  end
+
   // The region of the job being finalized is busy, so its measurement no longer changes.
   always_ff @(posedge clk) begin
     if (div_in_valid && div_in_ready) begin
       final_region_q <= disp_agc_final_region;
-      final_clip_q   <= clip_q[disp_agc_final_region.buffer][disp_agc_final_region.carrier];
-      final_gain_q   <= gain_q[disp_agc_final_region.buffer][disp_agc_final_region.carrier];
-      final_slot_q   <= slot_q[disp_agc_final_region.buffer][disp_agc_final_region.carrier];
+      final_clip_q   <= pick_clip;
+      final_gain_q   <= pick_gain;
+      final_slot_q   <= pick_slot;
     end
   end
 
   pyr_div_seq #(
       .WIDTH(DivW)
   ) u_div (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(div_in_valid),
-      .in_ready(div_in_ready),
-      .in_num      (DivW'(acc_q[disp_agc_final_region.buffer][disp_agc_final_region.carrier])
-                    << PowerShift),
-      .in_den(DivW'(count_q[disp_agc_final_region.buffer][disp_agc_final_region.carrier])),
-      .out_valid(div_out_valid),
-      .out_quot(div_quot),
-      .out_rem(div_rem),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (div_in_valid),
+      .in_ready    (div_in_ready),
+      .in_num      (DivW'(pick_acc) << PowerShift),
+      .in_den      (DivW'(pick_count)),
+      .out_valid   (div_out_valid),
+      .out_quot    (div_quot),
+      .out_rem     (div_rem),
       .out_div_zero(div_zero)
   );
 
