@@ -11,10 +11,11 @@ module pyr_sched_window_formal
     input logic                         frame_win_valid_s6,
     input logic          [CarrierW-1:0] frame_win_carrier_s6,
     input open_request_t                frame_win_open_s6,
-    input strobe_event_t                frame_win_strobe_s6,
+    input strobe_set_t                  frame_win_strobe_s6,
     input logic                         frame_win_take_s6,
     input logic          [CarrierW-1:0] frame_win_take_carrier_s6,
     input logic          [   SkipW-1:0] frame_win_skip_s6,
+    input logic       [NumCarriers-1:0] frame_win_idle_close,
     input logic                         sync_sched_release_valid,
     input region_t                      sync_sched_release_region,
     input logic                         load_sched_release_valid,
@@ -28,14 +29,15 @@ module pyr_sched_window_formal
   logic            [  CarrierW-1:0]                  sched_bmem_wr_carrier;
   logic            [NumBuffers-1:0][   WinAddrW-1:0] sched_bmem_wr_addr;
   logic                                              win_agc_valid_s7;
-  logic            [  CarrierW-1:0]                  win_agc_carrier_s7;
+  logic            [NumCarriers-1:0]                  win_agc_select_s7;
   logic            [NumBuffers-1:0]                  win_agc_measure_s7;
   logic            [NumBuffers-1:0]                  win_agc_start_s7;
   logic            [     SlotW-1:0]                  win_agc_slot_s7;
   logic            [  WinAddrW-1:0]                  win_agc_count_s7;
   logic                                              win_agc_gain_latch_s7;
+  logic                                              win_agc_gain_buffer_s7;
   logic                                              win_agc_nco_latch_s7;
-  logic                                              win_agc_latch_buffer_s7;
+  logic                                              win_agc_nco_buffer_s7;
   logic                                              win_disp_open_s7;
   region_t                                           win_disp_open_region_s7;
   window_context_t                                   win_disp_open_context_s7;
@@ -45,6 +47,9 @@ module pyr_sched_window_formal
   logic                                              sched_regs_suppress;
   logic                                              sched_regs_bank_acquire;
   logic                                              sched_regs_bank_acquire_bank;
+  logic                                              sched_regs_bank_release;
+  logic                                              sched_regs_bank_release_bank;
+  logic            [NumBuffers-1:0][NumCarriers-1:0] win_idle_close;
   region_state_e   [NumBuffers-1:0][NumCarriers-1:0] win_region_state;
 
   pyr_sched_window u_window (.*);
@@ -69,6 +74,11 @@ module pyr_sched_window_formal
   a_take_carrier :
   assume property (@(posedge clk) !frame_win_take_s6
                    || (frame_win_take_carrier_s6 < CarrierW'(NumCarriers)));
+
+  // The frame stage closes the windows of a carrier only at an idle tick, when no word of that
+  // carrier is in the stage.
+  a_idle_close_no_word :
+  assume property (@(posedge clk) !frame_win_valid_s6 || !frame_win_idle_close[frame_win_carrier_s6]);
 
   a_open_length :
   assume property (@(posedge clk) !frame_win_open_s6.valid
@@ -234,6 +244,9 @@ module pyr_sched_window_formal
   // REACHABILITY
   c_drop :
   cover property (@(posedge clk) rst_n && sched_regs_drop);
+
+  c_idle_close :
+  cover property (@(posedge clk) rst_n && (win_idle_close != '0));
 
   c_release_both_ports :
   cover property (@(posedge clk) rst_n && sync_sched_release_valid && load_sched_release_valid);
