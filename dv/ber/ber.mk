@@ -22,11 +22,19 @@ BER_FLAT := \
 BER_OFFSET := offset:gmsk:6.5:40:8501 offset:8psk:11.5:30:8502
 BER_POINTS ?= $(BER_GMSK) $(BER_8PSK) $(BER_FLAT) $(BER_OFFSET)
 
+# LOSS BUDGET
+# Flat-channel 8PSK at 1e-2 over 8PSK AWGN theory with the 6.02 dB array gain, from the loss ladder
+# in the specification. The model is held to its decisions and the block to the model's soft signs
+# plus the requirement's 0.3 dB.
+BER_BUDGET_MODEL_DB := 3.57
+BER_BUDGET_BLOCK_DB := 4.23
+LADDER_JOBS ?= 2
+
 ber_name  = ber_$(subst :,_,$(1))
 ber_field = $(word $(2),$(subst _, ,$(1)))
 BER_NAMES := $(foreach p,$(BER_POINTS),$(call ber_name,$(p)))
 
-.PHONY: ber ber-interferer ber-interferer-drift ber-mon4-tap $(BER_NAMES:%=ber-run-%)
+.PHONY: ber ber-ladder ber-interferer ber-interferer-drift ber-mon4-tap $(BER_NAMES:%=ber-run-%)
 
 $(BER_NAMES:%=ber-run-%): ber-run-%:
 	@mkdir -p $(BUILD)/tests/$*
@@ -39,7 +47,14 @@ ber:
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j$(BER_JOBS) $(BER_NAMES:%=ber-run-%) || true; \
 	$(BER_GEN) score $(BUILD)/ber/summary.txt $(BER_NAMES:%=$(BUILD)/tests/%); status=$$?; \
+	$(PYTHON) $(ROOT)/dv/ber/budget.py $(BUILD)/ber/summary.txt $(BER_BUDGET_MODEL_DB) $(BER_BUDGET_BLOCK_DB) \
+	  $(BER_NAMES:%=$(BUILD)/tests/%) || status=1; \
 	echo "ber: $$(( $$(date +%s) - start )) s"; exit $$status
+
+# The model's loss ladder on the flat channel, step by step from the matched-filter bound.
+ber-ladder:
+	@mkdir -p $(BUILD)/ber
+	@$(PYTHON) $(ROOT)/dv/ber/ladder.py --jobs $(LADDER_JOBS) --out $(BUILD)/ber/ladder.txt
 
 # Two-wave bursts like the MON4 interferer test, every stage written and compared with the model.
 ber-interferer:
