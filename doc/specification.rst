@@ -169,6 +169,80 @@ The combiner takes the selector's place in MON4, behind the same loader, and the
 - The combiner instantiates the prefilter's ``pyr_dfe_solver`` again. Its 1,120 cycles fit the 4,000-cycle stage budget only because the recursion accepts an update every 17 cycles and the next job's reference and power and the last job's recombination overlap the current job.
 - The DMA master advances a ring's head, and clears its overrun count, only when the descriptor write returns OKAY. After an error response or a soft reset between the writes of one record, the next record reuses the unfinished slot and carries the count. Head, tail and overrun counts survive the soft reset.
 
+BER against theory
+------------------
+
+The requirements hold the raw BER to 8PSK AWGN theory for one antenna plus the array gain, which is 6.02 dB for four antennas over one on a flat channel. Theory then reaches 1e-2 at an Eb/N0 of 1.27 dB per antenna. The receiver cannot reach it, because the GMSK-like pulse puts intersymbol interference on 8PSK and the receiver knows neither the channel nor the interference. We therefore state the gap as a budget, measured on the model one change at a time on the flat scene of the back-end BER bench (single path, angle within ±50°, timing within ±2 symbols, 8PSK, L = 7).
+
+Every step is swept in 0.5 dB steps with 2,000 bursts per point, and the Eb/N0 at 1e-2 comes from a quadratic fit of log BER over the points around it. The interval is 1.96 bootstrap standard deviations over bursts. Steps 1 and 2 use ideal detectors that the receiver does not have. Steps 3 and 4 combine the four antennas with the known spatial channel, which is exactly one antenna with 6.02 dB more Eb/N0, and equalize the stronger T/2 phase as the MON1 selector does. Steps 5 to 7 are the MON4 receiver.
+
+.. list-table:: Flat channel, 8PSK, Eb/N0 per antenna at a raw BER of 1e-2
+   :header-rows: 1
+   :widths: 6 44 14 12 12 12
+
+   * - step
+     - receiver
+     - Eb/N0
+     - share
+     - above theory
+     - measured by
+   * - 1
+     - matched filter, ISI removed by a genie, known channel
+     - 1.20 ± 0.03 dB
+     - −0.07 dB
+     - −0.07 dB
+     - ``make ber-ladder``
+   * - 2
+     - full-state MLSE on the pulse (64 states), known channel
+     - 2.09 ± 0.03 dB
+     - +0.89 dB
+     - +0.83 dB
+     - ``make ber-ladder``
+   * - 3
+     - prefilter and 8-state DDFSE, known channel
+     - 2.54 ± 0.07 dB
+     - +0.44 dB
+     - +1.27 dB
+     - ``make ber-ladder``
+   * - 4
+     - the same with the LS channel estimate and its residual power
+     - 3.86 ± 0.06 dB
+     - +1.32 dB
+     - +2.59 dB
+     - ``make ber-ladder``
+   * - 5
+     - RLS combiner trained on the midamble only, four antennas
+     - 5.71 ± 0.07 dB
+     - +1.86 dB
+     - +4.45 dB
+     - ``make ber-ladder``
+   * - 6
+     - decision-directed combiner, the model's decisions
+     - 4.84 ± 0.07 dB
+     - −0.88 dB
+     - +3.57 dB
+     - ``make ber-ladder``
+   * - 7
+     - signs of the model's soft values
+     - 5.20 ± 0.08 dB
+     - +0.36 dB
+     - +3.93 dB
+     - ``make ber-ladder``
+
+Step 1 checks the calibration. The burst windows measure 5.97 dB at a nominal Eb/N0 of 6.00 dB (symbol energy per antenna over the data fields, noise density in the passband), and an 8PSK carrier through the filter bank and the AGC's 12-bit rounding measures 6.01 dB when the input noise density is N0 = Es/(3 Eb/N0). The matched-filter bound lies 0.07 dB below theory. We expect a small gain of this kind because the burst-level noise is cut off at 130 kHz while the pulse reaches slightly further, but we did not isolate it.
+
+The shares are owned as follows:
+
+- The pulse (step 2) is the floor of any receiver and is not a loss of the design.
+- Step 3 is about 0.14 dB for the 8-state trellis against a full-state trellis on the same symbol-spaced stream, and about 0.27 dB for equalizing one T/2 phase instead of the matched filter. The second part belongs to the ladder's single-stream front end. MON4 forms z from both phases.
+- The LS estimate (step 4) leaves an error of about 0.39 σ² in the 7 taps, taken from 20 observations, and the combined channel c = wᴴĥ keeps it.
+- The combiner costs 0.98 dB net over step 4 (steps 5 and 6). Training alone sets 8 weights from 20 observations, and the decision-directed pass recovers half of it.
+- Soft signs (step 7) differ from the survivor's decisions where the max-log hypothesis metrics disagree with the trace-back.
+
+The back-end BER bench measures the same scene with 12-bit windows and without sync losses. It found the model 3.62 dB and the block 3.96 dB above theory, in agreement with steps 6 and 7.
+
+``make ber`` holds both to the ladder. It fails when the model's decisions are more than 3.57 dB above theory, or the block's soft signs more than 4.23 dB (step 7 plus the 0.3 dB that the requirements allow between block and model), by more than 1.96 bootstrap standard deviations of its own flat-channel points. These limits are the measured ladder, not targets. A change of the model's method is followed by ``make ber-ladder`` and new limits.
+
 Units
 -----
 
