@@ -200,7 +200,7 @@ Every step is swept in 0.5 dB steps with 2,000 bursts per point, and the Eb/N0 a
      - ``make ber-ladder``
    * - 3
      - prefilter and 8-state DDFSE, known channel
-     - 2.54 ± 0.07 dB
+     - 2.54 ± 0.06 dB
      - +0.44 dB
      - +1.27 dB
      - ``make ber-ladder``
@@ -212,7 +212,7 @@ Every step is swept in 0.5 dB steps with 2,000 bursts per point, and the Eb/N0 a
      - ``make ber-ladder``
    * - 5
      - RLS combiner trained on the midamble only, four antennas
-     - 5.71 ± 0.07 dB
+     - 5.71 ± 0.06 dB
      - +1.86 dB
      - +4.45 dB
      - ``make ber-ladder``
@@ -229,7 +229,7 @@ Every step is swept in 0.5 dB steps with 2,000 bursts per point, and the Eb/N0 a
      - +3.93 dB
      - ``make ber-ladder``
 
-Step 1 checks the calibration. The burst windows measure 5.97 dB at a nominal Eb/N0 of 6.00 dB (symbol energy per antenna over the data fields, noise density in the passband), and an 8PSK carrier through the filter bank and the AGC's 12-bit rounding measures 6.01 dB when the input noise density is N0 = Es/(3 Eb/N0). The matched-filter bound lies 0.07 dB below theory. We expect a small gain of this kind because the burst-level noise is cut off at 130 kHz while the pulse reaches slightly further, but we did not isolate it.
+Step 1 checks the calibration. The burst windows measure 5.97 dB at a nominal Eb/N0 of 6.00 dB (symbol energy per antenna over the data fields, noise density in the passband), and an 8PSK carrier through the filter bank and the AGC's 12-bit rounding measures 6.01 dB when the input noise density is N0 = Es/(3 Eb/N0). With white noise in place of the burst-level noise the matched-filter bound reaches 1e-2 at 1.26 ± 0.03 dB, on theory. The 0.07 dB it gains with the burst-level noise come from the noise cut-off at 130 kHz, because the pulse reaches slightly further. ``make ber-ladder`` fails when the windows are more than 0.1 dB off their Eb/N0, the front end more than 0.15 dB (its record is shorter), or the bound with white noise more than 0.1 dB off theory.
 
 The shares are owned as follows:
 

@@ -44,6 +44,7 @@ STEPS = (
 
 # Each stage runs on the same windows and yields the error counts of one or more steps.
 STAGES = (
+    ("white", ("mfb_white",), 1.0),
     ("ideal", ("mfb", "mlse"), 1.5),
     ("single", ("ddfse_known", "ddfse_est"), 2.5),
     ("trained", ("trained",), 4.5),
@@ -61,14 +62,14 @@ def tables():
 
 
 # WINDOWS
-def flat_case(seed, ebn0, index):
+def flat_case(seed, ebn0, index, noise="bank"):
     """The flat scene of the back-end BER bench, in double precision."""
     rng = np.random.default_rng([seed, int(round(100 * ebn0)) + 100000, index])
     tab = tables()
     tsc = int(rng.integers(P.NUM_TSC))
     return stimulus.make_case(rng, tab, PSK8, tsc, "single", "static", ebn0, ANTENNAS,
                               angle=float(rng.uniform(-50.0, 50.0)), timing=float(rng.uniform(-2.0, 2.0)),
-                              half_sample=int(rng.integers(2)))
+                              half_sample=int(rng.integers(2)), noise=noise)
 
 
 def spatial_mrc(case):
@@ -213,8 +214,14 @@ def run_stage(args):
     trellis = None
     rows = []
     for index in range(first, first + count):
-        case = flat_case(seed, ebn0, index)
+        case = flat_case(seed, ebn0, index, "white" if stage == "white" else "bank")
         half = len(case.burst.bits) // 2
+        if stage == "white":
+            points, _, _ = mfb_points(case, spatial_mrc(case))
+            full = case.burst.points.copy()
+            full[tab.data_indices()] = points[tab.data_indices()]
+            rows.append((data_errors(full, case, tab),))
+            continue
         if stage == "ideal":
             y = spatial_mrc(case)
             points, mf, gram = mfb_points(case, y)
@@ -448,7 +455,6 @@ def main():
         print(text, flush=True)
         lines.append(text)
 
-    rng = np.random.default_rng(args.seed)
     theory = theory_crossing()
     failed = []
 
@@ -475,12 +481,19 @@ def main():
             if memory:
                 log("  ideal trellis memory {} ({} states)".format(memory, 8**memory))
             for name in names:
+                rng = np.random.default_rng([args.seed, len(measured)])
                 measured[name] = measure_step(grid, errors[name], bits, rng)
                 if measured[name] is None or measured[name][0] is None or measured[name][1] is None:
                     failed.append("{}: BER does not cross {:.0e} on {}".format(name, TARGET, grid))
                     measured[name] = None
 
     # LADDER
+    white = measured.get("mfb_white")
+    if white:
+        log("calibration: matched-filter bound with white noise reaches {:.0e} at {:.2f} ± {:.2f} dB, "
+            "theory at {:.2f} dB".format(TARGET, white[0], 1.96 * white[1], theory))
+        if abs(white[0] - theory) > 0.1:
+            failed.append("matched-filter bound with white noise is {:+.2f} dB off theory".format(white[0] - theory))
     log("")
     log("8PSK flat channel, Eb/N0 per antenna at BER {:.0e}; theory with {:.2f} dB array gain {:.2f} dB".format(
         TARGET, ARRAY_GAIN_DB, theory))
