@@ -200,33 +200,33 @@ Every step is swept in 0.5 dB steps with 2,000 bursts per point, and the Eb/N0 a
      - ``make ber-ladder``
    * - 3
      - prefilter and 8-state DDFSE, known channel
-     - 2.54 ± 0.06 dB
-     - +0.44 dB
-     - +1.27 dB
+     - 2.50 ± 0.04 dB
+     - +0.40 dB
+     - +1.23 dB
      - ``make ber-ladder``
    * - 4
      - the same with the LS channel estimate and its residual power
-     - 3.86 ± 0.06 dB
-     - +1.32 dB
-     - +2.59 dB
+     - 3.84 ± 0.04 dB
+     - +1.34 dB
+     - +2.57 dB
      - ``make ber-ladder``
    * - 5
      - RLS combiner trained on the midamble only, four antennas
-     - 5.71 ± 0.06 dB
-     - +1.86 dB
-     - +4.45 dB
+     - 5.69 ± 0.05 dB
+     - +1.85 dB
+     - +4.42 dB
      - ``make ber-ladder``
    * - 6
      - decision-directed combiner, the model's decisions
-     - 4.84 ± 0.07 dB
-     - −0.88 dB
-     - +3.57 dB
+     - 4.80 ± 0.04 dB
+     - −0.89 dB
+     - +3.53 dB
      - ``make ber-ladder``
    * - 7
      - signs of the model's soft values
-     - 5.20 ± 0.08 dB
-     - +0.36 dB
-     - +3.93 dB
+     - 5.01 ± 0.05 dB
+     - +0.21 dB
+     - +3.74 dB
      - ``make ber-ladder``
 
 Step 1 checks the calibration. The burst windows measure 5.97 dB at a nominal Eb/N0 of 6.00 dB (symbol energy per antenna over the data fields, noise density in the passband), and an 8PSK carrier through the filter bank and the AGC's 12-bit rounding measures 6.01 dB when the input noise density is N0 = Es/(3 Eb/N0). With white noise in place of the burst-level noise the matched-filter bound reaches 1e-2 at 1.26 ± 0.03 dB, on theory. The 0.07 dB it gains with the burst-level noise come from the noise cut-off at 130 kHz, because the pulse reaches slightly further. ``make ber-ladder`` fails when the windows are more than 0.1 dB off their Eb/N0, the front end more than 0.15 dB (its record is shorter), or the bound with white noise more than 0.1 dB off theory.
@@ -236,12 +236,12 @@ The shares are owned as follows:
 - The pulse (step 2) is the floor of any receiver and is not a loss of the design.
 - Step 3 is about 0.14 dB for the 8-state trellis against a full-state trellis on the same symbol-spaced stream, and about 0.27 dB for equalizing one T/2 phase instead of the matched filter. The second part belongs to the ladder's single-stream front end. MON4 forms z from both phases.
 - The LS estimate (step 4) leaves an error of about 0.39 σ² in the 7 taps, taken from 20 observations, and the combined channel c = wᴴĥ keeps it.
-- The combiner costs 0.98 dB net over step 4 (steps 5 and 6). Training alone sets 8 weights from 20 observations, and the decision-directed pass recovers half of it.
-- Soft signs (step 7) differ from the survivor's decisions where the max-log hypothesis metrics disagree with the trace-back.
+- The combiner costs 0.96 dB net over step 4 (steps 5 and 6). Training alone sets 8 weights from 20 observations, and the decision-directed pass recovers half of it.
+- Soft signs (step 7) never contradict the decisions, since the equalizer's metrics are relative to the decided path. The share is that of soft values rounded to 0, which are read as bit 0 whatever the decision.
 
-The back-end BER bench measures the same scene with 12-bit windows and without sync losses. It found the model 3.62 dB and the block 3.96 dB above theory, in agreement with steps 6 and 7.
+The back-end BER bench measures the same scene with 12-bit windows and without sync losses. It found the model 3.62 dB and the block 3.85 dB above theory, in agreement with steps 6 and 7.
 
-``make ber`` holds both to the ladder. It fails when the model's decisions are more than 3.57 dB above theory, or the block's soft signs more than 4.23 dB (step 7 plus the 0.3 dB that the requirements allow between block and model), by more than 1.96 bootstrap standard deviations of its own flat-channel points. These limits are the measured ladder, not targets. A change of the model's method is followed by ``make ber-ladder`` and new limits.
+``make ber`` holds both to the ladder. It fails when the model's decisions are more than 3.53 dB above theory, or the block's soft signs more than 4.04 dB (step 7 plus the 0.3 dB that the requirements allow between block and model), by more than 1.96 bootstrap standard deviations of its own flat-channel points. These limits are the measured ladder, not targets. A change of the model's method is followed by ``make ber-ladder`` and new limits.
 
 Units
 -----

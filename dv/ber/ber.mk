@@ -26,8 +26,8 @@ BER_POINTS ?= $(BER_GMSK) $(BER_8PSK) $(BER_FLAT) $(BER_OFFSET)
 # Flat-channel 8PSK at 1e-2 over 8PSK AWGN theory with the 6.02 dB array gain, from the loss ladder
 # in the specification. The model is held to its decisions and the block to the model's soft signs
 # plus the requirement's 0.3 dB.
-BER_BUDGET_MODEL_DB := 3.57
-BER_BUDGET_BLOCK_DB := 4.23
+BER_BUDGET_MODEL_DB := 3.53
+BER_BUDGET_BLOCK_DB := 4.04
 LADDER_JOBS ?= 2
 
 ber_name  = ber_$(subst :,_,$(1))
