@@ -153,7 +153,7 @@ Back-end bit error rate
 
 The MON4 top runs too slowly in simulation for a bit error rate near 1e-2, so we measure it on the back-end chain alone. ``tb_ber`` in ``dv/ber`` connects the combiner, prefilter, equalizer and demapper as the core does, feeds them loaded bursts through the combiner testbench's loader model and writes every record. ``gen_ber.py`` draws the bursts with the model's stimulus, quantizes each window to 12 bits and takes the sync result and channel estimate from the model, using the combiner generator's functions. A window in which the model's sync misses the burst is drawn again, so sync losses are not counted. The block's bits are the signs of the record's soft values (0 is read as bit 0), which is the raw BER of the requirement for block and model alike. For each burst we also run the model's receiver on the same 12-bit window and keep its decisions and the signs of its own soft values.
 
-``make ber`` runs every point on 4 cores and prints the table, the Eb/N0 at which each curve reaches 1e-2 (linear in log BER between the two points that bracket it) and the gap with a bootstrap spread over bursts. It fails when a record is missing, a curve does not cross 1e-2, a bracketing point has fewer than 100 errors, or the flat 8PSK curve of the model or the block exceeds its loss budget in the specification (section BER against theory). ``make ber-ladder`` measures that budget on the model alone, in about 12 minutes on 2 cores. A missed gap is printed as missed and is not a failure, because the run is a measurement and stays outside ``make test``.
+``make ber`` runs every point on 4 cores and prints the table, the Eb/N0 at which each curve reaches 1e-2 (linear in log BER between the two points that bracket it) and the gap with a bootstrap spread over bursts. It fails when a record is missing, a curve does not cross 1e-2, a bracketing point has fewer than 100 errors, or the flat 8PSK curve of the model or the block exceeds its loss budget in the specification (section BER against theory). ``make ber-ladder`` measures that budget on the model alone, in 10 to 12 minutes on 2 cores. A missed gap is printed as missed and is not a failure, because the run is a measurement and stays outside ``make test``.
 
 .. list-table::
    :header-rows: 1
