@@ -201,6 +201,12 @@ module pyr_dma_formal
       queue_count_q <= '0;
       queue_head_q  <= '0;
       queue_tail_q  <= '0;
+    end else if (regs_dp_clear) begin
+      // The tag queue restarts its pointers at the soft clear. The count is left to the
+      // invariant, so a clear that dropped a burst in flight would still be caught.
+      queue_count_q <= queue_count_q + 5'(gen_fire) - 5'(b_fire);
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
     end else begin
       queue_count_q <= queue_count_q + 5'(gen_fire) - 5'(b_fire);
       if (gen_fire) begin
