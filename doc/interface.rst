@@ -400,7 +400,7 @@ The 768 prototype coefficients are at 0x2000 + 4·k (k = 0 to 767), signed 18-bi
 Record format
 -------------
 
-A record is a 64-byte header followed by one byte per soft bit, padded with zero bytes to a multiple of 16. A soft byte holds the 6-bit soft value sign-extended to 8 bits, positive for a bit of 0. The soft bits follow the burst order of the layout's data fields, left half first, and within a symbol the first-sent bit first. A no-burst record has no soft bits. The largest record is 64 + 352 bytes.
+A record is a 64-byte header followed by one byte per soft bit, padded with zero bytes to a multiple of 16. A soft byte holds the 6-bit soft value sign-extended to 8 bits. Its sign is the equalizer's decision for the bit, positive for 0, and its magnitude is the scaled max-log metric difference from 1 to 31, so a soft value is never 0. Only a data field that reaches past the burst end leaves bytes of 0. The soft bits follow the burst order of the layout's data fields, left half first, and within a symbol the first-sent bit first. A no-burst record has no soft bits. The largest record is 64 + 352 bytes.
 
 .. list-table::
    :header-rows: 1

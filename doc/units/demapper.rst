@@ -133,9 +133,9 @@ Lane l of a symbol is its l-th sent bit: label bit 2 − l for 8PSK (three lanes
 - 8PSK: bit 2 − l of ``LABEL[x]`` of the job's bank, x = 0 to 7,
 - GMSK: hypothesis 0 (+1) has the bit at 0 and hypothesis 1 (−1) at 1. Hypotheses 2 to 7 take no part.
 
-For each lane, Δ = min\ :sub:`x: bit 1` m[x] − min\ :sub:`x: bit 0` m[x] over the hypothesis metrics m. A minimum over no hypotheses (a label table in which a bit never takes one value) is 2\ :sup:`20` − 1. Δ is positive when the bit is more likely 0.
+For each lane, Δ = min\ :sub:`x: bit 1` m[x] − min\ :sub:`x: bit 0` m[x] over the hypothesis metrics m. A minimum over no hypotheses (a label table in which a bit never takes one value) is 2\ :sup:`20` − 1. Δ is positive when the bit is more likely 0. The decided bit b of the lane is the bit of the symbol's decision d: bit 2 − l of ``LABEL[d]`` for 8PSK and bit 0 of d for GMSK.
 
-The soft value is Δ · 64 K / σ'\ :sup:`2`, with σ'\ :sup:`2` in ``ch_iq_t`` LSBs squared and the metric in units of 1,024 of them, so K = 16 gives the max-log LLR in natural units. It is computed without a divider, exactly as follows.
+The soft value has the sign of b and the magnitude \|Δ\| · 64 K / σ'\ :sup:`2`, with σ'\ :sup:`2` in ``ch_iq_t`` LSBs squared and the metric in units of 1,024 of them, so K = 16 gives the max-log LLR in natural units. It is computed without a divider, exactly as follows.
 
 .. list-table::
    :header-rows: 1
@@ -164,9 +164,11 @@ The soft value is Δ · 64 K / σ'\ :sup:`2`, with σ'\ :sup:`2` in ``ch_iq_t`` 
    * - h
      - 25 + p − q, 2 to 41
    * - soft value
-     - sign(Δ) · min(31, ⌊(\|Δ\| g + 2\ :sup:`h − 1`) / 2\ :sup:`h`\ ⌋)
+     - (−1)\ :sup:`b` · max(1, min(31, ⌊(\|Δ\| g + 2\ :sup:`h − 1`) / 2\ :sup:`h`\ ⌋))
 
-The result is therefore rounded half away from zero and saturated symmetrically to ±31, so −32 never occurs. Over every s and K ≥ 1 the scale g / 2\ :sup:`h` is within 2\ :sup:`−13` relative of 64 K / s, which moves a soft value by at most 0.004.
+The magnitude is therefore rounded half away from zero and held within 1 to 31, so neither 0 nor −32 occurs. Over every s and K ≥ 1 the scale g / 2\ :sup:`h` is within 2\ :sup:`−13` relative of 64 K / s, which moves a soft value by at most 0.004.
+
+The equalizer sends metrics relative to its decision (0 at d, never negative), so Δ never has the sign opposite to b. Δ is 0, however, where the equalizer clamped a competitor to the decision, and a small Δ rounds to 0. Raising such a magnitude to 1 keeps the decided bit in the sign, so the raw bit error rate of the record equals that of the decisions.
 
 Record body
 -----------
@@ -288,14 +290,14 @@ Memories
 Checkers
 --------
 
-``pyr_demapper_chk`` covers the reset and clear behaviour of the ports, the hold rules of the job, symbol and output handshakes, symbol indices (below 148, each once per job, only in the symbol phase of a burst job), the scale range, soft values never −32, data slots below 116, header length and soft-bit count, the record framing on the output (length from the first word, ``last`` exactly on the word it gives, ring and carrier constant) and the events after each last word. It also bounds a job to 400 cycles outside the symbol phase and output stalls. ``pyr_demap_body_chk`` checks the read-out (no write during it, reads within the slots, the word count and ``last`` against ⌈B / 16⌉, room in the output register), and ``pyr_demap_meas_chk`` the step timing of the two decibel conversions and the counter ranges.
+``pyr_demapper_chk`` covers the reset and clear behaviour of the ports, the hold rules of the job, symbol and output handshakes, symbol indices (below 148, each once per job, only in the symbol phase of a burst job), the scale range, soft values never 0 or −32, data slots below 116, header length and soft-bit count, the record framing on the output (length from the first word, ``last`` exactly on the word it gives, ring and carrier constant) and the events after each last word. It also bounds a job to 400 cycles outside the symbol phase and output stalls. ``pyr_demap_body_chk`` checks the read-out (no write during it, reads within the slots, the word count and ``last`` against ⌈B / 16⌉, room in the output register), and ``pyr_demap_meas_chk`` the step timing of the two decibel conversions and the counter ranges.
 
 Verification
 ------------
 
 The testbench ``tb_demapper`` in ``dv/unit/demapper`` drives the equalizer side as a bus-functional model and takes the records with random ``ready``. ``gen_demapper.py`` draws jobs and writes them with the records expected by ``demap_model.py``, which is written from this document, the decibel conversion in the common blocks document and the record format in the interface document. Every record word is compared in full (bytes, ``last``, ring, carrier), and the record and release events and the released bank are checked against each record.
 
-The jobs have random metrics at five levels (including saturated values and ties at the best), σ'\ :sup:`2` over 32 bits (0, 1 and 2\ :sup:`32` − 1 among them) and K from 0 to 255. Each job has its own tables in both banks and uses one at random. Layouts are the standard normal burst or random, with fields on either side of the training sequence, over it, past the burst end, empty, or longer than 116 data symbols in all. The symbols come in the equalizer's order, or shuffled for 30 % of the jobs. Training decisions are wrong at 0 to 90 %. After a job is taken the testbench overwrites both table banks and K, so a job that read them late would fail. The first 8 jobs of each case run without gaps or backpressure, every symbol after the first must be taken in the cycle it is offered, and the time to the last word is checked against 4,000 cycles.
+The jobs have random metrics at five levels (including saturated values and ties at the best), σ'\ :sup:`2` over 32 bits (0, 1 and 2\ :sup:`32` − 1 among them) and K from 0 to 255. Each job has its own tables in both banks and uses one at random. Layouts are the standard normal burst or random, with fields on either side of the training sequence, over it, past the burst end, empty, or longer than 116 data symbols in all. The symbols come in the equalizer's order, or shuffled for 30 % of the jobs. Training decisions are wrong at 0 to 90 %. Job 10 of every case has K = 16, σ'\ :sup:`2` = 4,096 and the standard layout, and each of its data symbols has either every metric at 0 or metrics of 1 and 3 with 0 at the decision. Its soft values therefore come from Δ = 0 on decided 1 bits and from differences that round to 0, and the generator stops if the job has none of either. After a job is taken the testbench overwrites both table banks and K, so a job that read them late would fail. The first 8 jobs of each case run without gaps or backpressure, every symbol after the first must be taken in the cycle it is offered, and the time to the last word is checked against 4,000 cycles.
 
 .. list-table::
    :header-rows: 1

@@ -95,7 +95,8 @@ def equalize(y_right, y_left, b_right, b_left, sigma2_out, sres, tab, cfg, extra
     metrics[t0 + P.MIDAMBLE_LEN :] = eq_r.metrics
     metrics[left_syms] = eq_l.metrics
     data = tab.data_indices()
-    _, soft_f, codes = receiver.demap.soft_values(metrics[data], tab, mod, sigma2_out, cfg.glob.soft_scale)
+    _, soft_f, codes = receiver.demap.soft_values(metrics[data], tab, mod, sigma2_out, cfg.glob.soft_scale,
+                                                    points[data])
     bits = np.concatenate([receiver.demap.point_bits(points[n], tab, mod) for n in data]).astype(int)
     out = {"points": points, "metrics": metrics, "bits": bits, "soft": codes, "soft_f": soft_f,
            "y_right": y_right, "y_left": y_left, "b_right": np.asarray(b_right),

@@ -75,6 +75,8 @@ module pyr_demap_soft
   logic train_s2;
   logic [4:0] train_index_s2;
   logic [2:0] decision_s2;
+  logic [Lanes-1:0] decided_one;
+  logic [Lanes-1:0] decided_one_s2;
   logic [MetricW-1:0] error_s2;
 
   always_comb begin
@@ -86,6 +88,17 @@ module pyr_demap_soft
     end
     for (int unsigned point = 0; point < MaxStates; point++) begin
       hyp_metric[point] = cfg.mask_hyp[point] ? sym_s1.metric[point] : '0;
+    end
+  end
+
+  // Decided bit per lane
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (cfg.modulation == MOD_8PSK) begin
+        decided_one[lane] = cfg.mask_one[lane][sym_s1.decision];
+      end else begin
+        decided_one[lane] = (lane == 0) && sym_s1.decision[0];
+      end
     end
   end
 
@@ -126,6 +139,7 @@ module pyr_demap_soft
       train_s2       <= in_train;
       train_index_s2 <= train_pos[4:0];
       decision_s2    <= sym_s1.decision;
+      decided_one_s2 <= decided_one;
       error_s2       <= sym_s1.error;
     end
   end
@@ -141,6 +155,7 @@ module pyr_demap_soft
   logic data_s3;
   logic train_s3;
   logic wrong_s3;
+  logic [Lanes-1:0] decided_one_s3;
   logic [MetricW-1:0] error_s3;
 
   assign training_ext = 32'(cfg.training);
@@ -156,15 +171,18 @@ module pyr_demap_soft
       for (int unsigned quad = 0; quad < 2; quad++) begin
         quad_sum_s3[quad] <= {1'b0, pair_sum_s2[2*quad]} + {1'b0, pair_sum_s2[2*quad+1]};
       end
-      slot_s3  <= slot_s2;
-      data_s3  <= data_s2;
+      slot_s3 <= slot_s2;
+      data_s3 <= data_s2;
       train_s3 <= train_s2;
       wrong_s3 <= train_s2 && (decision_s2 != train_decision);
+      decided_one_s3 <= decided_one_s2;
       error_s3 <= error_s2;
     end
   end
 
-  // S4 METRIC DIFFERENCE AS SIGN AND MAGNITUDE, SIGNAL SUM
+  // S4 DECIDED SIGN, METRIC DIFFERENCE MAGNITUDE, SIGNAL SUM
+  // The sign follows the decision, not the metric difference. The equalizer's metrics are relative
+  // to its decision, so the two agree wherever the difference is not 0.
   logic [Lanes-1:0] negative_s4;
   logic [MagW-1:0] magnitude_s4[Lanes];
   logic [DsymW-1:0] slot_s4;
@@ -174,7 +192,7 @@ module pyr_demap_soft
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        negative_s4[lane] <= min_one_s3[lane] < min_zero_s3[lane];
+        negative_s4[lane] <= decided_one_s3[lane];
         magnitude_s4[lane] <= (min_one_s3[lane] < min_zero_s3[lane]) ?
             (min_zero_s3[lane] - min_one_s3[lane]) : (min_one_s3[lane] - min_zero_s3[lane]);
       end
@@ -231,6 +249,7 @@ module pyr_demap_soft
   end
 
   // S7 SHIFT, SATURATE AND SIGN
+  // A magnitude that rounds to 0 is sent as 1, because a soft value of 0 would lose the decided bit.
   logic [ProdW-1:0] shifted[Lanes];
   logic [SoftW-1:0] magnitude_sat[Lanes];
   soft_lanes_t soft_s7;
@@ -240,7 +259,13 @@ module pyr_demap_soft
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       shifted[lane] = product_s6[lane] >> shift;
-      magnitude_sat[lane] = (shifted[lane] > SoftLimit) ? SoftW'(SoftMax) : shifted[lane][SoftW-1:0];
+      if (shifted[lane] > SoftLimit) begin
+        magnitude_sat[lane] = SoftW'(SoftMax);
+      end else if (shifted[lane] == '0) begin
+        magnitude_sat[lane] = SoftW'(1);
+      end else begin
+        magnitude_sat[lane] = shifted[lane][SoftW-1:0];
+      end
     end
   end
 

@@ -181,6 +181,11 @@ module pyr_demapper_chk
     assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
                      slot_wr_en |-> slot_wr_data[lane] != soft_t'(-(SoftMax + 1)))
     else $error("pyr_demapper: soft value -32 in lane %0d", lane);
+
+    a_soft_nonzero :
+    assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                     slot_wr_en |-> slot_wr_data[lane] != soft_t'(0))
+    else $error("pyr_demapper: soft value 0 in lane %0d", lane);
   end
 
   a_body_room :

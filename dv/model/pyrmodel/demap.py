@@ -12,7 +12,6 @@ from .stimulus import GMSK, POINTS
 # Soft value = metric difference * K / sigma'^2 / SOFT_NORM, so K = 16 gives LLR units.
 SOFT_NORM = 16.0
 SOFT_MAX = (1 << (P.SOFT_BITS - 1)) - 1
-SOFT_MIN = -(1 << (P.SOFT_BITS - 1))
 
 
 def point_bits(point, tables, modulation):
@@ -21,8 +20,12 @@ def point_bits(point, tables, modulation):
     return tables.symbol_to_bits(int(point))
 
 
-def soft_values(metrics, tables, modulation, sigma2, soft_scale):
-    """Max-log soft values per bit, positive for 0, as float and as 6-bit codes."""
+def soft_values(metrics, tables, modulation, sigma2, soft_scale, decided):
+    """Max-log soft values per bit, positive for 0, as float and as 6-bit codes.
+
+    A code takes its sign from the bit of the decided point and has magnitude 1 to 31, so a
+    difference that rounds to 0 still carries the decision.
+    """
     pts = alphabet(modulation)
     nbits = 1 if modulation == GMSK else 3
     labels = np.array([point_bits(p, tables, modulation) for p in pts])  # states x bits
@@ -31,7 +34,9 @@ def soft_values(metrics, tables, modulation, sigma2, soft_scale):
         one = labels[:, b] == 1
         raw[:, b] = np.min(metrics[:, one], axis=1) - np.min(metrics[:, ~one], axis=1)
     scaled = raw * soft_scale / max(sigma2, 1e-30) / SOFT_NORM
-    codes = np.clip(np.round(scaled), SOFT_MIN, SOFT_MAX).astype(int)
+    bits = np.array([point_bits(p, tables, modulation) for p in decided]).reshape(raw.shape)
+    magnitude = np.clip(np.round(np.abs(scaled)), 1, SOFT_MAX).astype(int)
+    codes = np.where(bits == 1, -magnitude, magnitude)
     return raw.reshape(-1), scaled.reshape(-1), codes.reshape(-1)
 
 

@@ -126,7 +126,7 @@ def process(samples, job, tables, cfg):
     # DEMAPPER AND MEASUREMENTS
     data = tables.data_indices()
     sigma2_out = 0.5 * (pre_r.sigma2 + pre_l.sigma2)
-    _, soft_f, soft_codes = demap.soft_values(metrics[data], tables, mod, sigma2_out, cfg.glob.soft_scale)
+    _, soft_f, soft_codes = demap.soft_values(metrics[data], tables, mod, sigma2_out, cfg.glob.soft_scale, points[data])
     hard = np.concatenate([demap.point_bits(points[n], tables, mod) for n in data]).astype(int)
     half = P.MIDAMBLE_LEN // 2
     y_mid = np.concatenate(

@@ -46,9 +46,16 @@ def scale(sigma2, k):
     return g_full >> (q - 15), 25 + p - q
 
 
-def soft_value(delta, g, h):
-    mag = min(SOFT_LIMIT, (abs(delta) * g + (1 << (h - 1))) >> h)
-    return -mag if delta < 0 else mag
+def soft_value(delta, g, h, bit):
+    """Sign from the decided bit, magnitude from |delta|, never 0."""
+    mag = max(1, min(SOFT_LIMIT, (abs(delta) * g + (1 << (h - 1))) >> h))
+    return -mag if bit else mag
+
+
+def decided_bit(job, tables, decision, lane):
+    if job.gmsk:
+        return decision & 1
+    return (tables.labels[decision] >> (2 - lane)) & 1
 
 
 @dataclass
@@ -135,7 +142,8 @@ def build_record(job, tables, sequence):
             for lane, (ones, zeros) in enumerate(masks):
                 min_one = min((metrics[x] for x in ones), default=METRIC_MAX)
                 min_zero = min((metrics[x] for x in zeros), default=METRIC_MAX)
-                soft[lanes * slot + lane] = soft_value(min_one - min_zero, g, h)
+                bit = decided_bit(job, tables, decision, lane)
+                soft[lanes * slot + lane] = soft_value(min_one - min_zero, g, h, bit)
             err_sum += error
             data_count += 1
         if train_start <= index < train_start + MIDAMBLE_LEN:

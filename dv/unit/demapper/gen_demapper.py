@@ -8,12 +8,14 @@ from pathlib import Path
 
 import numpy as np
 
-from demap_model import METRIC_MAX, MIDAMBLE_LEN, Job, Tables, build_record, data_slot, to_words
+from demap_model import (METRIC_MAX, MIDAMBLE_LEN, Job, Tables, build_record, data_slot, decided_bit,
+                         lane_masks, scale, to_words)
 
 NUM_CARRIERS = 35
 BURST_SYMBOLS = 148
 SEEDS = {"gmsk": 3101, "8psk": 3102, "flow": 3103}
 
+ZERO_JOB = 10
 EVENT_NONE, EVENT_CLEAR, EVENT_RESET = 0, 1, 2
 PLACE_SYMBOLS, PLACE_OUTPUT = 0, 1
 
@@ -110,6 +112,41 @@ def make_symbols(rng, job, tables, order):
     return [one(i) for i in indices]
 
 
+def zero_symbols(rng, job, tables):
+    """Data symbols whose metric difference is 0 or rounds to 0, so only the decision gives the sign."""
+    t0 = tables.layout[2]
+    states = 2 if job.gmsk else 8
+    symbols = []
+    for index, decision, metrics, error in job.symbols:
+        if not t0 <= index < t0 + MIDAMBLE_LEN:
+            decision = int(rng.integers(states))
+            if rng.random() < 0.5:
+                metrics = [0] * states
+            else:
+                metrics = [int(rng.choice([1, 3])) for _ in range(states)]
+                metrics[decision] = 0
+            metrics += [METRIC_MAX] * (8 - states)
+        symbols.append((index, decision, metrics, error))
+    return symbols
+
+
+def zero_coverage(job, tables):
+    """Soft values of decided 1 bits whose difference is 0, and of differences that round to 0."""
+    g, h = scale(job.sigma2, job.soft_scale)
+    exact = rounded = 0
+    for index, decision, metrics, _ in job.symbols:
+        if data_slot(index, tables.layout) is None:
+            continue
+        for lane, (ones, zeros) in enumerate(lane_masks(job, tables)):
+            delta = min((metrics[x] for x in ones), default=METRIC_MAX) - \
+                min((metrics[x] for x in zeros), default=METRIC_MAX)
+            if delta == 0 and decided_bit(job, tables, decision, lane):
+                exact += 1
+            elif delta != 0 and (abs(delta) * g + (1 << (h - 1))) >> h == 0:
+                rounded += 1
+    return exact, rounded
+
+
 def random_job(rng, gmsk, tables_both, no_burst_rate):
     job = Job()
     job.bank = int(rng.integers(2))
@@ -175,6 +212,17 @@ def write_case(folder, name):
             t0 = both[job.bank].layout[2]
             job.symbols = [(i, d, [0] * 8 if t0 <= i < t0 + MIDAMBLE_LEN else m, e if e else 1)
                            for i, d, m, e in job.symbols]
+        if j == ZERO_JOB:
+            job.no_burst = False
+            job.soft_scale = 16
+            job.sigma2 = 4096
+            both[job.bank].layout = standard_layout(gmsk)
+            job.symbols = make_symbols(rng, job, both[job.bank], order)
+            job.symbols = zero_symbols(rng, job, both[job.bank])
+            exact, rounded = zero_coverage(job, both[job.bank])
+            if exact == 0 or rounded == 0:
+                raise SystemExit(f"job {j}: {exact} zero differences on a decided 1, {rounded} rounded to 0")
+            print(f"job {j}: {exact} zero differences on a decided 1, {rounded} rounded to 0")
         jobs.append(job)
         bank_tables.append(both)
         events.append((EVENT_NONE, 0, 0))
