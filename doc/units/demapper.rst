@@ -308,17 +308,17 @@ The jobs have random metrics at five levels (including saturated values and ties
      - result
    * - ``demapper_gmsk``
      - 70 GMSK jobs as above, 75 % output ``ready`` and 10 % symbol gaps after the first 8, one job whose training metrics are all 0 (EVM 32767)
-     - pass, 1,509 checks, worst 312 cycles
+     - pass, 1,518 checks, worst 312 cycles
    * - ``demapper_8psk``
      - the same for 8PSK, with label tables that are permutations (70 %) or arbitrary, so some bits never take one value
-     - pass, 2,380 checks, worst 342 cycles
+     - pass, 2,483 checks, worst 342 cycles
    * - ``demapper_flow``
      - 60 jobs of both modulations on carriers 0, 5 and 34 (sequence numbers up to 5), 25 % no-burst jobs, 40 % output ``ready``, 30 % symbol gaps, ``regs_dp_clear`` once during the symbols and twice during the record output, ``rst_n`` twice during the symbols and once during the output, a job offered across every reset and taken in the first cycle after it
-     - pass, 957 checks, 54 records, 6 lost to the resets as intended
+     - pass, 966 checks, 54 records, 6 lost to the resets as intended
    * - ``demapper_flow_4state``
      - the flow case in the four-state simulator, every register without reset starting at x
      - pass
 
-Run them with ``make test-demapper_gmsk`` (and ``_8psk``, ``_flow``, ``_flow_4state``). The bound checkers are on in every test. Synthesis of the unit alone at the slow corner meets the 360 MHz clock by the layout estimate with 311 ps to spare (33,400 cells, 7,100 of them registers). The latest paths are the partial products of the EVM terms and of the soft-value scaling. The unit has not been placed and routed.
+Run them with ``make test-demapper_gmsk`` (and ``_8psk``, ``_flow``, ``_flow_4state``). The bound checkers are on in every test. Synthesis of the unit alone at the slow corner (``make synth`` with ``SYNTH_TOP=pyr_demapper`` on the common and demapper file lists) meets the 360 MHz clock by the layout estimate with 136 ps to spare (33,900 cells, 7,100 of them registers). The latest path runs from the ``regs_dp_clear`` port through its fan-out to the written flags, and the next are the partial products of the reciprocal and of the EVM terms. The unit has not been placed and routed.
 
 We did not test symbol indices of 148 and above or repeated indices (the checker reports them), a sequence counter wrapping at 2\ :sup:`32`, or the soft output's effect on the bit error rate, which is left to the top-level tests. The EVM estimate is compared only with its own definition here, not with the true EVM of a simulated burst.

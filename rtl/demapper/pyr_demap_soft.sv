@@ -261,7 +261,7 @@ module pyr_demap_soft
       shifted[lane] = product_s6[lane] >> shift;
       if (shifted[lane] > SoftLimit) begin
         magnitude_sat[lane] = SoftW'(SoftMax);
-      end else if (shifted[lane] == '0) begin
+      end else if (shifted[lane][SoftW-1:0] == '0) begin
         magnitude_sat[lane] = SoftW'(1);
       end else begin
         magnitude_sat[lane] = shifted[lane][SoftW-1:0];
