@@ -179,7 +179,7 @@ The two-frame state of the channelizer reorder buffer cannot be reached. Frames 
 Back-end bit error rate
 -----------------------
 
-The MON4 top runs too slowly in simulation for a bit error rate near 1e-2, so we measure it on the back-end chain alone. ``tb_ber`` in ``dv/ber`` connects the combiner, prefilter, equalizer and demapper as the core does, feeds them loaded bursts through the combiner testbench's loader model and writes every record. ``gen_ber.py`` draws the bursts with the model's stimulus, quantizes each window to 12 bits and takes the sync result and channel estimate from the model, using the combiner generator's functions. A window in which the model's sync misses the burst is drawn again, so sync losses are not counted. The block's bits are the signs of the record's soft values (0 is read as bit 0), which is the raw BER of the requirement for block and model alike. For each burst we also run the model's receiver on the same 12-bit window and keep its decisions and the signs of its own soft values.
+The MON4 top runs too slowly in simulation for a bit error rate near 1e-2, so we measure it on the back-end chain alone. ``tb_ber`` in ``dv/ber`` connects the combiner, prefilter, equalizer and demapper as the core does, feeds them loaded bursts through the combiner testbench's loader model and writes every record. ``gen_ber.py`` draws the bursts with the model's stimulus, quantizes each window to 12 bits and takes the sync result and channel estimate from the model, using the combiner generator's functions. A window in which the model's sync misses the burst is drawn again, so sync losses are not counted. The block's bits are the signs of the record's soft values, which are never 0, which is the raw BER of the requirement for block and model alike. For each burst we also run the model's receiver on the same 12-bit window and keep its decisions and the signs of its own soft values.
 
 ``make ber`` runs every point on 4 cores and prints the table, the Eb/N0 at which each curve reaches 1e-2 (linear in log BER between the two points that bracket it) and the gap with a bootstrap spread over bursts. It fails when a record is missing, a curve does not cross 1e-2, a bracketing point has fewer than 100 errors, or the flat 8PSK curve of the model or the block exceeds its loss budget in the specification (section BER against theory). ``make ber-ladder`` measures that budget on the model alone, in 10 to 12 minutes on 2 cores. A missed gap is printed as missed and is not a failure, because the run is a measurement and stays outside ``make test``.
 
@@ -198,7 +198,7 @@ The MON4 top runs too slowly in simulation for a bit error rate near 1e-2, so we
    * - ``interferer``
      - 8PSK at Eb/N0 9 dB, single path at 0°, an equal-power interferer at −40° on another TSC, as in ``mon4_interferer``
 
-Results of ``make ber`` (3,030 bursts, 10 minutes 48 seconds with ``BER_JOBS=2``). The scenes run the MON4 chain (four antennas), Eb/N0 is per antenna, and a crossing is read between the two points that bracket 1e-2.
+Results of ``make ber`` (3,030 bursts, 8 minutes 13 seconds with ``BER_JOBS=2``). The scenes run the MON4 chain (four antennas), Eb/N0 is per antenna, and a crossing is read between the two points that bracket 1e-2.
 
 .. list-table::
    :header-rows: 1
@@ -212,35 +212,35 @@ Results of ``make ber`` (3,030 bursts, 10 minutes 48 seconds with ``BER_JOBS=2``
      - gap to soft signs
      - target
    * - GMSK, multipath
-     - 4.62 dB
      - 4.53 dB
-     - 4.62 dB
-     - +0.09 dB (±0.03)
+     - 4.53 dB
+     - 4.53 dB
+     - +0.00 dB (±0.01)
      - +0.00 dB
      - met
    * - 8PSK, multipath
-     - 9.72 dB
+     - 9.55 dB
      - 9.60 dB
-     - 9.77 dB
-     - +0.12 dB (±0.07)
-     - −0.04 dB
+     - 9.60 dB
+     - −0.05 dB (±0.06)
+     - −0.05 dB
      - met
    * - 8PSK, flat
-     - 5.11 dB
+     - 4.90 dB
      - 4.89 dB
-     - 5.11 dB
-     - +0.22 dB (±0.05)
-     - +0.00 dB
+     - 4.89 dB
+     - +0.01 dB (±0.01)
+     - +0.01 dB
      - met
    * - 8PSK AWGN theory, 6.02 dB array gain
      - 1.27 dB
      -
      -
-     - block 3.85 dB above
+     - block 3.63 dB above
      -
      -
 
-The equalizer's metrics are relative to its decision, so a soft value's sign never contradicts the decision. The gap to the decisions that is left comes from soft values of 0, which are read as bit 0 whatever the decision (1,700 on the flat curve, 1,602 on 8PSK multipath and 730 on GMSK). The block follows the signs of the model's own soft values to within 0.05 dB on every curve. With ±1 kHz at the back-end input the BER is 0.26 (GMSK, 6.5 dB) and 0.41 (8PSK, 11.5 dB) for both block and model, because nothing behind the frequency loop corrects an offset inside the burst. The offset requirement therefore rests on the loop and is not measured here.
+The equalizer's metrics are relative to its decision, and the demapper signs every soft value with the decided bit and never sends 0 (none in the 662,360 bits of the run), so the model's soft signs equal its decisions and the block follows the model within 0.05 dB on every curve. With ±1 kHz at the back-end input the BER is 0.26 (GMSK, 6.5 dB) and 0.41 (8PSK, 11.5 dB) for both block and model, because nothing behind the frequency loop corrects an offset inside the burst. The offset requirement therefore rests on the loop and is not measured here.
 
 ``make ber-interferer`` and ``make ber-interferer-drift`` (the same bursts with ±150 Hz left over) write every stage's output and compare it with the model's stage run on the same input: z and c, b and y', the equalizer's decisions, and the model's back end run on the RTL's z and on the RTL's y'. ``make ber-mon4-tap`` runs ``mon4_interferer`` with a bound tap on the core's back-end chain and compares each loaded burst in the same way.
 

@@ -157,7 +157,7 @@ The minimum of a row can name another symbol than the traced-back decision d. We
 
 A competitor that the row prefers to the decision is clamped to 0 and never made better than the decision. With the demapper's rule for Δ, the minimum on the side of the decided bit is then 0 and the other is at least 0, so the sign of Δ never contradicts the decision. For a training slice and for the last symbol of a half, r\ :sub:`n`\ [d] is already 0, so their metrics are the rows themselves.
 
-Note that Δ is 0 for a bit whose competitor is clamped, and a small Δ also rounds to a soft value of 0 in the demapper. A 0 carries no sign and is read as bit 0, so for the record's signs to match the decisions exactly the demapper must give such a data bit the value +1 or −1 by the decided bit. On bursts of the flat 8PSK scene of ``make ber`` at Eb/N0 5 dB (the model's back end alone, 4 antennas, 40 bursts, 13,920 bits) 0.5 % of bits had Δ = 0. With 0 read as bit 0 the record's signs made 146 errors against 123 for the decisions (161 with the rows used as they are). With a 0 read as the decided bit they made the decisions' 123.
+Note that Δ is 0 for a bit whose competitor is clamped, and a small Δ also rounds to a soft value of 0 in the demapper. A 0 carries no sign and is read as bit 0, so the demapper gives such a data bit the value +1 or −1 by the decided bit. On bursts of the flat 8PSK scene of ``make ber`` at Eb/N0 5 dB (the model's back end alone, 4 antennas, 40 bursts, 13,920 bits) 0.5 % of bits had Δ = 0. With 0 read as bit 0 the record's signs made 146 errors against 123 for the decisions (161 with the rows used as they are). With a 0 read as the decided bit they made the decisions' 123.
 
 Training slices
 ---------------
