@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second review of the plan added the cases R2-1 to R2-6. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it. Where the covering test is not yet written, the test plan lists it and the known-issues list says so.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported only faults they could show. A second review of the plan added the cases R2-1 to R2-6. Later changes of a unit's method or of what is seen at the ports were reviewed the same way before their RTL, by a reviewer given only the requirements and the changed section. Their cases carry the unit's name. The table keeps each failing case, its severity, the fix now in the design, and the test or run that covers it. Where the covering test is not yet written, the test plan lists it and the known-issues list says so.
 
 .. list-table::
    :header-rows: 1
@@ -15,8 +15,8 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-1
      - Timing taken from a channel-wide energy window lands anywhere on the 4 to 5 symbol plateau of a single-path burst, so only about 1 burst in 5 to 11 is within half a sample at Eb/N0 3 dB.
      - high
-     - The window metric picks only the rotation, TSC and LS placement. Timing is the strongest single-lag energy inside that window, refined by a parabolic fit.
-     - ``sync_rate_*`` and ``make sync-rates`` (unit), ``make top-rates`` (MON1). The target is met only with four antennas on a single path, see the known issues.
+     - The window metric picks only the rotation, TSC and LS placement. Timing is the strongest single-lag energy inside that window, refined by a parabola through the log energies of the peak and its neighbours.
+     - ``sync_rate_*`` and ``make sync-rates`` (unit), ``make top-rates`` (MON1). The target is met with four antennas on a single path and missed with one antenna, see the known issues.
    * - DR-2
      - A combiner trained on 20 midamble snapshots for 8 weights stays about 2 dB from the Wiener solution, and the decision-directed halves reach 0.5 dB only near their ends.
      - high
@@ -51,7 +51,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - A DMA error on one ring stalls the whole output or loses records uncounted, and a full ring with writes in flight puts the overrun count on the wrong record.
      - medium
      - A stopped ring never stalls the output. Its records are dropped and counted until software clears the error. The count is latched when a slot is allocated.
-     - ``dma_error`` (other rings finish with memory frozen for the stopped ring), ``dma_full``, ``dma_random``, ``mon4_rings``.
+     - ``dma_error`` (other rings finish with memory frozen for the stopped ring), ``dma_full``, ``dma_random``, ``mon4_rings``, ``make formal`` (ring rules proved on two rings of two slots).
    * - DR-9
      - A 175-symbol window misses the prefilter's span for a burst at the +8-symbol edge.
      - medium
@@ -66,7 +66,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - The combiner trains on one raw antenna's channel, which carries the interferer's projection onto the training columns, so trained C/I is about 9 dB and the SINR misses the target by nearly 3 dB.
      - high
      - The reference channel is taken from the antenna channels after whitening with the estimator's covariance (``pyr_comb_ref``: Cholesky with diagonal loading, two power iterations). Confirmed in the double-precision model first.
-     - ``comb_ref_main`` against the model, ``combiner_two_wave`` (two of four cells 0.52 dB from Wiener, listed in the known issues), ``mon4_interferer``.
+     - ``comb_ref_main`` against the model, ``combiner_two_wave`` (0.21 to 0.38 dB from Wiener), ``mon4_interferer``.
    * - R2-2
      - With the strobe at quarter symbol 600, a gain raised for an empty next slot lands on the last samples of a burst with 5 symbols of delay spread.
      - high
@@ -92,3 +92,143 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - medium
      - Power and clips are measured between the slot's two guard strobes. The gain and NCO word in force there are latched into the descriptor.
      - ``scheduler_agc``, ``top_agc``.
+   * - SCHED-1
+     - At the default window geometry a carrier disabled at a frame boundary stops its words about 24 quarter symbols after the commit, but the last slot's window needs words up to quarter symbol 5047, so that burst is never captured although it was received.
+     - high
+     - Counted: the window is closed without a record at the idle tick, counted in ``SUPPRESS_COUNT`` and its table bank returned. Keeping the burst needs the channelizer to hold a disabled carrier's words until the slot 2 strobe, which is not built and is listed in the known issues.
+     - ``scheduler_disable``
+   * - SCHED-2
+     - The slot 0 window opens at the quarter symbol where the commit is decided, while the old settings still enable the carrier, so a disable would open and suppress one more window.
+     - medium
+     - Stated and built: the take word applies the new settings, so no slot 0 window opens in a disabled frame.
+     - ``scheduler_disable``
+   * - SCHED-3
+     - Idle closes of up to 70 regions in one tick share the one-pulse suppression counter with commit suppressions, so a pulse could be lost with its bank hold.
+     - medium
+     - A pending bit and a bank copy per region, drained one a cycle. Pulses wait in the 255-deep counter.
+     - ``scheduler_disable`` (per-bank counts)
+   * - SCHED-4
+     - A region reopened before its pending bank release has left could release the new window's bank.
+     - medium
+     - The pending bank is kept apart from the region state.
+     - No test reopens a region within the drain. Listed.
+   * - SCHED-5
+     - A soft reset with idle closes pending leaves bank holds and queued releases undefined.
+     - medium
+     - The clear drops pending closes and zeroes the hold counts. The soft reset also clears the front end.
+     - No test clears with closes pending. Listed.
+   * - SCHED-6
+     - "About 168 symbols" cannot be tested as the rule for which windows finish before a disable.
+     - low
+     - Rule: a window finishes if and only if its last sample comes on or before the carrier's last word.
+     - ``scheduler_disable``
+   * - SCHED-7
+     - The bank count for an acquire and two releases in one cycle, and a word arriving in the tick cycle, were unstated.
+     - low
+     - Stated: hold plus acquire less both releases. A word in the tick cycle keeps its carrier busy.
+     - Not tested directly. Listed.
+   * - EQ-1
+     - A competitor clamped to the decision gives a soft value of 0, which the record reads as bit 0 even when the decision is 1 (flat 8PSK, 40 bursts at 5 dB: 146 sign errors against 123 for the decisions).
+     - medium
+     - The demapper signs every soft value with the decided bit and raises a magnitude of 0 to 1. The checker asserts that no soft value is 0.
+     - ``demapper_gmsk``, ``demapper_8psk``, ``demapper_flow`` (job 10), ``make ber`` (no soft value of 0 in 662,360 bits)
+   * - EQ-2
+     - ``make ber`` had no pass rule, and its quoted error rate matched no stated condition.
+     - medium
+     - The test plan states the scenes, four antennas, Eb/N0 per antenna and the 0.3 dB rule. The bench also holds the measured budget against theory.
+     - ``make ber``
+   * - EQ-3
+     - The output credit counted one read stage too few after the added output stage, so the 4-entry queue could reach 5 under a demapper stall.
+     - low
+     - Credit corrected. The queue carries bound and room assertions.
+     - ``equalizer_flow``
+   * - CHANEST-1
+     - An interferer with the same, aligned midamble is fitted into the taps, so one-antenna C/I reads about 33 dB at a true C/I of 0 dB, and the claimed lower bound is false.
+     - medium
+     - Claim removed. The blind spot is stated and listed, and a test group covers it.
+     - ``chanest_cir1``
+   * - CHANEST-2
+     - A 1.5 dB per-burst C/I bound fails by chance with a per-burst spread of 0.8 dB.
+     - medium
+     - 4 dB per burst and 0.75 dB on each group's mean.
+     - ``chanest_cir1``
+   * - CHANEST-3
+     - L = 7, low SNR and the frequency range edges had no test or bound.
+     - medium
+     - Cells for L = 5 and 7 at ±1 and ±5 kHz with their own bound, and a 3 dB SNR row. The refinement count was raised from two to three after the model showed a residual bias at −5 kHz.
+     - ``chanest_freq1``, ``chanest_freq4``
+   * - CHANEST-4
+     - It was unclear whether the derotated samples are written back over burst memory that later stages read.
+     - medium
+     - The estimator derotates its own copy. Two order assertions were added.
+     - Every chanest test
+   * - CHANEST-5
+     - Several cycle counts and residual figures in the section did not follow from its own formulas.
+     - low
+     - Corrected in the unit document.
+     - Document only
+   * - SYNC-1
+     - On multipath, bursts flagged no-burst were counted as having the right modulation and TSC.
+     - high
+     - The multipath target also requires the burst not to be flagged no-burst. The no-burst record content is stated. No no-burst statistic tried closes MON1, listed.
+     - ``sync_rate_multi_a4``, ``sync_rate_multi_a1``
+   * - SYNC-2
+     - With one antenna the timing fit's spread on GMSK (50/256 sample) alone puts about 1 % of bursts beyond half a sample, so the 99.5 % target cannot be reached by thresholds.
+     - high
+     - None found in the method. Estimators were compared in the model and the miss is listed.
+     - ``sync_rate_single_a1``
+   * - SYNC-3
+     - The timing-loop gating rule was missing, so one ungated job with a same-midamble interferer could move a carrier's timing by 8 symbols.
+     - medium
+     - The timing estimate now travels with the frequency estimate and passes the same quality, no-burst and ambiguity gate.
+     - ``top_directed``, ``mon4_directed``. No test alternates good and low-quality bursts. Listed.
+   * - SYNC-4
+     - A same-midamble interferer closer than 7 symbols is never flagged ambiguous.
+     - medium
+     - Stated as a limit of the rule. Such a burst shows in training errors and EVM.
+     - No top-level case. Listed.
+   * - SYNC-5
+     - With 5 taps the window is 10 lags, so a clean path 5 symbols late at −3 dB fell in the far region and flagged a clean burst ambiguous.
+     - medium
+     - The far distance is 14 lags whatever L.
+     - ``sync_exact_a4``, ``sync_exact_a1`` (random L)
+   * - SYNC-6
+     - The sample sizes could not show a false-alarm rate of at most 1 % or a flag rate of 99.5 %.
+     - medium
+     - 4,000 empty windows in CI, 20,000 in ``make sync-rates`` and the model, 800 co-channel pairs.
+     - ``sync_rate_single_*``, ``sync_cochannel_*``
+   * - SYNC-7
+     - The noise floor might be formed before the region energy is complete.
+     - medium
+     - None needed: the search starts only on a full bank. Stated.
+     - ``sync_exact_*``
+   * - SYNC-8
+     - A TSC table rewritten between passes of one job could mix sequences.
+     - medium
+     - None needed: a held bank refuses writes. Stated.
+     - ``regs_mon1``, ``regs_mon4``
+   * - SYNC-9
+     - The floor gain's β was stated as 4.1 where G = 69 gives 3.98.
+     - low
+     - Corrected.
+     - Document only
+   * - COMB-1
+     - A recursion load of 2P scales with the interferer's power, so a strong interferer swamps the nulling (model: 11 dB from Wiener with the interferer 20 dB above the desired signal at SNR 20 dB).
+     - high
+     - The proposed load was withdrawn and δ stays 2⁻⁷. The reason is in the combiner document.
+     - ``combiner_two_wave``. A strong-interferer cell is not tested. Listed.
+   * - COMB-2
+     - The SINR measure counted every tap of the desired signal as signal, which the Wiener weights do not maximize, so losses could go negative and a heavier load looked better.
+     - medium
+     - The loss is measured against the reference, a ratio the Wiener weights maximize, and the 95th percentile is given. Model figures use a seed other than the test's. The old measure is still printed.
+     - ``combiner_two_wave``
+   * - COMB-3
+     - Zero input, the lower limit of λ, the register code of λ = 1 and a dead element were undefined.
+     - medium
+     - Stated in the combiner document.
+     - ``comb_rls_random`` (dead element at three λ, a burst with no input)
+   * - COMB-4
+     - "142 updates" holds only for L = 7.
+     - low
+     - Given as 149 − L.
+     - Document only
