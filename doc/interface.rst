@@ -575,4 +575,5 @@ Where requests meet
 - **Hardware set and software clear of one status bit in the same cycle.** The bit stays set.
 - **Counter increment and clear in the same cycle.** The counter reads 1 after them.
 - **Soft reset during a record.** The record being sent on the stream is finished, including ``tlast``. Records not yet started are discarded without output.
+- **Soft reset and the settings-changed flag.** Only a commit sets the flag. The soft reset clears every flag still pending, so the first record after a soft reset carries it only if a commit is taken after the soft reset and before that record's window opens. Software sees the restart from ``sequence`` 0.
 - **Two releases of burst memory in the same cycle** (sync for a no-burst job and the loader for another job) are both taken.

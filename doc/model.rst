@@ -3,7 +3,7 @@ Reference model
 
 The reference model is a double-precision Python/NumPy transaction model of the whole receiver, in the package ``pyrmodel`` under ``dv/model``. It was written from the requirements, the architecture, the design review, the interface document and the unit documents, without reading the RTL. Tests import it with ``PYTHONPATH=dv/model`` and call it from their generators at test time, or run its command line. It needs Python 3 and NumPy only.
 
-Every stage is a function or a small class that takes a transaction and returns one, so a unit test can call one stage alone and the top level can chain them all. Arithmetic is double precision except where a unit document fixes an integer format and the model follows it (the channelizer, below).
+Every stage is a function or a small class that takes a transaction and returns one, so a unit test can call one stage alone and the top level can chain them all. Arithmetic is double precision except where a unit document fixes an integer format and the model follows it (the channelizer, AGC, NCO and resampler, below).
 
 Modules
 -------
@@ -31,11 +31,11 @@ Modules
      - prototype design and report, filter bank in double precision and in the unit's integer arithmetic, AGC
      - ``FilterBank``, ``integer_bank``, ``integer_agc``, ``next_gain``
    * - ``carrier``
-     - 32-bit NCO and the second-order frequency loop
-     - ``Nco``, ``FrequencyLoop``
+     - 32-bit NCO in double precision and in the unit's integers, the second-order frequency loop
+     - ``Nco``, ``FrequencyLoop``, ``rotator``
    * - ``timing``
-     - cubic Lagrange Farrow at 65/48 and the timing loop
-     - ``interpolate``, ``TimingLoop``
+     - cubic Lagrange Farrow at 65/48 in double precision and in the unit's integers, the timing loop
+     - ``interpolate``, ``interpolate_integer``, ``TimingLoop``
    * - ``framing``
      - quarter-symbol frame model, windows, strobes, dispatch order, region drops
      - ``slot_timing``, ``dispatch_order``, ``region_drops``
@@ -129,9 +129,9 @@ Receiver chain
 
 **AGC.** Gain code g multiplies by 2\ :sup:`g/12` from a code-0 scale that maps 16-bit full scale to 12-bit full scale. The next frame's gain for a slot moves toward ``AGC.target`` by at most ``AGC.step`` codes, and a slot with a clipped word steps down by ``AGC.step``. Window power is measured between the slot's two strobes, and the record's power is that less g/2 dB.
 
-**NCO and frequency loop.** Bank samples are derotated by the 32-bit phase before each step. An accepted estimate e (NCO word units) updates ``rate += e >> ki`` and ``offset += (e >> kp) + rate`` with arithmetic shifts, and the word in force is ``ACT_NCO + offset``.
+**NCO and frequency loop.** Bank samples are derotated by the 32-bit phase before each step. A good burst's estimate e (NCO word units) updates ``rate += round(e / 2^ki)`` and ``offset += round(e / 2^kp) + rate``, with round(x) = floor(x + 1/2), a shift of 0 turning its term off and both sums wrapping at 32 bits. The word in force is ``ACT_NCO + offset``. In integer mode the derotation uses the carrier recovery document's table (the top 13 phase bits, 32767 cos and sin at the centre of each step) and its rounding and saturation.
 
-**Resampler and timing loop.** Output sample n is the cubic Lagrange interpolation at bank position 1 + (n + φ/256)·48/65. An accepted timing estimate t (1/256 sample, positive late) adds t >> ``TIMING_LOOP.shift`` to a pending correction, which moves φ by at most ``TIMING_LOOP.ramp`` per output sample from the resampler's strobe on until it is used up.
+**Resampler and timing loop.** Output sample n is the cubic Lagrange interpolation at bank position −2 + (n + φ/256)·48/65, so it stands between bank frames k − 2 and k − 1 of the word k that makes it, and taps before frame 0 are zero. Every strobe sets the ramp: R = round(t / 2^``TIMING_LOOP.shift``) (t itself at shift 0) for the timing t of a burst that is neither no-burst nor ambiguous, else 0. The next floor((625 − ``GUARD``)/2) outputs each move φ by clamp(R, ±min(``TIMING_LOOP.ramp``, 64)), and the rest of R is dropped. Low quality gates the frequency estimate only. In integer mode the position is counted in 1/1040 of a bank frame and the weights are the resampler document's Q.17 integers.
 
 **Frame model.** Quarter symbol Q of a carrier is output sample Q/2. Slot g starts at 625g + ``frame_offset``, its window opens 4·``WINDOW[4:0]`` quarter symbols earlier, rounded down to a sample (the remainder is ``half_sample``), and holds 2·``WINDOW[15:8]`` samples. The strobe ending slot g is at 625g + ``GUARD`` + ``frame_offset``. It switches the gain to that of slot g + 1 and applies the estimates of burst g − 1. In signal time the model switches gain and NCO word from the bank frame that the output sample at the strobe reads first, which is the intent of the strobe leads.
 
@@ -167,14 +167,16 @@ The reference is scaled to the strongest raw stream's energy. ``InverseQrRls`` k
 
 **Equalizer.** We follow the equalizer document in double precision: state is the previous symbol, b\ :sub:`0` and b\ :sub:`1` in the trellis, b\ :sub:`2` onward from each survivor, metrics normalized to the best, ties to the lower state, hypothesis metrics from the rows of the next step, final metrics for the last symbol, decisions from the lowest best end state, and the training slices split at training symbol 13 between the left and right prefilter outputs.
 
-**Demapper.** A bit's value is the least hypothesis metric with the bit at 1 less the least with it at 0, times K/(16σ'\ :sup:`2`), rounded and saturated to −32 to 31, so K = 16 gives natural-log likelihood ratios. Only the layout's data fields are output, left half first. EVM is the mean decided-branch error over the data symbols, each half relative to its b\ :sub:`0`\ :sup:`2`.
+**Demapper.** A bit's value is the least hypothesis metric with the bit at 1 less the least with it at 0, times K/(16σ'\ :sup:`2`), rounded and saturated to −32 to 31, so K = 16 gives natural-log likelihood ratios. Only the layout's data fields are output, left half first. EVM follows the demapper document: the mean decided-branch error over the data symbols against the symbol power S/(M C) that the 26 training slices give, where S sums their hypothesis metrics and C is 4 (GMSK) or 16 (8PSK). A no-burst record has EVM −32768.
+
+**Noise field.** The noise is referred to the input like the power: 10 log\ :sub:`10` of the noise over 2048\ :sup:`2`, less g/2 dB. MON1 takes the selected stream's residual, MON4 the mean of the eight streams'.
 
 **Record.** ``Record.to_bytes`` gives the 64-byte header of the interface document and the soft bytes padded to 16. ``hexio.record_words`` splits it into 128-bit words with byte 0 in bits 7:0.
 
 Options
 -------
 
-``ReceiverConfig`` carries the antenna count, ``combiner`` (``rls`` for MON4, ``select`` for MON1), the global register fields in ``glob`` (``GlobalConfig``, at the interface's reset values), and the model's own choices: ``comb_reference``, ``comb_update_delay`` (extra delay beyond 15), ``comb_decision_directed``, ``rls_delta``, ``lag_nominal`` and ``extra_lags``. ``CarrierConfig`` is the active set of one carrier (enable, bin, ring, loop shifts, NCO word, frame offset, slot mask, frame number). ``Tables`` takes midambles, layout, labels, L and an optional loaded pseudo-inverse.
+``toplevel.run`` takes ``integer_bank`` (channelizer, AGC, NCO and resampler in integers) and ``committed``. A run starts with a commit unless ``committed`` is False, which stands for a soft reset with no commit after it, and then the first records carry no settings-changed flag. ``ReceiverConfig`` carries the antenna count, ``combiner`` (``rls`` for MON4, ``select`` for MON1), the global register fields in ``glob`` (``GlobalConfig``, at the interface's reset values), and the model's own choices: ``comb_reference``, ``comb_update_delay`` (extra delay beyond 15), ``comb_decision_directed``, ``rls_delta``, ``lag_nominal`` and ``extra_lags``. ``CarrierConfig`` is the active set of one carrier (enable, bin, ring, loop shifts, NCO word, frame offset, slot mask, frame number). ``Tables`` takes midambles, layout, labels, L and an optional loaded pseudo-inverse.
 
 Calling the model
 -----------------
@@ -351,7 +353,7 @@ The MON4 urban6 floor is one burst lost in sync (an 8PSK burst taken as GMSK, TS
 Known weaknesses
 ----------------
 
-- Only the channelizer and its AGC have an integer mode. Every other stage is double precision, so RTL of those stages is compared with tolerances or statistically.
+- The channelizer, AGC, NCO and resampler have an integer mode. Every later stage is double precision, so RTL of those stages is compared with tolerances or statistically. The top level switches gain and NCO word at the bank frame that the strobe's output sample reads first, which need not be the word at which the block switches, so window samples near a switch can differ.
 - The top level assumes that the back end keeps up. It makes no drop, takes no commits and no soft reset, and models no DMA ring. ``framing.region_drops`` gives the drops for given release times.
 - Blind TSC and modulation detection by the window metric is weak on multipath at Eb/N0 3 dB, because wrong hypotheses collect data correlation over 14 lags. The composite peak of a profile with close paths is also flat, so timing within half a sample is met on single path but not on every profile.
 - The window metric has a plateau on short channels, so the LS window can cut a tap at its edge. On the noise-free top level this limits the reported SNR of some bursts to about 18 dB.

@@ -8,7 +8,6 @@ the testbench can be run against a stand-in for the block.
 """
 
 import dataclasses
-import math
 import os
 import sys
 from dataclasses import dataclass, field
@@ -102,18 +101,12 @@ def random_slots(rng, frames, level=-30.0, timing=0.05, delay=0.0, angle=0.0, in
 
 
 # MEASUREMENTS
-# MON4 has no phase to select. The noise field is the channel estimator's noise
-# floor (mean residual power of the eight streams), referred to the input by the
-# gain like the power field. C/I is the estimator's own: mean tap energy over the
-# mean magnitude of the twelve same-phase cross-antenna pairs, as the model has it.
 def measurements(res, truth_bits, gain):
     rec = res.record
-    noise = M.db_code(10.0 * math.log10(max(res.chan.noise_floor, 1e-30)) - M.FULL_SCALE_DB
-                      - gain * P.GAIN_STEP_DB)
     errors = -1
     if truth_bits is not None and len(rec.hard_bits) == len(truth_bits):
         errors = int(np.sum(np.asarray(rec.hard_bits) != np.asarray(truth_bits)))
-    return [rec.timing, rec.snr, rec.cir, noise, rec.evm, min(rec.training_errors, 255), rec.freq_error, errors]
+    return [rec.timing, rec.snr, rec.cir, rec.noise, rec.evm, min(rec.training_errors, 255), rec.freq_error, errors]
 
 
 def alternative_sets(job, truth_bits, tables, cfg):
@@ -353,7 +346,7 @@ def record_bytes(job, noise):
     return rec.to_bytes()
 
 
-def generate(case, outdir, with_records=False):
+def generate(case, outdir, with_records=False, with_windows=False):
     os.makedirs(outdir, exist_ok=True)
     rng = np.random.default_rng(case.seed)
     tables = Tables()
@@ -438,6 +431,8 @@ def generate(case, outdir, with_records=False):
         _check_ring_order(case, k, res, configs)
         with open(os.path.join(outdir, f"seg{k}_expected.txt"), "w") as f:
             f.write("\n".join(lines) + ("\n" if lines else ""))
+        if with_windows:
+            M.write_windows(os.path.join(outdir, f"seg{k}_windows.pkl"), res.jobs, fed)
         if with_records:
             with open(os.path.join(outdir, f"seg{k}_records.txt"), "w") as f:
                 f.write("\n".join(replay) + ("\n" if replay else ""))
@@ -449,7 +444,7 @@ def generate(case, outdir, with_records=False):
                        f"model {counts['model_errors']} bit errors in {counts['bits']}, "
                        f"{counts['decoded']} of {counts['bursts']} bursts decoded, "
                        f"{input_clips} clipped input samples")
-        worst = M.check_phase_rule(res.jobs, case.glob.timing_gain_shift)
+        worst = M.check_phase_rule(res.jobs, case.glob)
         if worst > 4.0:
             raise SystemExit(f"{case.name}: segment {k}: grid phase rule off by {worst:.1f}/256 sample")
         for check in case.intent:
@@ -478,10 +473,10 @@ def _check_ring_order(case, k, res, configs):
 
 
 def main():
-    args = [a for a in sys.argv[1:] if a != "--records"]
+    args = [a for a in sys.argv[1:] if a not in ("--records", "--windows")]
     if len(args) != 2 or args[0] not in CASES:
-        sys.exit(f"usage: gen_mon4.py {{{'|'.join(CASES)}}} OUTDIR [--records]")
-    generate(CASES[args[0]](), args[1], "--records" in sys.argv[1:])
+        sys.exit(f"usage: gen_mon4.py {{{'|'.join(CASES)}}} OUTDIR [--records] [--windows]")
+    generate(CASES[args[0]](), args[1], "--records" in sys.argv[1:], "--windows" in sys.argv[1:])
 
 
 if __name__ == "__main__":

@@ -267,9 +267,10 @@ CASES = {
 
 
 def main():
-    if len(sys.argv) != 3 or sys.argv[1] not in CASES:
-        sys.exit(f"usage: gen_top.py {{{'|'.join(CASES)}}} OUTDIR")
-    M.generate(CASES[sys.argv[1]](), sys.argv[2])
+    args = [a for a in sys.argv[1:] if a != "--windows"]
+    if len(args) != 2 or args[0] not in CASES:
+        sys.exit(f"usage: gen_top.py {{{'|'.join(CASES)}}} OUTDIR [--windows]")
+    M.generate(CASES[args[0]](), args[1], "--windows" in sys.argv[1:])
 
 
 if __name__ == "__main__":

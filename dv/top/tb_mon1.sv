@@ -1370,16 +1370,17 @@ module tb_mon1;
           record_starts - starts
           ));
     check(data[0] == 1'b1, "ENABLE lost in the soft reset");
-    recommit();
+    if (!cut) recommit();
     if (cut) segment_done(current_segment, 1'b1);
     load_segment(next_segment);
     clear_counters();
   endtask
 
-  // The documents leave open whether the first window after a soft reset counts as
-  // the first after a commit. Every carrier is committed again with the same
-  // settings, taken at its first frame boundary before any window opens, so the
-  // first record is the first after a commit in every reading.
+  // Only a commit sets the settings-changed flag, and a soft reset clears it. The
+  // soft reset that starts a case follows the setup's commits of disabled carriers,
+  // so they are committed again with the same settings. A soft reset that cuts a
+  // segment is not followed by a commit, and the next segment's first records must
+  // come without the flag.
   task automatic recommit();
     foreach (carrier_number[k]) reg_write(carrier_reg(carrier_number[k], Commit), 32'h1);
   endtask

@@ -3,6 +3,7 @@
 import dataclasses
 import math
 import os
+import pickle
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -61,17 +62,11 @@ CODE_SUM = 1 << 22
 
 
 # MODEL WITH WINDOW TRACES
-# The resampler document places the output made at position P of bank frame k at
-# k - 2 + P/1040, so output sample 0 lies at bank position -2. The model's own
-# chain starts at +1, three bank frames later, so we run it from -2 and place the
-# bursts with the same front-end latency.
-RESAMPLER_START = -2.0
+RESAMPLER_START = toplevel.CarrierChain.START
 
 
 class TracingChain(toplevel.CarrierChain):
     """Carrier chain that also notes where each window lies on the input stream."""
-
-    START = RESAMPLER_START
 
     def capture(self, st):
         samples, desc = super().capture(st)
@@ -103,11 +98,11 @@ class TracingChain(toplevel.CarrierChain):
         return samples, desc
 
 
-def run_model(words, carriers, cfg, tables, codes):
+def run_model(words, carriers, cfg, tables, codes, committed=True):
     saved = toplevel.CarrierChain
     toplevel.CarrierChain = TracingChain
     try:
-        return toplevel.run(words, carriers, cfg, tables, prototype=codes, integer_bank=True)
+        return toplevel.run(words, carriers, cfg, tables, prototype=codes, integer_bank=True, committed=committed)
     finally:
         toplevel.CarrierChain = saved
 
@@ -231,10 +226,10 @@ def loose_bits(res, cfg, window_clips):
 
 
 def power_tolerance(res):
-    """0.5 dB, plus what the block's roundings (about 1/2 LSB^2 a sample over the
+    """0.25 dB, plus what the block's roundings (about 1/2 LSB^2 a sample over the
     front end) add to a weak slot, in 1/64 dB."""
     mean = max(power_code(res) / POWER_FRACTION, 1e-3)
-    return int(math.ceil((0.5 + 10.0 * math.log10(1.0 + 0.5 / mean)) * P.DB_FRAC))
+    return int(math.ceil((0.25 + 10.0 * math.log10(1.0 + 0.5 / mean)) * P.DB_FRAC))
 
 
 def power_code(res):
@@ -261,20 +256,16 @@ def measurements(res, truth):
     """Fields that depend on the window start: timing, snr, cir, noise, evm,
     training errors, frequency estimate and the model's bit errors (-1 without truth).
 
-    MON1 takes the noise of the selected T/2 phase (the selector's residual),
-    referred to the input like the power field, and C/I against the residual
-    covariance of the two phases, as the selector and the channel estimator define
-    them. The model's record has the mean of both phases on the 12-bit scale and
-    C/I equal to SNR.
+    MON1 takes C/I against the residual covariance of the two phases, as the
+    channel estimator defines it. The model's record has C/I equal to SNR.
     """
     rec = res.record
-    noise = db_code(10.0 * math.log10(max(res.comb.sigma2, 1e-30)) - FULL_SCALE_DB - rec.gain * P.GAIN_STEP_DB)
     cross = abs(res.chan.covariance[0, 1])
     cir = db_code(10.0 * math.log10(max(res.chan.signal, 1e-30) / max(cross, 1e-30)))
     errors = -1
     if truth is not None and not truth.plan.empty and len(rec.hard_bits) == len(truth.burst.bits):
         errors = int(np.sum(np.asarray(rec.hard_bits) != np.asarray(truth.burst.bits)))
-    return [rec.timing, rec.snr, cir, noise, rec.evm, min(rec.training_errors, 255), rec.freq_error, errors]
+    return [rec.timing, rec.snr, cir, rec.noise, rec.evm, min(rec.training_errors, 255), rec.freq_error, errors]
 
 
 def timing_range(sres, start, half_sample, num_taps, cfg):
@@ -391,9 +382,10 @@ def record_lines(job, required, truth, tables, cfg):
     return ["R " + " ".join(str(int(v)) for v in head), soft, hard, truth_bits]
 
 
-def check_phase_rule(jobs, shift):
+def check_phase_rule(jobs, glob):
     """The testbench rebuilds the grid phase from the reported timings, so the rule
     it uses must give the model's own phase."""
+    rule = timing.TimingLoop(glob.timing_gain_shift, glob.timing_ramp_max, glob.guard_point)
     updates = {}
     worst = 0.0
     for job in sorted(jobs, key=lambda j: (j.carrier, j.desc.g)):
@@ -401,12 +393,33 @@ def check_phase_rule(jobs, shift):
         done = updates.setdefault(job.carrier, [])
         phase = sum(v for g, v in done if g <= job.desc.g - 2)
         worst = max(worst, abs(phase - job.desc.grid_phase))
-        if rec.loops_updated:
-            done.append((job.desc.g, int(rec.timing) >> shift))
+        if not (rec.no_burst or rec.ambiguous):
+            done.append((job.desc.g, rule.reach(rec.timing)))
     return worst
 
 
 # CASE FILES
+def write_windows(path, jobs, fed):
+    """The model's window samples and sync and channel results of every job, for
+    comparing the block's loaded bursts with the model's on the same input."""
+    out = []
+    for job in jobs:
+        if job.desc.close_sample >= fed:
+            continue
+        res = job.result
+        entry = dict(carrier=job.carrier, frame=job.desc.frame, slot=job.desc.slot, samples=job.samples,
+                     nominal=job.desc.nominal, half_sample=job.desc.half_sample, gain=job.desc.gain,
+                     nco_freq=job.desc.nco_freq, no_burst=res.sync.no_burst, tsc=res.sync.tsc,
+                     modulation=int(res.sync.modulation != stimulus.GMSK), mid_start=res.sync.mid_start,
+                     timing=res.record.timing, start=res.sync.start)
+        if res.chan is not None:
+            entry.update(h=res.chan.h, snr_db=res.chan.snr_db, freq_word=res.chan.freq_word, z=res.comb.z,
+                         c=res.comb.c, sigma2=res.comb.sigma2, stream=res.comb.stream)
+        out.append(entry)
+    with open(path, "wb") as f:
+        pickle.dump(out, f)
+
+
 def write_tables(path, tables):
     with open(path, "w") as f:
         for offset, value in tables.register_image():
@@ -433,7 +446,7 @@ def quiet_point(opens, sample, reach=7400):
     return sample if best is None else best[1]
 
 
-def generate(case, outdir):
+def generate(case, outdir, with_windows=False):
     os.makedirs(outdir, exist_ok=True)
     rng = np.random.default_rng(case.seed)
     tables = case.tables or [Tables()]
@@ -471,7 +484,10 @@ def generate(case, outdir):
                                               toplevel.frontend_latency(RESAMPLER_START),
                                               noise_dbfs(case), tables=tables[0])
         i_words, q_words, input_clips = stimulus.to_input_words(x)
-        res = run_model(i_words + 1j * q_words, configs, cfg, tables[0], codes)
+        # The MON1 testbench commits again after the soft reset that starts a case but
+        # not after one that cuts a segment.
+        committed = k == 0 or case.segments[k - 1].end != "soft"
+        res = run_model(i_words + 1j * q_words, configs, cfg, tables[0], codes, committed)
         with open(os.path.join(outdir, f"seg{k}_ant0.hex"), "w") as f:
             for i, q in zip(i_words[0][:fed], q_words[0][:fed]):
                 f.write(f"{hexio.pack_iq(i, q, P.IN_IQ_BITS):08x}\n")
@@ -509,6 +525,8 @@ def generate(case, outdir):
                 counts["bits"] += len(rec.soft)
         with open(os.path.join(outdir, f"seg{k}_expected.txt"), "w") as f:
             f.write("\n".join(lines) + ("\n" if lines else ""))
+        if with_windows:
+            write_windows(os.path.join(outdir, f"seg{k}_windows.pkl"), res.jobs, fed)
         plan.append(f"segment {k} {fed} {seg.end} {counts['required'] + counts['optional']}")
         plan += events
         summary.append(f"segment {k}: {fed} samples, end {seg.end}, {counts['required']} required and "
@@ -516,7 +534,7 @@ def generate(case, outdir):
                        f"{counts['ambiguous']} ambiguous, {counts['clipped']} clipped, {counts['loose']} marginal, "
                        f"model {counts['model_errors']} bit errors in {counts['bits']}, "
                        f"{input_clips} clipped input samples")
-        worst = check_phase_rule(res.jobs, case.glob.timing_gain_shift)
+        worst = check_phase_rule(res.jobs, case.glob)
         if worst > 4.0:
             raise SystemExit(f"{case.name}: segment {k}: grid phase rule off by {worst:.1f}/256 sample")
         _check_intent(case, k, res, counts)

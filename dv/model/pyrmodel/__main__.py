@@ -140,7 +140,8 @@ def cmd_stream(args):
         plans.append(stimulus.CarrierPlan(int(bins[c]), offset, freq, slots))
         carriers.append(P.CarrierConfig(bin=int(bins[c]), frame_offset=offset, ring=c % 4))
     samples = int(round(args.frames * P.QSYM_PER_FRAME / 4.0 * P.SYMBOL_TIME * P.INPUT_RATE))
-    noise = args.level - args.ebn0 - 10.0 * math.log10(P.INPUT_RATE / float(P.SYMBOL_RATE))
+    # N0 = carrier power / (Eb/N0 * symbol rate), spread over the whole input band
+    noise = args.level - args.ebn0 + 10.0 * math.log10(P.INPUT_RATE / float(P.SYMBOL_RATE))
     x, truths = stimulus.wideband_streams(plans, samples, rng, cfg.antennas, toplevel.frontend_latency(), noise, tables=tables)
     i_words, q_words, clips = stimulus.to_input_words(x)
     hexio.write_antenna_streams(args.out, i_words, q_words)

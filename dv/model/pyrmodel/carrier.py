@@ -5,6 +5,7 @@ import math
 import numpy as np
 
 from . import params as P
+from .timing import round_shift
 
 MASK = (1 << P.NCO_BITS) - 1
 
@@ -29,12 +30,43 @@ class Nco:
         self.phase = (self.phase + count * self.word) & MASK
         return x * np.exp(-1j * angle)[:, None]
 
+    def derotate_integer(self, i, q):
+        """12-bit words (count x antennas) through the unit's table and rounding."""
+        count = i.shape[0]
+        steps = (self.phase + np.arange(count, dtype=object) * self.word) % (1 << P.NCO_BITS)
+        cos, sin = rotator(np.array([int(s) for s in steps], dtype=np.int64))
+        self.phase = (self.phase + count * self.word) & MASK
+        cos, sin = cos[:, None], sin[:, None]
+        half = 1 << 14
+        y_i = _sat12((i * cos + q * sin + half) >> 15)
+        y_q = _sat12((q * cos - i * sin + half) >> 15)
+        return y_i, y_q
+
+
+# INTEGER DEROTATION
+TABLE_BITS = 13
+ROTATOR_ONE = 32767
+
+
+def rotator(phase):
+    """C and S of the carrier recovery table for 32-bit phases, at the centre of each step."""
+    p = np.asarray(phase, dtype=np.int64) >> (P.NCO_BITS - TABLE_BITS)
+    angle = (p + 0.5) * (2.0 * math.pi / (1 << TABLE_BITS))
+    return np.floor(ROTATOR_ONE * np.cos(angle) + 0.5).astype(np.int64), \
+        np.floor(ROTATOR_ONE * np.sin(angle) + 0.5).astype(np.int64)
+
+
+def _sat12(v):
+    top = (1 << (P.IQ_BITS - 1)) - 1
+    return np.clip(v, -top - 1, top)
+
 
 class FrequencyLoop:
     """Frequency and frequency rate, updated once per accepted burst estimate.
 
-    rate += e >> ki and offset += (e >> kp) + rate, arithmetic shifts, in NCO word
-    units. The NCO word in force is the carrier's ACT_NCO plus the offset.
+    rate += round(e / 2^ki) and offset += round(e / 2^kp) + rate in NCO word units,
+    both 32-bit and wrapping, where a shift of 0 turns its term off. The NCO word in
+    force is the carrier's ACT_NCO plus the offset.
     """
 
     def __init__(self, base_word, kp_shift, ki_shift):
@@ -46,8 +78,9 @@ class FrequencyLoop:
 
     def update(self, error_word):
         e = int(error_word)
-        self.rate += e >> self.ki
-        self.offset += (e >> self.kp) + self.rate
+        if self.ki:
+            self.rate = signed(self.rate + round_shift(e, self.ki))
+        self.offset = signed(self.offset + (round_shift(e, self.kp) if self.kp else 0) + self.rate)
 
     @property
     def word(self):

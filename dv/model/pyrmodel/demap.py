@@ -35,7 +35,7 @@ def soft_values(metrics, tables, modulation, sigma2, soft_scale):
     return raw.reshape(-1), scaled.reshape(-1), codes.reshape(-1)
 
 
-def training_errors(y_mid, b_left, b_right, tables, tsc, modulation):
+def training_slices(y_mid, b_left, b_right, tables, tsc, modulation):
     """Slice each training symbol with its known neighbours fed back.
 
     y_mid holds the prefiltered midamble in the burst buffer's arrangement:
@@ -43,11 +43,14 @@ def training_errors(y_mid, b_left, b_right, tables, tsc, modulation):
     use b_left with symbols k+1 .. k+L-1 behind them, the rest from the right
     prefilter with b_right and symbols k-1 .. k-L+1. Every neighbour fed back is
     a training symbol. The decision is the lowest hypothesis of least metric.
+    Returns the count of wrong slices and the sum over the slices of their
+    hypothesis metrics (branch metrics less their minimum).
     """
     train = np.where(tables.midambles[tsc] > 0, 0, 4)
     pts = alphabet(modulation)
     half = P.MIDAMBLE_LEN // 2
     errors = 0
+    metric_sum = 0.0
     for k in range(P.MIDAMBLE_LEN):
         if k < half:
             b, older = b_left, [k + j for j in range(1, len(b_left))]
@@ -57,7 +60,32 @@ def training_errors(y_mid, b_left, b_right, tables, tsc, modulation):
         z = y_mid[k] - fb
         metric = np.abs(z - b[0] * POINTS[pts]) ** 2
         errors += int(pts[int(np.argmin(metric))] != train[k])
-    return errors
+        metric_sum += float(np.sum(metric - metric.min()))
+    return errors, metric_sum
+
+
+def training_errors(y_mid, b_left, b_right, tables, tsc, modulation):
+    return training_slices(y_mid, b_left, b_right, tables, tsc, modulation)[0]
+
+
+# Sum of |P_x - P_t|^2 over the hypotheses x for a right training slice P_t
+HYPOTHESIS_SPREAD = {GMSK: 4.0, "8psk": 16.0}
+NO_VALUE = -(1 << 15)
+FULL_VALUE = (1 << 15) - 1
+
+
+def evm_code(data_errors, slice_sum, slices, modulation):
+    """EVM in 1/64 dB: the mean decided-branch error of the data symbols against the
+    symbol power that the training slices give, S / (M C)."""
+    if len(data_errors) == 0:
+        return NO_VALUE
+    error = float(np.mean(data_errors))
+    power = slice_sum / (slices * HYPOTHESIS_SPREAD[modulation])
+    if error <= 0.0:
+        return NO_VALUE
+    if power <= 0.0:
+        return FULL_VALUE
+    return int(np.clip(np.round(10.0 * np.log10(error / power) * P.DB_FRAC), NO_VALUE, FULL_VALUE))
 
 
 # RECORD

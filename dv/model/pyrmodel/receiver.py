@@ -8,6 +8,8 @@ from . import params as P
 from . import chanest, combiner, demap, equalizer, prefilter, sync
 from .stimulus import Window
 
+FULL_SCALE_DB = 20.0 * np.log10(float(1 << (P.IQ_BITS - 1)))
+
 
 @dataclass
 class JobDesc:
@@ -65,6 +67,7 @@ def process(samples, job, tables, cfg):
         timestamp=job.timestamp,
         nco_freq=job.nco_freq,
         power=chanest.db_code(job.power_db),
+        evm=demap.NO_VALUE,
     )
 
     # SYNC
@@ -81,7 +84,6 @@ def process(samples, job, tables, cfg):
     ch = chanest.estimate(samples, sres, tables, cfg)
     rec.snr = chanest.db_code(ch.snr_db)
     rec.cir = chanest.db_code(ch.cir_db)
-    rec.noise = chanest.db_code(chanest.to_db(ch.noise_floor))
     rec.freq_error = ch.freq_word
     rec.low_quality = ch.snr_db < cfg.glob.loop_quality / 4.0
     rec.loops_updated = not (rec.ambiguous or rec.low_quality)
@@ -91,6 +93,11 @@ def process(samples, job, tables, cfg):
         comb = combiner.combine(samples, sres, ch, tables, cfg)
     else:
         comb = combiner.select(samples, sres, ch, tables, cfg)
+
+    # Noise referred to the input like the power: the selected stream's residual
+    # (MON1) or the mean of the streams' (MON4), on the 12-bit full scale.
+    noise = comb.sigma2 if not cfg.mon4 else ch.noise_floor
+    rec.noise = chanest.db_code(chanest.to_db(noise) - FULL_SCALE_DB - job.gain * P.GAIN_STEP_DB)
 
     # PREFILTER
     L = tables.num_taps
@@ -120,8 +127,8 @@ def process(samples, job, tables, cfg):
     metrics[t0 + P.MIDAMBLE_LEN :] = eq_r.metrics
     metrics[left_syms] = eq_l.metrics
     errs = np.zeros(n_burst)
-    errs[t0 + P.MIDAMBLE_LEN :] = eq_r.errors / max(abs(pre_r.b[0]) ** 2, 1e-30)
-    errs[left_syms] = eq_l.errors / max(abs(pre_l.b[0]) ** 2, 1e-30)
+    errs[t0 + P.MIDAMBLE_LEN :] = eq_r.errors
+    errs[left_syms] = eq_l.errors
 
     # DEMAPPER AND MEASUREMENTS
     data = tables.data_indices()
@@ -132,8 +139,8 @@ def process(samples, job, tables, cfg):
     y_mid = np.concatenate(
         [prefilter.filter_left(comb.z, pre_l.f, np.arange(t0, t0 + half), L), y_right[half : P.MIDAMBLE_LEN]]
     )
-    rec.training_errors = demap.training_errors(y_mid, pre_l.b, pre_r.b, tables, sres.tsc, mod)
-    rec.evm = chanest.db_code(chanest.to_db(np.mean(errs[data])))
+    rec.training_errors, slice_sum = demap.training_slices(y_mid, pre_l.b, pre_r.b, tables, sres.tsc, mod)
+    rec.evm = demap.evm_code(errs[data], slice_sum, P.MIDAMBLE_LEN, mod)
     rec.soft = soft_codes
     rec.hard_bits = hard
     rec.soft_float = soft_f

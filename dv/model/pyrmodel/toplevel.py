@@ -29,7 +29,7 @@ class TopResult:
     trace: dict = field(default_factory=dict)
 
 
-def frontend_latency(start_position=1.0):
+def frontend_latency(start_position=-2.0):
     """Signal time of quarter symbol 0: bank group delay and the resampler's first position."""
     newest = P.FRAME_ADVANCE * start_position + P.FRAME_ADVANCE - 1
     return (newest - channelizer.GROUP_DELAY) / P.INPUT_RATE
@@ -38,10 +38,13 @@ def frontend_latency(start_position=1.0):
 class CarrierChain:
     """Front end of one carrier after the bank: AGC, NCO, resampler, frame model."""
 
-    START = 1.0  # resampler position of output sample 0, in bank frames
+    # Output sample 0 is made from the first bank frame at position 0 and stands
+    # two frames earlier, so its early taps are the zeros of an empty history.
+    START = -2.0  # resampler position of output sample 0, in bank frames
 
-    def __init__(self, index, bins, ccfg, rcfg, tables, integer=False):
-        self.integer = integer  # bins are the bank's integer words, AGC in integers
+    def __init__(self, index, bins, ccfg, rcfg, tables, integer=False, committed=True):
+        self.integer = integer  # bank words, AGC, NCO and resampler in the units' integers
+        self.committed = committed  # the run starts with a commit, not with a soft reset alone
         self.index = index
         self.x = bins  # bank output of this carrier's bin, frames x antennas
         self.ccfg = ccfg
@@ -57,7 +60,7 @@ class CarrierChain:
         self.gain_table = [initial] * P.SLOTS_PER_FRAME
         self.floop = carrier.FrequencyLoop(ccfg.nco_freq, ccfg.loop_kp_shift, ccfg.loop_ki_shift)
         self.nco = carrier.Nco(self.floop.word)
-        self.tloop = timing.TimingLoop(self.glob.timing_gain_shift, self.glob.timing_ramp_max)
+        self.tloop = timing.TimingLoop(self.glob.timing_gain_shift, self.glob.timing_ramp_max, self.glob.guard_point)
         self.current = (initial, self.floop.word)
         self.max_out = int(math.floor((frames - 3 - self.START) / timing.STEP)) - 2
         self.out = np.zeros((self.max_out, ants), dtype=complex)
@@ -83,8 +86,12 @@ class CarrierChain:
             else:
                 scaled, clip = channelizer.apply_gain(seg, gain)
             self.nco.word = word & carrier.MASK
-            rot = self.nco.derotate(scaled)
-            self.prepared[self.m_prep : stop] = np.floor(rot.real + 0.5) + 1j * np.floor(rot.imag + 0.5)
+            if self.integer:
+                y_i, y_q = self.nco.derotate_integer(re, im)
+                self.prepared[self.m_prep : stop] = y_i + 1j * y_q
+            else:
+                rot = self.nco.derotate(scaled)
+                self.prepared[self.m_prep : stop] = np.floor(rot.real + 0.5) + 1j * np.floor(rot.imag + 0.5)
             self.clipped[self.m_prep : stop] = np.any(clip, axis=1)
             self.m_prep = stop
 
@@ -98,11 +105,15 @@ class CarrierChain:
         idx = np.arange(self.n, upto)
         pos = self.START + (idx + phase / float(P.TIME_FRAC)) * timing.STEP
         self.ensure_frames(int(np.floor(pos[-1])) + 3)
-        y = timing.interpolate(self.prepared, pos)
-        top = (1 << (P.IQ_BITS - 1)) - 1
-        re = np.clip(np.floor(y.real + 0.5), -top - 1, top)
-        im = np.clip(np.floor(y.imag + 0.5), -top - 1, top)
-        self.out[self.n : upto] = re + 1j * im
+        if self.integer:
+            units = int(round(self.START * timing.UNITS)) + idx * 768 + 3 * phase
+            self.out[self.n : upto] = timing.interpolate_integer(self.prepared, units)
+        else:
+            y = timing.interpolate(self.prepared, pos)
+            top = (1 << (P.IQ_BITS - 1)) - 1
+            re = np.clip(np.floor(y.real + 0.5), -top - 1, top)
+            im = np.clip(np.floor(y.imag + 0.5), -top - 1, top)
+            self.out[self.n : upto] = re + 1j * im
         self.positions[self.n : upto] = pos
         self.n = upto
 
@@ -149,7 +160,7 @@ class CarrierChain:
             power_db=power12 - gain * P.GAIN_STEP_DB,
             nco_freq=self._word_of(f0),
             ring=self.ccfg.ring,
-            settings_changed=self.sequence == 0,
+            settings_changed=self.committed and self.sequence == 0,
             sequence=self.sequence,
         )
         self.sequence += 1
@@ -170,13 +181,15 @@ class CarrierChain:
         return self._setting_at(frame)[1] & carrier.MASK
 
 
-def run(streams, carriers, rcfg=None, tables=None, prototype=None, integer_bank=False):
+def run(streams, carriers, rcfg=None, tables=None, prototype=None, integer_bank=False, committed=True):
     """Run the receiver on antenna streams.
 
     streams: complex 16-bit samples, antennas x N (integers as I + jQ).
     carriers: list of CarrierConfig (index = carrier number); None or disabled skip.
     prototype: unit-gain taps, or 18-bit codes with integer_bank, which runs the
-    bank and AGC in the channelizer's integer arithmetic.
+    bank, AGC, NCO and resampler in the units' integer arithmetic.
+    committed: False for a run that starts at a soft reset with no commit after it,
+    where the first records carry no settings-changed flag.
     """
     rcfg = rcfg or P.ReceiverConfig()
     tables = tables or Tables()
@@ -194,7 +207,7 @@ def run(streams, carriers, rcfg=None, tables=None, prototype=None, integer_bank=
     for c, ccfg in enumerate(carriers):
         if ccfg is None or not ccfg.enable:
             continue
-        chain = CarrierChain(c, frames[:, :, ccfg.bin % P.NUM_BINS], ccfg, rcfg, tables, integer_bank)
+        chain = CarrierChain(c, frames[:, :, ccfg.bin % P.NUM_BINS], ccfg, rcfg, tables, integer_bank, committed)
         g = 0
         # The first slot whose window starts at or after output sample 0.
         while framing.slot_timing(g, ccfg.frame_offset, rcfg.glob).first_sample < 0:
@@ -206,19 +219,21 @@ def run(streams, carriers, rcfg=None, tables=None, prototype=None, integer_bank=
                 break
 
             # Strobe ending slot g. Its settings are fixed before the samples
-            # around it are made, and the timing ramp starts at the strobe.
+            # around it are made, and the timing ramp restarts at the strobe.
             tim = chain.strobe(g, nxt)
             chain.produce(st.strobe_close)
-            if tim is not None:
-                chain.tloop.start(tim)
+            chain.tloop.strobe(tim)
 
             # Window of slot g closes after the strobe.
             chain.produce(st.last_sample + 1)
             if ccfg.slot_mask >> st.slot & 1:
                 samples, desc = chain.capture(st)
                 res = receiver.process(samples, desc, tables, rcfg)
-                if res.steers_loops and res.chan is not None:
-                    chain.pending[g + 1] = (res.chan.freq_word, res.record.timing)
+                # Sync sends the timing of every burst that is neither no-burst nor
+                # ambiguous, and the estimator the frequency of a good one only.
+                if not (res.record.no_burst or res.record.ambiguous):
+                    freq = res.chan.freq_word if res.steers_loops and res.chan is not None else None
+                    chain.pending[g + 1] = (freq, res.record.timing)
                 res.record.loops_updated = res.steers_loops
                 jobs.append(TopJob(c, st.last_sample, res, st, samples, desc))
             g += 1
