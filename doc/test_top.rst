@@ -1,7 +1,7 @@
 MON1 top-level tests
 ====================
 
-The top-level testbench ``tb_mon1`` (``dv/top``) drives ``pyr_mon1_top`` through its ports only: the antenna source, the AXI4-Lite master and the record sink from ``dv/bfm``. Every record that leaves the stream port is compared with the record that the reference model gives for the same window. ``gen_top.py`` builds each case on a fixed seed, runs the model (``top_model.py``, which calls ``pyrmodel.toplevel.run`` with the channelizer in its integer mode) and writes the antenna stream, the register values and the expected records into the test's folder.
+The top-level testbench ``tb_mon1`` (``dv/top``) drives ``pyr_mon1_top`` through its ports only: the antenna source, the AXI4-Lite master and the record sink from ``dv/bfm``. Every record that leaves the stream port is compared with the record that the reference model gives for the same window. ``gen_top.py`` builds each case on a fixed seed, runs the model (``top_model.py``, which calls ``pyrmodel.toplevel.run`` with the channelizer, AGC, NCO and resampler in their integer modes) and writes the antenna stream, the register values and the expected records into the test's folder. The record checks are in the package ``top_check_pkg``, which the MON4 testbench shares.
 
 How a test runs
 ---------------
@@ -11,10 +11,10 @@ How a test runs
 3. The prototype is written (first reset only) and read back in part. After a later ``rst_n`` it is only read back, because it survives the reset.
 4. The bus responses of the interface document are tried once: an unmapped read and write (DECERR, data 0), a write to ``ID`` (OKAY, ignored), a byte write of ``IRQ_ENABLE`` (only byte 0 changes) and a byte write to a table (SLVERR).
 5. Global registers that the case changes are written and read back, ``IRQ_ENABLE`` is set to ``DROP``, ``LATE`` and ``RECORD``, and every carrier's ``SET_*`` registers are written, read back and committed. The carriers are disabled, so the commits must be taken within 12,000 cycles, and ``ACT_*`` must then equal ``SET_*``.
-6. ``CTRL`` is written with ``ENABLE``, ``SOFT_RESET`` and the table bank. The frame models then restart from the active settings with the input count at 0, which is where the model starts. No sample may be taken until ``SOFT_RESET`` has read 0, and the input must be ready in the cycle after that read. Every carrier is then committed again with the same settings. The commit is taken at the carrier's first frame boundary, before its first window opens, so the first record is the first after a commit whether or not a soft reset counts as one.
+6. ``CTRL`` is written with ``ENABLE``, ``SOFT_RESET`` and the table bank. The frame models then restart from the active settings with the input count at 0, which is where the model starts. No sample may be taken until ``SOFT_RESET`` has read 0, and the input must be ready in the cycle after that read. Every carrier is then committed again with the same settings, because the soft reset clears the settings-changed flag of the commits made during set-up. The commit is taken at the carrier's first frame boundary, before its first window opens.
 7. The segment's stream is fed at 225 cycles per 8 samples (12.8 MS/s). Records are checked as they arrive. When the stream has been taken, the testbench waits for every required record and 160,000 cycles more, then checks the counters, ``IRQ_STATUS``, ``irq``, ``STATUS``, ``FRAME_NOW`` and ``NCO_NOW``.
 
-A segment can instead end with ``rst_n`` or with a soft reset, while a record is on the stream. Records of the new segment are then compared with a new model run that starts from sample 0 again.
+A segment can instead end with ``rst_n`` or with a soft reset, while a record is on the stream. Records of the new segment are then compared with a new model run that starts from sample 0 again. No commit follows a soft reset that ends a segment, so the first record of each carrier in the next segment must have the settings-changed flag clear (interface document, where requests meet).
 
 A record is required when its window closed at least 256 input samples before the end of its segment. A segment that ends with a reset is cut at the first record on the stream in its last 3,000 samples, and there a record is required when its window closed at least 12,000 samples before the segment's end. Windows that close later may give a record. If they do, it is checked like any other.
 
@@ -36,8 +36,8 @@ The following fields must be exact: length, version, carrier, frame, slot, num_t
      - ±1 code
      - the block's AGC step uses its own decibel table, so a measured power at a rounding edge can step one code differently
    * - power
-     - ±0.5 dB, plus 10 log10(1 + 0.5 / P) for a slot of mean power P (in 12-bit LSB²)
-     - the same samples between the same strobes, with the block's decibel conversion. The front end's roundings add about 0.5 LSB² a sample, which matters in a weak slot. A slot below two codes of the block's mean power (8 fraction bits) may read -32768
+     - ±0.25 dB, plus 10 log10(1 + 0.5 / P) for a slot of mean power P (in 12-bit LSB²)
+     - the model's front end makes the block's integer samples, so the sum differs only where a strobe falls one sample apart at either end of the slot, and the decibel conversion is within 0.01 dB. The weak-slot term covers the roundings at gain switches, where the model's samples can differ. A slot below two codes of the block's mean power (8 fraction bits) may read -32768
    * - clip_count
      - ±(3 + model / 16)
      - the model counts resampled samples with a clipped bank frame among their four taps. Strobe positions can differ by a sample at each end
@@ -45,8 +45,8 @@ The following fields must be exact: length, version, carrier, frame, slot, num_t
      - ±96 samples, and ±40 on the step from the carrier's last record
      - the model takes the count when the bank frame of the window's first sample is complete. The block samples it later in its pipeline, and a timing ramp can move the first sample across a bank frame (32 samples)
    * - timing
-     - ±64 (a quarter sample) on the burst position
-     - see `Loops`_ and `Marginal decisions`_
+     - ±16 (1/16 sample) on the burst position
+     - with the same samples the lag energies differ only by the correlator's roundings, and the refinement is the sync document's parabola in 1/256 sample. Both loops are rebuilt exactly (see `Loops`_), and lags close to the strongest are allowed (see `Marginal decisions`_)
    * - frequency
      - ±40 Hz on the carrier frequency at 15 dB SNR and above, doubled for every 6 dB below, not checked below 6 dB
      - see `Loops`_. The estimate is the angle between two half-midamble correlations, and a rounding moves it in proportion to their noise amplitude. Below ``SYNC.loop_quality`` the estimate steers nothing
@@ -68,9 +68,7 @@ The following fields must be exact: length, version, carrier, frame, slot, num_t
 
 A slot in which the model counts clipped samples is compared in timing only, because its residual depends on how each rounding meets the clipping. The last five rows are compared against a set of model results, one for each window start and T/2 phase that the block may take, as described under `Marginal decisions`_.
 
-For MON1 we take ``noise`` as the residual power of the selected T/2 phase, relative to 12-bit full scale (2048²) and referred to the input by the gain like the power field, and ``cir`` as the mean tap energy over the magnitude of the residual covariance between the two phases. These are the definitions of the selector and the channel estimator. The model's record has the mean of both phases on the 12-bit scale and C/I equal to SNR, so ``top_model.py`` recomputes both fields from the model's own channel result.
-
-The resampler document places output sample 0 at bank position -2, and the model's own chain starts at +1. We run the model's chain from -2 and place the bursts with the same latency, so both put quarter symbol 0 at the same input sample.
+For MON1 we take ``cir`` as the mean tap energy over the magnitude of the residual covariance between the two phases, the channel estimator's definition. The model's record has C/I equal to SNR, so ``top_model.py`` recomputes the field from the model's own channel result. The ``noise`` field is the model's (selected stream, input referred).
 
 Loops
 -----
@@ -78,12 +76,12 @@ Loops
 The estimates of slot g of a carrier take effect from slot g + 2. The testbench rebuilds each carrier's loops from the block's own records, by the rules of the carrier recovery and timing recovery documents:
 
 - ``nco_freq`` must equal ``ACT_NCO`` plus the frequency loop (``R += round(e / 2^ki)``, ``F += round(e / 2^kp) + R``, a shift of 0 turning its term off) run on the block's own ``freq_error`` of every record with the loops-updated flag. This is exact.
-- The grid phase of the timing loop is the sum, over every record that is neither no-burst nor ambiguous, of ``round(timing / 2^TIMING_LOOP.shift)`` limited to what the ramp reaches between the guard point and the end of the slot (16/256 sample at the register defaults). The burst position, timing plus grid phase, must be within a quarter sample of the model's, which is its timing plus the model's exact grid phase at the middle of the midamble.
+- The grid phase of the timing loop is the sum, over every record that is neither no-burst nor ambiguous, of ``round(timing / 2^TIMING_LOOP.shift)`` limited to what the ramp reaches between the guard point and the end of the slot (16/256 sample at the register defaults). The burst position, timing plus grid phase, must be within the timing tolerance of the model's, which is its timing plus the model's exact grid phase at the middle of the midamble.
 - The carrier frequency, the rebuilt NCO word plus ``freq_error``, must be within the frequency tolerance of the model's. A wrong ``nco_freq`` field therefore fails only its own check. The model's NCO word is taken at the middle of the midamble, because the model latches it at the opening strobe, where a timing ramp can leave it one update behind the word that derotated the burst.
 
 Comparing positions and frequencies rather than the loop inputs keeps one differing estimate from failing every later record of the carrier. ``NCO_NOW`` at the end must be the rebuilt word with none, some or all of the last estimates applied.
 
-The model's loops differ from those documents in three ways: it floors the shifts, it runs the whole timing correction as a ramp however long it takes (into the next burst for a large one), and it gates the timing estimate on low quality as well. The cases therefore keep every carrier within about an eighth of a symbol of its slot start, where the two timing loops move alike. The rates case switches the timing loop off.
+The model's loops follow the same documents, so the generator checks that this rebuild gives the model's own grid phase within 4/256 sample. The cases still keep every carrier within about an eighth of a symbol of its slot start, and the rates case switches the timing loop off.
 
 Marginal decisions
 ------------------
@@ -227,7 +225,7 @@ Known problems
 --------------
 
 - A flop with an asynchronous reset is cleared in simulation only by a falling reset edge. The synchronized reset can start low from a random two-state value and give none, so the testbench holds ``core_rst_n`` high until ``rst_n`` falls at 1 ns. Without it about twenty bound checkers fire at the first clock edge in the four-state run.
-- The model differs from the unit documents where noted above: the resampler's output position, both loops, the MON1 noise and C/I fields, the no-burst threshold and the cycle at which the NCO word is latched. The glue follows the documents. The model's ``stream`` command also sets the noise 33 dB too low (it subtracts the bandwidth ratio where it should add it), which is why the glue computes the noise level itself.
+- The model differs from the unit documents where noted above: the MON1 C/I field, the no-burst threshold, the soft-bit rounding and the cycle at which the NCO word is latched. The glue follows the documents.
 
 Simulation speed
 ----------------

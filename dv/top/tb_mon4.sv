@@ -1,14 +1,11 @@
 // Top-level testbench of the MON4 build against the reference model's records.
 module tb_mon4;
+  import top_check_pkg::*;
 
   // LIMITS
-  localparam int NumCarriers = 35;
   localparam int NumAnt = 4;
   localparam int NumRings = 4;
-  localparam int SlotsPerFrame = 8;
-  localparam int FrameMask = 32'h003F_FFFF;
   localparam int ProtoTaps = 768;
-  localparam int HeaderBytes = 64;
   localparam int MaxRecordBytes = HeaderBytes + 352;
   localparam int SlotBytes = 512;
   localparam int DescBytes = 16;
@@ -26,26 +23,6 @@ module tb_mon4;
   localparam int StopSlack = 4;  // cycles after an error response in which a record may still start
   localparam longint BaseStep = 64'h0000_0000_0100_0000;  // ring bases move by this at each rst_n
   localparam longint Never = 64'h3FFF_FFFF_FFFF_FFFF;
-
-  // TOLERANCES (see the top-level test notes)
-  localparam int TimingTol = 64;  // 1/256 sample
-  localparam longint FreqTol = 64'd429_497;  // 40 Hz in NCO words
-  localparam int FreqTolSnr = 15 * 64;
-  localparam int GainTol = 1;
-  localparam int TrainingTol = 2;
-  localparam int ClipTol = 3;
-  localparam int TimestampTol = 96;  // input samples
-  localparam int TimestampStepTol = 40;
-  localparam int SnrTol = 64;  // 1/64 dB
-  localparam int SnrClean = 20 * 64;  // above this the block's own arithmetic sets the figure
-  localparam int EvmTol = 128;
-  localparam int NoiseTol = 32;
-  localparam int SnrSteers = 6 * 64;  // SYNC.loop_quality at its reset value
-  localparam int EvmBroken = -10 * 64;  // EVM of a burst the equalizer has lost
-  localparam int CirTol = 64;  // on top of the SNR rule, for the cross-antenna term
-  localparam int CirHigh = 30 * 64;
-  localparam real BerFactor = 1.4;  // about 0.3 dB on the BER slope at these error rates
-  localparam int BerSlack = 16;
 
   // REGISTER MAP
   localparam logic [15:0] RegId = 16'h0000;
@@ -113,26 +90,11 @@ module tb_mon4;
   localparam logic [1:0] AxiIncr = 2'b01;
   localparam logic [3:0] AxiCache = 4'b0011;
 
-  // RECORD FLAGS AND LOOSE CHECKS
-  localparam int FlagNoBurst = 0;
-  localparam int FlagAmbiguous = 1;
-  localparam int FlagClipped = 2;
-  localparam int FlagSettingsChanged = 3;
-  localparam int FlagLoopsUpdated = 4;
-  localparam int FlagLowQuality = 5;
-  localparam int LooseDetect = 1;
-  localparam int LooseNoBurst = 2;
-  localparam int LooseAmbiguous = 4;
-  localparam int LooseQuality = 8;
-  localparam int LooseClip = 16;
-  localparam int LoosePower = 32;
-
   // CLOCK AND RESET
   // rst_n falls before the first clock edge, so every flop starts from its reset
   // and not from the random initial state.
   logic clk = 1'b0;
   logic rst_n = 1'b1;
-  longint unsigned cycle = 0;
 
   initial begin
     #1 rst_n = 1'b0;
@@ -304,37 +266,13 @@ module tb_mon4;
       .bready (axi_bready)
   );
 
-  // CHECK ACCOUNTING
-  int unsigned checks = 0;
-  int unsigned errors = 0;
-
-  function automatic void check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("cycle %0d: %s", cycle, what);
-    end
-  endfunction
-
-  function automatic longint abs_of(input longint value);
-    return (value < 0) ? -value : value;
-  endfunction
-
-  function automatic longint signed32(input longint value);
-    logic [31:0] word;
-    word = value[31:0];
-    return longint'($signed(word));
-  endfunction
-
   // CASE SETTINGS
   string casedir;
-  bit dump = 1'b0;  // print every record
   int cadence_num = 225;
   int cadence_den = 8;
   int preroll_num = 0;
   int preroll_den = 1;
   int mem_random = 0;
-  bit zero_errors = 1'b1;
   bit drop_free = 1'b1;
   longint record_lag = 3000;
   int num_segments = 0;
@@ -359,68 +297,10 @@ module tb_mon4;
   bit carrier_on[NumCarriers];
   logic [63:0] ring_base_plan[NumRings];
   logic [31:0] ring_cfg_plan[NumRings];
-  int timing_shift = 2;
-  int ramp_max = 4;
-  int guard_point = 616;
   int active_bank = 0;
   int hard_resets = 0;
 
-  int records_checked = 0;
-
   // EXPECTED RECORDS
-  // Fields that depend on the window start, for the model's start and for every
-  // other start that comes close to it.
-  class measured_set;
-    int timing_low;  // timings of the lags near the window's strongest
-    int timing_high;
-    int snr;
-    int cir;
-    int noise;
-    int evm;
-    int training_errors;
-    longint freq_error;
-    int model_errors;  // against the transmitted bits, -1 without them
-  endclass
-
-  class expected_record;
-    int segment;
-    bit required;
-    int carrier;
-    int frame;
-    int slot;
-    int g;
-    int length;
-    int num_taps;
-    int tsc;
-    int modulation;
-    int ring;
-    int flags;
-    int gain;
-    int clip_count;
-    longint seq_number;
-    longint timestamp;
-    longint nco_freq;
-    int timing;
-    int phase;
-    int power;
-    int power_tol;
-    int soft_bits;
-    longint close_sample;
-    int loose;
-    bit truth;
-    int truth_modulation;
-    int truth_tsc;
-    int truth_timing;
-    measured_set sets[$];
-    int soft_values[$];
-    string hard_bits;
-    string truth_bits;
-    bit seen;
-    bit dropped;  // on a full, stopped or disabled ring
-    int ring_index;  // place in its ring's order
-  endclass
-
-  expected_record expected[$];
   expected_record by_key[longint];
   int current_segment = 0;
 
@@ -552,82 +432,9 @@ module tb_mon4;
 
   task automatic read_expected(input int segment);
     int fd;
-    int got;
-    string tag;
-    longint field[28];
-    int value;
-    expected_record rec;
     fd = open_case_file($sformatf("seg%0d_expected.txt", segment));
     if (fd == 0) return;
-    while (!$feof(
-        fd
-    )) begin
-      got = $fscanf(fd, "%s", tag);
-      if (got != 1) break;
-      if (tag != "R") begin
-        check(1'b0, $sformatf("expected records: tag %s", tag));
-        break;
-      end
-      for (int k = 0; k < 28; k++) got = $fscanf(fd, "%d", field[k]);
-      rec = new();
-      rec.segment = segment;
-      rec.required = field[0] != 0;
-      rec.carrier = int'(field[1]);
-      rec.frame = int'(field[2]);
-      rec.slot = int'(field[3]);
-      rec.g = int'(field[4]);
-      rec.length = int'(field[5]);
-      rec.num_taps = int'(field[6]);
-      rec.tsc = int'(field[7]);
-      rec.modulation = int'(field[8]);
-      rec.ring = int'(field[9]);
-      rec.flags = int'(field[10]);
-      rec.gain = int'(field[11]);
-      rec.clip_count = int'(field[12]);
-      rec.seq_number = field[13];
-      rec.timestamp = field[14];
-      rec.nco_freq = field[15];
-      rec.phase = int'(field[16]);
-      rec.timing = int'(field[17]);
-      rec.power = int'(field[18]);
-      rec.power_tol = int'(field[19]);
-      rec.soft_bits = int'(field[20]);
-      rec.close_sample = field[21];
-      rec.loose = int'(field[22]);
-      rec.truth = field[23] != 0;
-      rec.truth_modulation = int'(field[24]);
-      rec.truth_tsc = int'(field[25]);
-      rec.truth_timing = int'(field[26]);
-      for (int k = 0; k < int'(field[27]); k++) begin
-        measured_set set;
-        set = new();
-        got = $fscanf(
-            fd,
-            "%d %d %d %d %d %d %d %d %d",
-            set.timing_low,
-            set.timing_high,
-            set.snr,
-            set.cir,
-            set.noise,
-            set.evm,
-            set.training_errors,
-            set.freq_error,
-            set.model_errors
-        );
-        rec.sets.push_back(set);
-      end
-      if (rec.soft_bits == 0) begin
-        got = $fscanf(fd, "%s", tag);
-      end else begin
-        for (int k = 0; k < rec.soft_bits; k++) begin
-          got = $fscanf(fd, "%d", value);
-          rec.soft_values.push_back(value);
-        end
-      end
-      got = $fscanf(fd, "%s", rec.hard_bits);
-      got = $fscanf(fd, "%s", rec.truth_bits);
-      expected.push_back(rec);
-    end
+    read_records(fd, segment);
     $fclose(fd);
   endtask
 
@@ -980,59 +787,6 @@ module tb_mon4;
   endfunction
 
   // SCOREBOARD STATE
-  class carrier_state;
-    int last_g;
-    longint last_timestamp;
-    longint last_model_timestamp;
-    longint phase;
-    longint offset;
-    longint rate;
-    int pending_g[$];
-    longint pending_timing[$];
-    longint pending_freq[$];
-    bit blind;  // a record was dropped, so the loops hold estimates the testbench never saw
-    function new();
-      last_g = -1;
-      phase  = 0;
-      offset = 0;
-      rate   = 0;
-      blind  = 1'b0;
-    endfunction
-  endclass
-
-  localparam longint NoEstimate = 64'h7FFF_FFFF_FFFF_FFFF;  // timing without a frequency estimate
-
-  // round(x / 2^k) as carrier recovery and the resampler take it, floor(x / 2^k + 1/2)
-  function automatic longint round_shift(input longint value, input int shift);
-    return (value >>> shift) + ((value >>> (shift - 1)) & 1);
-  endfunction
-
-  // Frequency loop step: a shift of 0 turns its term off.
-  function automatic void loop_step(input int carrier, input longint estimate, inout longint rate,
-                                    inout longint offset);
-    int kp;
-    int ki;
-    kp = int'(carrier_ctrl[carrier][23:20]);
-    ki = int'(carrier_ctrl[carrier][27:24]);
-    if (ki != 0) rate += round_shift(estimate, ki);
-    offset += ((kp != 0) ? round_shift(estimate, kp) : 0) + rate;
-    offset = signed32(offset);
-    rate   = signed32(rate);
-  endfunction
-
-  // Grid phase moved by one timing estimate: the rounded correction, limited to
-  // the steps between the guard point and the end of the slot.
-  function automatic longint ramp_of(input int timing);
-    longint correction;
-    longint reach;
-    correction = (timing_shift == 0) ? longint'(timing) :
-        round_shift(longint'(timing), timing_shift);
-    reach = longint'((guard_point < 625) ? (625 - guard_point) / 2 : 0) * ((ramp_max < 64) ? ramp_max : 64);
-    if (correction > reach) return reach;
-    if (correction < -reach) return -reach;
-    return correction;
-  endfunction
-
   // Loop state of a carrier is kept per segment, because a held ring can hand over
   // records of a segment after the next one has started.
   carrier_state states[longint];
@@ -1048,24 +802,6 @@ module tb_mon4;
   int records_seen[int];
   int records_dropped[int];
   int records_clipped[int];
-  int records_placement = 0;
-  int records_detection = 0;
-  int records_marginal_taken = 0;
-  longint bits_compared = 0;
-  longint dut_bit_errors = 0;
-  longint model_bit_errors = 0;
-  longint model_disagreements = 0;
-  longint soft_sum_dut = 0;
-  longint soft_sum_model = 0;
-  longint soft_count = 0;
-  longint worst_timing = 0;
-  longint worst_freq = 0;
-  longint worst_snr = 0;
-  longint worst_evm = 0;
-  longint worst_power = 0;
-  longint worst_timestamp = 0;
-  longint untracked = 0;  // differences that are not reported as figures
-  int records_blind = 0;  // nco_freq not checked, an earlier record of the carrier was dropped
   int descriptors_read = 0;
 
   // Every record of every segment is found by its key, and each ring lists the
@@ -1218,197 +954,33 @@ module tb_mon4;
   endfunction
 
   // RECORD CHECKS
-  function automatic int field_u(input logic [7:0] bytes[], input int at, input int size);
-    longint value;
-    value = 0;
-    for (int k = size - 1; k >= 0; k--) value = (value << 8) | longint'(bytes[at+k]);
-    return int'(value);
-  endfunction
-
-  function automatic longint field_l(input logic [7:0] bytes[], input int at, input int size);
-    longint value;
-    value = 0;
-    for (int k = size - 1; k >= 0; k--) value = (value << 8) | longint'(bytes[at+k]);
-    return value;
-  endfunction
-
-  function automatic int field_s16(input logic [7:0] bytes[], input int at);
-    logic [15:0] word;
-    word = {bytes[at+1], bytes[at]};
-    return int'($signed(word));
-  endfunction
-
-  // The frequency estimate is the angle between two half-midamble correlations,
-  // and a rounding moves it in proportion to their noise amplitude: 40 Hz at
-  // 15 dB and above, doubled for every 6 dB less.
-  function automatic longint freq_tol(input int snr);
-    if (snr >= FreqTolSnr) return FreqTol;
-    return longint'(real'(FreqTol) * $pow(2.0, real'(FreqTolSnr - snr) / (6.0 * 64.0)));
-  endfunction
-
-  // 1 dB, and a quarter of every dB above 20 dB.
-  function automatic longint level_tol(input int model);
-    return SnrTol + ((model > SnrClean) ? (model - SnrClean) / 4 : 0);
-  endfunction
-
-  function automatic void compare_near(input string name, input longint dut, input longint model,
-                                       input longint tolerance, inout longint worst,
-                                       input string where);
-    longint diff;
-    diff = abs_of(dut - model);
-    if (diff > worst) worst = diff;
-    check(diff <= tolerance, $sformatf(
-          "%s: %s %0d, model %0d, tolerance %0d", where, name, dut, model, tolerance));
-  endfunction
-
-  function automatic bit set_matches(input logic [7:0] bytes[], input expected_record exp,
-                                     input measured_set set, input longint position,
-                                     input longint frequency);
-    bit ok;
-    ok = position >= set.timing_low + exp.phase - TimingTol && position <= set.timing_high + exp.phase + TimingTol;
-    // A clipped slot's residual depends on how each rounding meets the clipping.
-    if (exp.clip_count > 0) return ok;
-    ok &= abs_of(field_s16(bytes, 38) - set.snr) <= level_tol(set.snr);
-    // Above 30 dB the cross term is too small to hold the block to a value.
-    if (set.cir > CirHigh) ok &= field_s16(bytes, 40) > CirHigh - 5 * 64;
-    else ok &= abs_of(field_s16(bytes, 40) - set.cir) <= CirTol + level_tol(set.cir);
-    ok &= abs_of(field_s16(bytes, 46) - set.noise) <= NoiseTol + level_tol(set.snr);
-    if (set.evm < EvmBroken)
-      ok &= abs_of(field_s16(bytes, 42) - set.evm) <= EvmTol + level_tol(-set.evm);
-    // Below the loop quality the estimate steers nothing and is mostly noise.
-    if (set.snr < SnrSteers) return ok;
-    ok &= abs_of(
-        signed32(frequency - signed32(exp.nco_freq) - set.freq_error)
-    ) <= freq_tol(
-        set.snr
-    );
-    ok &= abs_of(
-        field_u(bytes, 13, 1) - set.training_errors
-    ) <= TrainingTol + set.training_errors / 2;
-    return ok;
-  endfunction
-
-  // Each field of a record that matches no start, against the model's own start.
-  function automatic void report_set(input logic [7:0] bytes[], input expected_record exp,
-                                     input measured_set set, input longint position,
-                                     input longint frequency, input string where);
-    $display("%s: burst at %0d/256 sample (loop phase %0d), model %0d (phase %0d), tolerance %0d",
-             where, position, position - field_s16(bytes, 36), exp.timing + exp.phase, exp.phase,
-             TimingTol);
-    $display("%s: carrier frequency %0d, model %0d (freq_error %0d, model %0d), tolerance %0d",
-             where, frequency, signed32(exp.nco_freq) + set.freq_error, signed32(
-             field_l(bytes, 32, 4)), set.freq_error, FreqTol);
-    $display("%s: snr %0d cir %0d noise %0d evm %0d training_errors %0d", where, field_s16(
-             bytes, 38), field_s16(bytes, 40), field_s16(bytes, 46), field_s16(bytes, 42), field_u(
-             bytes, 13, 1));
-    $display("%s: model snr %0d cir %0d noise %0d evm %0d training_errors %0d", where, set.snr,
-             set.cir, set.noise, set.evm, set.training_errors);
-  endfunction
-
   task automatic check_record(input logic [7:0] bytes[], input int segment, input int ring,
                               input longint overruns);
-    int length;
     int carrier;
-    int frame;
-    int slot;
-    int tsc_mod;
-    int flags;
-    int soft_bits;
-    int tsc;
-    int modulation;
     int g;
-    int timing;
-    longint freq_error;
-    longint nco_freq;
-    longint nco_expect;
-    longint timestamp;
-    longint diff;
-    bit detection_same;
-    bit burst_same;
-    bit placement_same;
-    int matched;
-    longint dut_position;
-    longint dut_frequency;
-    measured_set set;
     bit found;
-    int dut_errors;
-    int model_errors;
-    int disagreements;
-    int soft_value;
-    int bit_value;
     string where;
     expected_record exp;
     carrier_state cs;
 
-    length = field_u(bytes, 0, 2);
+    if (!check_format(bytes)) return;
     carrier = field_u(bytes, 3, 1);
-    frame = field_u(bytes, 4, 4);
-    slot = field_u(bytes, 8, 1);
-    tsc_mod = field_u(bytes, 10, 1);
-    flags = field_u(bytes, 11, 1);
-    soft_bits = field_u(bytes, 48, 2);
-    tsc = tsc_mod & 7;
-    modulation = (tsc_mod >> 4) & 1;
-    where = $sformatf("record carrier %0d frame %0d slot %0d", carrier, frame, slot);
-
-    // FORMAT
-    check(bytes.size() >= HeaderBytes && length == bytes.size(), $sformatf(
-          "%s: length %0d, %0d bytes", where, length, bytes.size()));
-    if (bytes.size() < HeaderBytes) return;
-    check(field_u(bytes, 2, 1) == 1, $sformatf("%s: version %0d", where, field_u(bytes, 2, 1)));
-    check(carrier < NumCarriers && slot < SlotsPerFrame && (frame & ~FrameMask) == 0, $sformatf(
-          "%s: carrier, frame or slot out of range", where));
-    check((tsc_mod & 8'h88) == 0 && (flags & 8'hC0) == 0, $sformatf(
-          "%s: reserved bits of tsc_modulation 0x%02h or flags 0x%02h set", where, tsc_mod, flags));
-    for (int k = 50; k < HeaderBytes; k++) begin
-      if (bytes[k] != 0) begin
-        check(1'b0, $sformatf("%s: reserved byte %0d is 0x%02h", where, k, bytes[k]));
-        break;
-      end
-    end
-    check(length == HeaderBytes + 16 * ((soft_bits + 15) / 16), $sformatf(
-          "%s: length %0d for %0d soft bits", where, length, soft_bits));
-    for (int k = HeaderBytes + soft_bits; k < bytes.size(); k++) begin
-      if (bytes[k] != 0) begin
-        check(1'b0, $sformatf("%s: padding byte %0d is 0x%02h", where, k, bytes[k]));
-        break;
-      end
-    end
-    for (int k = 0; k < soft_bits && HeaderBytes + k < bytes.size(); k++) begin
-      if (bytes[HeaderBytes+k][7:5] != 3'b000 && bytes[HeaderBytes+k][7:5] != 3'b111) begin
-        check(1'b0, $sformatf(
-              "%s: soft byte %0d is 0x%02h, not a sign-extended 6-bit value",
-              where,
-              k,
-              bytes[HeaderBytes+k]
-              ));
-        break;
-      end
-    end
-    if (carrier >= NumCarriers) return;
-
-    if (dump) begin
-      $display(
-          "DUT %s: tsc %0d mod %0d flags 0x%02h gain %0d timing %0d freq %0d nco 0x%08h snr %0d cir %0d evm %0d power %0d noise %0d ts %0d",
-          where, tsc, modulation, flags, field_u(bytes, 12, 1), field_s16(bytes, 36), signed32(
-          field_l(bytes, 32, 4)), field_l(bytes, 28, 4), field_s16(bytes, 38), field_s16(bytes, 40),
-          field_s16(bytes, 42), field_s16(bytes, 44), field_s16(bytes, 46), field_l(bytes, 20, 8));
-    end
+    where = where_of(bytes);
 
     // MATCH
-    found = by_key.exists(key_of(segment, carrier, frame, slot));
+    found = by_key.exists(key_of(segment, carrier, field_u(bytes, 4, 4), field_u(bytes, 8, 1)));
     check(found, $sformatf("%s: no such record expected in segment %0d", where, segment));
     if (!found) return;
-    exp = by_key[key_of(segment, carrier, frame, slot)];
+    exp = by_key[key_of(segment, carrier, field_u(bytes, 4, 4), field_u(bytes, 8, 1))];
     check(!exp.seen, $sformatf("%s: received twice", where));
     exp.seen = 1'b1;
     records_checked++;
     records_seen[segment]++;
-    if ((flags >> FlagClipped) & 1) records_clipped[segment]++;
+    if ((field_u(bytes, 11, 1) >> FlagClipped) & 1) records_clipped[segment]++;
     cs = state_of(segment, carrier);
 
     // ORDER
-    g  = int'(((frame - int'(carrier_fn[carrier][21:0])) & FrameMask) * SlotsPerFrame + slot);
+    g = slot_count(bytes, carrier_fn[carrier]);
     check(g > cs.last_g, $sformatf("%s: slot %0d after slot %0d of the carrier", where, g, cs.last_g
           ));
 
@@ -1418,213 +990,7 @@ module tb_mon4;
           ));
     if (ring == ring_of_carrier(carrier)) account_ring(ring, exp, overruns, where);
 
-    // EXACT FIELDS
-    check(field_l(bytes, 16, 4) == exp.seq_number, $sformatf(
-          "%s: sequence %0d, expected %0d", where, field_l(bytes, 16, 4), exp.seq_number));
-    check(field_u(bytes, 9, 1) == exp.num_taps, $sformatf(
-          "%s: num_taps %0d", where, field_u(bytes, 9, 1)));
-    check(((tsc_mod >> 5) & 3) == exp.ring, $sformatf(
-          "%s: ring %0d, expected %0d", where, (tsc_mod >> 5) & 3, exp.ring));
-    check(((flags >> FlagSettingsChanged) & 1) == ((exp.flags >> FlagSettingsChanged) & 1),
-          $sformatf(
-          "%s: settings-changed flag %0d, model %0d",
-          where,
-          (flags >> FlagSettingsChanged) & 1,
-          (exp.flags >> FlagSettingsChanged) & 1
-          ));
-    compare_near("gain", field_u(bytes, 12, 1), exp.gain, GainTol, untracked, where);
-    if ((exp.loose & LoosePower) == 0 || field_s16(bytes, 44) != -32768) begin
-      compare_near("power", field_s16(bytes, 44), exp.power, exp.power_tol, worst_power, where);
-    end
-    compare_near("clip_count", field_u(bytes, 14, 2), exp.clip_count, ClipTol + exp.clip_count / 16,
-                 untracked, where);
-    check(((flags >> FlagClipped) & 1) == (field_u(bytes, 14, 2) != 0), $sformatf(
-          "%s: clipped flag %0d with clip_count %0d",
-          where,
-          (flags >> FlagClipped) & 1,
-          field_u(
-              bytes, 14, 2
-          )
-          ));
-    if ((exp.loose & LooseClip) == 0) begin
-      check(((flags >> FlagClipped) & 1) == ((exp.flags >> FlagClipped) & 1), $sformatf(
-            "%s: clipped flag %0d, model %0d",
-            where,
-            (flags >> FlagClipped) & 1,
-            (exp.flags >> FlagClipped) & 1
-            ));
-    end
-
-    // TIMESTAMP
-    timestamp = field_l(bytes, 20, 8);
-    compare_near("timestamp", timestamp, exp.timestamp, TimestampTol, worst_timestamp, where);
-    if (cs.last_g >= 0) begin
-      diff = (timestamp - cs.last_timestamp) - (exp.timestamp - cs.last_model_timestamp);
-      check(abs_of(diff) <= TimestampStepTol, $sformatf(
-            "%s: timestamp step from the carrier's last record differs from the model's by %0d",
-            where,
-            diff
-            ));
-    end
-    cs.last_timestamp = timestamp;
-    cs.last_model_timestamp = exp.timestamp;
-
-    // LOOPS
-    // Estimates of slot g take effect from slot g + 2. The NCO word is rebuilt from
-    // the block's own estimates by the carrier recovery rule and must be exact. The
-    // grid phase is rebuilt from its own timings by the resampler's rule, a rounded
-    // correction limited to the steps between the guard point and the slot end, and
-    // gives the burst position that is compared with the model's.
-    while (cs.pending_g.size() != 0 && cs.pending_g[0] <= g - 2) begin
-      void'(cs.pending_g.pop_front());
-      cs.phase += cs.pending_timing.pop_front();
-      diff = cs.pending_freq.pop_front();
-      if (diff != NoEstimate) loop_step(carrier, diff, cs.rate, cs.offset);
-    end
-    nco_freq   = field_l(bytes, 28, 4);
-    nco_expect = (signed32(longint'(carrier_nco[carrier])) + cs.offset) & 64'hFFFF_FFFF;
-    if (cs.blind) begin
-      nco_expect = nco_freq;
-      records_blind++;
-    end else begin
-      check(nco_freq == nco_expect, $sformatf(
-            "%s: nco_freq 0x%08h, 0x%08h from ACT_NCO and the block's own estimates",
-            where,
-            nco_freq,
-            nco_expect
-            ));
-    end
-    timing = field_s16(bytes, 36);
-    freq_error = signed32(field_l(bytes, 32, 4));
-    if (!(flags & ((1 << FlagNoBurst) | (1 << FlagAmbiguous)))) begin
-      cs.pending_g.push_back(g);
-      cs.pending_timing.push_back(ramp_of(timing));
-      cs.pending_freq.push_back(((flags >> FlagLoopsUpdated) & 1) ? freq_error : NoEstimate);
-    end
-    cs.last_g = g;
-
-    // DETECTION
-    detection_same = tsc == exp.tsc && modulation == exp.modulation;
-    burst_same = ((flags >> FlagNoBurst) & 1) == ((exp.flags >> FlagNoBurst) & 1);
-    if ((exp.loose & LooseNoBurst) == 0 || burst_same) begin
-      check(burst_same, $sformatf(
-            "%s: no-burst flag %0d, model %0d", where, flags & 1, exp.flags & 1));
-    end else begin
-      records_marginal_taken++;
-    end
-    if (flags & (1 << FlagNoBurst)) begin
-      check(soft_bits == 0, $sformatf("%s: %0d soft bits in a no-burst record", where, soft_bits));
-    end
-    if (!burst_same || ((exp.flags >> FlagNoBurst) & 1)) return;
-    if ((exp.loose & LooseDetect) == 0 || detection_same) begin
-      check(detection_same, $sformatf(
-            "%s: TSC %0d modulation %0d, model TSC %0d modulation %0d",
-            where,
-            tsc,
-            modulation,
-            exp.tsc,
-            exp.modulation
-            ));
-    end else begin
-      records_detection++;
-    end
-    check(soft_bits == (modulation ? 3 : 1) * (exp.soft_bits / (exp.modulation ? 3 : 1)), $sformatf(
-          "%s: %0d soft bits for modulation %0d", where, soft_bits, modulation));
-    if (!detection_same) return;
-    check(soft_bits == exp.soft_bits, $sformatf(
-          "%s: %0d soft bits, model %0d", where, soft_bits, exp.soft_bits));
-
-    // POSITION, FREQUENCY AND MEASUREMENTS
-    // The block may take any window start the model finds close to the best, so the
-    // record must match the model's fields for one of those starts. The block's word
-    // in force comes from its own loop, so a wrong nco_freq field fails only its own
-    // check above.
-    dut_position = longint'(timing) + cs.phase;
-    dut_frequency = signed32(nco_expect) + freq_error;
-    matched = -1;
-    foreach (exp.sets[k]) begin
-      if (matched < 0 && set_matches(bytes, exp, exp.sets[k], dut_position, dut_frequency))
-        matched = k;
-    end
-    if (matched < 0) begin
-      report_set(bytes, exp, exp.sets[0], dut_position, dut_frequency, where);
-      check(1'b0, $sformatf(
-            "%s: no window start of the model (%0d tried) gives this record", where, exp.sets.size()
-            ));
-      placement_same = 1'b0;
-    end else begin
-      if (matched > 0) records_placement++;
-      placement_same = matched == 0;
-      set = exp.sets[matched];
-      if (matched == 0 && abs_of(dut_position - exp.timing - exp.phase) > worst_timing) begin
-        worst_timing = abs_of(dut_position - exp.timing - exp.phase);
-      end
-      diff = signed32(dut_frequency - signed32(exp.nco_freq) - set.freq_error);
-      if (abs_of(diff) > worst_freq) worst_freq = abs_of(diff);
-      if (abs_of(field_s16(bytes, 38) - set.snr) > worst_snr)
-        worst_snr = abs_of(field_s16(bytes, 38) - set.snr);
-      if (set.evm < EvmBroken && abs_of(field_s16(bytes, 42) - set.evm) > worst_evm) begin
-        worst_evm = abs_of(field_s16(bytes, 42) - set.evm);
-      end
-    end
-
-    // FLAGS
-    if ((exp.loose & LooseAmbiguous) == 0) begin
-      check(((flags >> FlagAmbiguous) & 1) == ((exp.flags >> FlagAmbiguous) & 1), $sformatf(
-            "%s: ambiguous flag %0d, model %0d",
-            where,
-            (flags >> FlagAmbiguous) & 1,
-            (exp.flags >> FlagAmbiguous) & 1
-            ));
-    end
-    if ((exp.loose & (LooseQuality | LooseAmbiguous)) == 0 && matched >= 0) begin
-      check(
-          ((flags >> FlagLowQuality) & 1) == ((exp.flags >> FlagLowQuality) & 1) &&
-            ((flags >> FlagLoopsUpdated) & 1) == ((exp.flags >> FlagLoopsUpdated) & 1),
-          $sformatf(
-          "%s: low-quality and loops-updated flags %0d %0d, model %0d %0d",
-          where,
-          (flags >> FlagLowQuality) & 1,
-          (flags >> FlagLoopsUpdated) & 1,
-          (exp.flags >> FlagLowQuality) & 1,
-          (exp.flags >> FlagLoopsUpdated) & 1
-          ));
-    end
-    check(
-        ((flags >> FlagLoopsUpdated) & 1) == !(flags & ((1 << FlagAmbiguous) | (1 << FlagLowQuality))),
-        $sformatf("%s: loops-updated flag with flags 0x%02h", where, flags));
-
-    // SOFT BITS
-    dut_errors = 0;
-    model_errors = 0;
-    disagreements = 0;
-    for (int k = 0; k < soft_bits; k++) begin
-      soft_value = int'($signed(bytes[HeaderBytes+k]));
-      bit_value  = (soft_value < 0) ? 1 : 0;
-      soft_sum_dut += abs_of(soft_value);
-      soft_sum_model += abs_of(exp.soft_values[k]);
-      soft_count++;
-      if (soft_value == 0 || bit_value != (exp.hard_bits[k] == "1")) disagreements++;
-      if (exp.truth && exp.truth_bits.len() == soft_bits) begin
-        if (soft_value == 0 || bit_value != (exp.truth_bits[k] == "1")) dut_errors++;
-        if (exp.hard_bits[k] != exp.truth_bits[k]) model_errors++;
-      end
-    end
-    if (exp.truth && exp.truth_bits.len() == soft_bits) begin
-      bits_compared += soft_bits;
-      dut_bit_errors += dut_errors;
-      model_bit_errors += model_errors;
-      if (dut_errors != 0 || model_errors != 0) begin
-        $display("%s: %0d bit errors in %0d, model %0d", where, dut_errors, soft_bits,
-                 model_errors);
-      end
-      if (zero_errors && matched >= 0 && exp.sets[matched].model_errors == 0) begin
-        check(dut_errors == 0, $sformatf(
-              "%s: %0d bit errors where the model has none", where, dut_errors));
-      end
-    end
-    model_disagreements += disagreements;
-
+    check_fields(bytes, exp, cs, g, carrier_ctrl[carrier], carrier_nco[carrier]);
   endtask
 
 
@@ -1935,7 +1301,7 @@ module tb_mon4;
     match  = ((signed32(longint'(carrier_nco[c])) + offset) & 64'hFFFF_FFFF) == longint'(data);
     foreach (cs.pending_freq[k]) begin
       estimate = cs.pending_freq[k];
-      if (estimate != NoEstimate) loop_step(c, estimate, rate, offset);
+      if (estimate != NoEstimate) loop_step(carrier_ctrl[c], estimate, rate, offset);
       if (((signed32(longint'(carrier_nco[c])) + offset) & 64'hFFFF_FFFF) == longint'(data))
         match = 1'b1;
     end
@@ -2307,40 +1673,16 @@ module tb_mon4;
 
   // REPORT
   task automatic finish();
-    real dut_ber;
-    real model_ber;
-    int  checked;
-    checked = 0;
-    foreach (records_seen[s]) checked += records_seen[s];
-    dut_ber   = bits_compared ? real'(dut_bit_errors) / real'(bits_compared) : 0.0;
-    model_ber = bits_compared ? real'(model_bit_errors) / real'(bits_compared) : 0.0;
-    $display(
-        "FIGURE records %0d, descriptors %0d, marginal no-burst taken the other way %0d, detection %0d, placement %0d",
-        records_checked, descriptors_read, records_marginal_taken, records_detection,
-        records_placement);
-    $display(
-        "FIGURE bits %0d, block errors %0d (%0.2e), model errors %0d (%0.2e), block against model %0d",
-        bits_compared, dut_bit_errors, dut_ber, model_bit_errors, model_ber, model_disagreements);
-    $display("FIGURE mean |soft| block %0.2f, model %0.2f",
-             soft_count ? real'(soft_sum_dut) / soft_count : 0.0,
-             soft_count ? real'(soft_sum_model) / soft_count : 0.0);
-    $display(
-        "FIGURE worst differences: timing %0d/256, frequency %0.1f Hz, snr %0.2f dB, evm %0.2f dB, power %0.2f dB, timestamp %0d",
-        worst_timing, real'(worst_freq) * 400_000.0 / 4294967296.0, real'(worst_snr) / 64.0,
-        real'(worst_evm) / 64.0, real'(worst_power) / 64.0, worst_timestamp);
+    report_figures();
+    $display("FIGURE descriptors %0d", descriptors_read);
     for (int r = 0; r < NumRings; r++) begin
       $display("FIGURE ring %0d: %0d written, %0d dropped, %0d overruns reported", r,
                rings[r].delivered, rings[r].dropped, rings[r].overruns);
       if (rings[r].restarted)
         $display("FIGURE ring %0d: sequence began again after the soft reset", r);
     end
-    $display("FIGURE nco_freq taken from the record after a drop: %0d records", records_blind);
     $display("FIGURE memory: %0d bursts, %0d beats, %0d error responses", u_mem.bursts_done,
              u_mem.beats_done, u_mem.errors_sent);
-    if (bits_compared > 0) begin
-      check(real'(dut_bit_errors) <= BerFactor * real'(model_bit_errors) + BerSlack, $sformatf(
-            "block has %0d bit errors, model %0d", dut_bit_errors, model_bit_errors));
-    end
     check(u_mem.errors == 0 && u_ant.errors == 0 && u_axil.protocol_errors == 0,
           "a bus-functional model saw an error");
     if (errors == 0 && checks > 0 && records_checked > 0) begin
