@@ -12,3 +12,13 @@ mon4-gen-%:
 
 $(foreach t,$(MON4_TESTS),$(eval $(call vl_test,mon4_$(t),tb_mon4,$(MON4_FLISTS),$(MON4_RUNARGS),mon4-gen-$(t))))
 $(eval $(call fourstate_test,mon4_directed_4state,tb_mon4,$(MON4_FLISTS),,mon4-gen-directed_4state,pyr_mon4_top))
+
+# Loaded bursts against the model's windows, burst by burst, on the interferer case
+# (outside make test). The back-end tap writes what the core loaded, and
+# front_compare.py sets it beside the model's windows.
+.PHONY: mon4-front
+mon4-front:
+	@mkdir -p $(BUILD)/tests/mon4_front
+	@$(MON4_GEN) interferer $(BUILD)/tests/mon4_front --windows > $(BUILD)/tests/mon4_front/gen.log
+	@$(ROOT)/dv/scripts/run_test.sh mon4_front tb_mon4 "$(MON4_FLISTS) dv/ber/tap.f" "$(MON4_RUNARGS)" || true
+	@$(PYTHON) $(ROOT)/dv/ber/front_compare.py $(BUILD)/tests/mon4_front | tee $(BUILD)/tests/mon4_front/front.log

@@ -20,3 +20,11 @@ top-rates: top-gen-rates
 	@TEST_TIMEOUT=$(TOP_RATES_TIMEOUT) $(ROOT)/dv/scripts/run_test.sh top_rates tb_mon1 "$(TOP_FLISTS)" "$(TOP_RUNARGS)" || true
 	@grep -E '^(FIGURE|TARGET)' $(BUILD)/tests/top_rates/run.log || true
 	@grep -q '^TEST PASSED' $(BUILD)/tests/top_rates/run.log
+
+# Loaded bursts against the model's windows on a MON1 case (outside make test),
+# for example make top-front-random
+top-front-%:
+	@mkdir -p $(BUILD)/tests/top_front_$*
+	@$(TOP_GEN) $* $(BUILD)/tests/top_front_$* --windows > $(BUILD)/tests/top_front_$*/gen.log
+	@$(ROOT)/dv/scripts/run_test.sh top_front_$* tb_mon1 "$(TOP_FLISTS) dv/ber/tap.f" "$(TOP_RUNARGS)" || true
+	@$(PYTHON) $(ROOT)/dv/ber/front_compare.py $(BUILD)/tests/top_front_$* | tee $(BUILD)/tests/top_front_$*/front.log
