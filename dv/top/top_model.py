@@ -411,7 +411,8 @@ def write_windows(path, jobs, fed):
                      nominal=job.desc.nominal, half_sample=job.desc.half_sample, gain=job.desc.gain,
                      nco_freq=job.desc.nco_freq, no_burst=res.sync.no_burst, tsc=res.sync.tsc,
                      modulation=int(res.sync.modulation != stimulus.GMSK), mid_start=res.sync.mid_start,
-                     timing=res.record.timing, start=res.sync.start)
+                     timing=res.record.timing, start=res.sync.start, guard_open=job.desc.guard_open,
+                     guard_close=job.desc.guard_close)
         if res.chan is not None:
             entry.update(h=res.chan.h, snr_db=res.chan.snr_db, freq_word=res.chan.freq_word, z=res.comb.z,
                          c=res.comb.c, sigma2=res.comb.sigma2, stream=res.comb.stream)

@@ -43,8 +43,8 @@ class SlotTiming:
 
 
 def strobe_sample(q):
-    """First output sample at or after quarter symbol q."""
-    return int(math.ceil(q / 2.0))
+    """Output sample covering quarter symbol q, as the scheduler places its strobes."""
+    return int(q) // 2
 
 
 def slot_timing(g, frame_offset, glob):

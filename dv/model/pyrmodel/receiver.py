@@ -29,6 +29,8 @@ class JobDesc:
     ring: int = 0
     settings_changed: bool = False
     sequence: int = 0
+    guard_open: int = None  # window samples of the slot's guard strobes, None for no gating
+    guard_close: int = None
 
 
 @dataclass
@@ -89,10 +91,17 @@ def process(samples, job, tables, cfg):
     rec.loops_updated = not (rec.ambiguous or rec.low_quality)
 
     # COMBINER OR SELECTOR
+    # The loader zeroes samples outside the slot's guard strobes, to keep a
+    # neighbouring slot at its own gain out of the burst.
+    loaded = samples
+    if job.guard_open is not None:
+        loaded = np.array(samples, copy=True)
+        loaded[:, : max(job.guard_open, 0)] = 0
+        loaded[:, max(job.guard_close, 0) :] = 0
     if cfg.mon4:
-        comb = combiner.combine(samples, sres, ch, tables, cfg)
+        comb = combiner.combine(loaded, sres, ch, tables, cfg)
     else:
-        comb = combiner.select(samples, sres, ch, tables, cfg)
+        comb = combiner.select(loaded, sres, ch, tables, cfg)
 
     # Noise referred to the input like the power: the selected stream's residual
     # (MON1) or the mean of the streams' (MON4), on the 12-bit full scale.

@@ -162,6 +162,8 @@ class CarrierChain:
             ring=self.ccfg.ring,
             settings_changed=self.committed and self.sequence == 0,
             sequence=self.sequence,
+            guard_open=st.guard_open,
+            guard_close=st.guard_close,
         )
         self.sequence += 1
         self.gain_table[st.slot] = channelizer.next_gain(gain, power12, clips, self.glob)
