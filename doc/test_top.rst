@@ -45,8 +45,8 @@ The following fields must be exact: length, version, carrier, frame, slot, num_t
      - ±96 samples, and ±40 on the step from the carrier's last record
      - the model takes the count when the bank frame of the window's first sample is complete. The block samples it later in its pipeline, and a timing ramp can move the first sample across a bank frame (32 samples)
    * - timing
-     - ±16 (1/16 sample) on the burst position
-     - with the same samples the lag energies differ only by the correlator's roundings, and the refinement is the sync document's parabola in 1/256 sample. Both loops are rebuilt exactly (see `Loops`_), and lags close to the strongest are allowed (see `Marginal decisions`_)
+     - ±16 (1/16 sample) on the burst position, ±64 where the gain differs from the model's or the model counts clipped samples
+     - with the same samples the lag energies differ only by the correlator's roundings, and the refinement is the sync document's parabola in 1/256 sample. A gain one code apart scales and clips the samples differently. Both loops are rebuilt exactly (see `Loops`_), and lags close to the strongest are allowed (see `Marginal decisions`_)
    * - frequency
      - ±40 Hz on the carrier frequency at 15 dB SNR and above, doubled for every 6 dB below, not checked below 6 dB
      - see `Loops`_. The estimate is the angle between two half-midamble correlations, and a rounding moves it in proportion to their noise amplitude. Below ``SYNC.loop_quality`` the estimate steers nothing
@@ -102,10 +102,12 @@ The window metric is flat across the starts whose window holds the whole channel
 Bits
 ----
 
-The sign of each soft byte is the block's decision, and a soft byte of 0 counts as an error. We count errors against the transmitted bits and disagreements with the model's decisions.
+The sign of each soft byte is the block's decision, and a soft byte of 0 counts as an error. We count errors against the transmitted bits and disagreements with the model's decisions. The model is scored twice: by its hard decisions, and by its own soft values read like the block's. Only the second compares like with like. About 3% of the soft values are 0 at the error rates of ``top_random`` and ``top_aligned``, and half of those are right by the hard decision, so the first score is about 1.3 times lower there.
 
 - In a case at high SNR with no adjacent carriers, every burst that the model decodes without error must also be decoded without error by the block.
-- In every case the block's errors must not exceed 1.4 times the model's plus 16. A factor of 1.4 is about 0.3 dB on the BER slope at these error rates.
+- In every case the block's errors must not exceed 1.4 times the model's soft-value errors plus 16.
+
+The limit for the 0.3 dB target follows from the model's own slope on the same bursts. Let m be the model's soft-value errors and m' those of a second model run of the same case with 0.3 dB less SINR, so F = m'/m. A block exactly 0.3 dB worse than the model makes about F m errors, and its count has a spread of about the square root of that. The limit at three standard deviations is therefore F m + 3 √(F m).
 
 Counters and status
 -------------------
@@ -220,6 +222,8 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
 The simulation times are with seven tests running at once on eight cores. The build takes 3 to 4 minutes with two jobs.
 
 ``make top-rates`` ran 7.3 million cycles in 386 s. All 1,155 required records of 35 carriers and every slot came, with ``DROP_COUNT`` 0, so 280 slots a frame were sustained over four frames with all carriers aligned. The share of bursts with the right modulation and timing within half a sample was 0.9619 for the block and 0.9628 for the model, so the 99.5% target is missed by both at one antenna (modulation right on 1,143, TSC on 1,133, timing on 1,114 of 1,155). The block had 53,742 bit errors in 265,872 bits and the model 43,076 (1.25 times). Three records failed their checks, all on slot 7: two with a power 0.5 and 0.6 dB above the model's, one with the low-quality flag set where the model has it clear.
+
+The gap between the model's 0.9628 and the sync unit's figure comes from the case, not from the top level. Nine carriers have a neighbour on an adjacent bin (bins 9 to 11, 21 to 23 and 43 to 45, because 35 carriers do not fit on the odd bins), and their median SNR is 1.3 dB lower than the others' because the neighbour's spectrum passes the prototype's transition band. In a model run of the same case the carriers without a neighbour reach 0.953 on GMSK and 0.998 on 8PSK, the burst-level figures, and those with one 0.860 and 0.986. Switching the frequency loop off, the AGC gain and the timing bias each moved the figure by 0.2 % or less. At one antenna the model's GMSK rate at the burst level is 0.95 to 0.97, so MON1 does not reach 99.5 % on GMSK at Eb/N0 3 dB in the model either.
 
 Known problems
 --------------

@@ -8,7 +8,8 @@ package top_check_pkg;
   localparam int HeaderBytes = 64;
 
   // TOLERANCES (see the top-level test notes)
-  localparam int TimingTol = 16;  // 1/256 sample
+  localparam int TimingTol = 16;  // 1/256 sample, same gain and no clipping
+  localparam int TimingTolGain = 64;  // gain one code apart or a clipped slot
   localparam int RatesTimingTol = 128;
   localparam longint FreqTol = 64'd429_497;  // 40 Hz in NCO words
   localparam int FreqTolSnr = 15 * 64;
@@ -275,7 +276,8 @@ package top_check_pkg;
   int records_blind = 0;  // nco_freq not checked, an earlier record of the carrier was dropped
   longint bits_compared = 0;
   longint dut_bit_errors = 0;
-  longint model_bit_errors = 0;
+  longint model_bit_errors = 0;  // the model's hard decisions
+  longint model_sign_errors = 0;  // the model's soft values read like the block's
   longint model_disagreements = 0;
   longint soft_sum_dut = 0;
   longint soft_sum_model = 0;
@@ -345,11 +347,18 @@ package top_check_pkg;
           "%s: %s %0d, model %0d, tolerance %0d", where, name, dut, model, tolerance));
   endfunction
 
+  // With the model's gain and no clipping the block sees the model's own samples.
+  function automatic int timing_tol(input logic [7:0] bytes[], input expected_record exp);
+    return (field_u(bytes, 12, 1) == exp.gain && exp.clip_count == 0) ? TimingTol : TimingTolGain;
+  endfunction
+
   function automatic bit set_matches(input logic [7:0] bytes[], input expected_record exp,
                                      input measured_set set, input longint position,
                                      input longint frequency);
     bit ok;
-    ok = position >= set.timing_low + exp.phase - TimingTol && position <= set.timing_high + exp.phase + TimingTol;
+    int tol;
+    tol = timing_tol(bytes, exp);
+    ok = position >= set.timing_low + exp.phase - tol && position <= set.timing_high + exp.phase + tol;
     // A clipped slot's residual depends on how each rounding meets the clipping.
     if (exp.clip_count > 0) return ok;
     ok &= abs_of(field_s16(bytes, 38) - set.snr) <= level_tol(set.snr);
@@ -378,7 +387,7 @@ package top_check_pkg;
                                      input longint frequency, input string where);
     $display("%s: burst at %0d/256 sample (loop phase %0d), model %0d (phase %0d), tolerance %0d",
              where, position, position - field_s16(bytes, 36), exp.timing + exp.phase, exp.phase,
-             TimingTol);
+             timing_tol(bytes, exp));
     $display("%s: carrier frequency %0d, model %0d (freq_error %0d, model %0d), tolerance %0d",
              where, frequency, signed32(exp.nco_freq) + set.freq_error, signed32(
              field_l(bytes, 32, 4)), set.freq_error, freq_tol(set.snr));
@@ -492,6 +501,7 @@ package top_check_pkg;
     measured_set set;
     int dut_errors;
     int model_errors;
+    int model_signs;
     int disagreements;
     int soft_value;
     int bit_value;
@@ -693,6 +703,7 @@ package top_check_pkg;
     // SOFT BITS
     dut_errors = 0;
     model_errors = 0;
+    model_signs = 0;
     disagreements = 0;
     for (int k = 0; k < soft_bits; k++) begin
       soft_value = int'($signed(bytes[HeaderBytes+k]));
@@ -704,15 +715,18 @@ package top_check_pkg;
       if (exp.truth && exp.truth_bits.len() == soft_bits) begin
         if (soft_value == 0 || bit_value != (exp.truth_bits[k] == "1")) dut_errors++;
         if (exp.hard_bits[k] != exp.truth_bits[k]) model_errors++;
+        if (exp.soft_values[k] == 0 || (exp.soft_values[k] < 0) != (exp.truth_bits[k] == "1"))
+          model_signs++;
       end
     end
     if (exp.truth && exp.truth_bits.len() == soft_bits) begin
       bits_compared += soft_bits;
       dut_bit_errors += dut_errors;
       model_bit_errors += model_errors;
+      model_sign_errors += model_signs;
       if (dut_errors != 0 || model_errors != 0) begin
-        $display("%s: %0d bit errors in %0d, model %0d", where, dut_errors, soft_bits,
-                 model_errors);
+        $display("%s: %0d bit errors in %0d, model %0d (%0d by its soft signs)", where, dut_errors,
+                 soft_bits, model_errors, model_signs);
       end
       if (zero_errors && matched >= 0 && exp.sets[matched].model_errors == 0) begin
         check(dut_errors == 0, $sformatf(
@@ -752,6 +766,8 @@ package top_check_pkg;
     $display(
         "FIGURE bits %0d, block errors %0d (%0.2e), model errors %0d (%0.2e), block against model %0d",
         bits_compared, dut_bit_errors, dut_ber, model_bit_errors, model_ber, model_disagreements);
+    $display("FIGURE model errors by its soft values read like the block's %0d (%0.2e)",
+             model_sign_errors, bits_compared ? real'(model_sign_errors) / real'(bits_compared) : 0.0);
     $display("FIGURE mean |soft| block %0.2f, model %0.2f",
              soft_count ? real'(soft_sum_dut) / soft_count : 0.0,
              soft_count ? real'(soft_sum_model) / soft_count : 0.0);
@@ -773,9 +789,12 @@ package top_check_pkg;
                rate >= RatesTarget ? "met" : "missed");
       check(rates_bursts > 0 && rate >= RatesTarget, "detection target missed");
     end
+    // The block's decisions are the signs of its soft bytes, and a 0 is an error, so
+    // the model is scored by the same rule on its own soft values.
     if (bits_compared > 0) begin
-      check(real'(dut_bit_errors) <= BerFactor * real'(model_bit_errors) + BerSlack, $sformatf(
-            "block has %0d bit errors, model %0d", dut_bit_errors, model_bit_errors));
+      check(real'(dut_bit_errors) <= BerFactor * real'(model_sign_errors) + BerSlack, $sformatf(
+            "block has %0d bit errors, model %0d by its soft values", dut_bit_errors,
+            model_sign_errors));
     end
   endfunction
 
