@@ -6,7 +6,8 @@ usage: front_compare.py CASEDIR [SEGMENT]
 CASEDIR holds tap.txt from the back-end tap and segN_windows.pkl from the
 generator's --windows option. For every job the tap saw, we compare the sync
 decision, the loaded samples (the window derotated by the block's modulation, at
-the positions its mid_start gives) and the channel estimate with the model's.
+the positions its mid_start gives, zero outside the slot's guard strobes) and the
+channel estimate with the model's.
 Where the sync decision is the same, the later stages are compared as the
 back-end tap comparison does it, each on the block's own input to that stage.
 """
@@ -33,6 +34,9 @@ def read_tap(path):
     with open(path) as f:
         for line in f:
             parts = line.split()
+            # A run that is cut leaves its last line unfinished.
+            if not parts or not all(x.lstrip("-").isalnum() for x in parts[1:]):
+                continue
             if parts[0] == "w":
                 j, addr = int(parts[1]), int(parts[2])
                 v = [int(x) for x in parts[3:]]
@@ -70,7 +74,7 @@ def main():
     burst_index = {j: n for n, j in enumerate(j for j in sorted(loads) if "job" in loads[j] and loads[j]["job"][3] == 0)}
     rows = []
     print("job carrier frame slot | block nb mod tsc mid | model nb mod tsc mid start | samples: compared, "
-          "differing, max |d|, d/s dB | taps d/h dB")
+          "differing, max |d|, d/s dB | taps d/h dB (12-bit LSB)")
     totals = dict(jobs=0, same_sync=0, exact=0, samples=0, differing=0)
     for j in sorted(loads):
         if "job" not in loads[j]:
@@ -94,17 +98,20 @@ def main():
         samples = w["samples"]
         ants = samples.shape[0]
         z = derotated(samples, modulation)
+        z[:, : max(w["guard_open"], 0)] = 0
+        z[:, max(w["guard_close"], 0) :] = 0
         block, ref = [], []
         for p in range(2):
             for e in range(GC.ZLEN):
                 pos = mid_start - 2 * (taps - 1) + 2 * (e - GC.ZPAD - tables.training_start) + p
                 if loads[j]["written"][p, e] and 0 <= pos < samples.shape[1]:
-                    block.append(loads[j]["buf"][:ants, p, e])
+                    block.append(loads[j]["buf"][:ants, p, e] / GC.CH_SCALE)
                     ref.append(z[:, pos])
         block, ref = np.array(block), np.array(ref)
         diff = np.abs(block - ref)
         count = diff.size
-        differing = int(np.count_nonzero(diff > 0.5))
+        # The derotator rounds to the loaded samples' fraction bits, the model does not.
+        differing = int(np.count_nonzero(diff > 1.0 / GC.CH_SCALE))
         totals["samples"] += count
         totals["differing"] += differing
         totals["exact"] += int(differing == 0)
@@ -126,7 +133,9 @@ def main():
             mod = PSK8 if modulation else GMSK
             sres = SimpleNamespace(tsc=tsc, modulation=mod, mid_start=mid_start)
             cfg = P.ReceiverConfig(antennas=ants, combiner="rls" if ants > 1 else "select")
-            comb = SimpleNamespace(z=w["z"], c=w["c"], sigma2=w["sigma2"])
+            # The block's combiner output carries the loaded samples' 3 fraction bits.
+            comb = SimpleNamespace(z=w["z"] * GC.CH_SCALE, c=w["c"] * GC.CH_SCALE,
+                                   sigma2=w["sigma2"] * GC.CH_SCALE**2)
             model_out = gen_ber.back_end(comb.z, comb.c, comb.sigma2, sres, tables, cfg)
             row = gen_ber.compare(e, comb, model_out, sres, tables, cfg)
             truth = truths.get((carrier, frame, slot), (None, None))[0]
@@ -134,7 +143,7 @@ def main():
                 rows.append((j, carrier, frame, slot, mod, int(np.sum(row["rtl_bits"] != truth)),
                              int(np.sum(model_out["bits"] != truth)), int(np.sum(row["on_z"] != truth)),
                              int(np.sum(row["on_y"] != truth)), row["z"], row["c"], row["b"], row["y"],
-                             w["stream"], e["stream"], np.linalg.norm(e["c"]) / max(np.linalg.norm(w["c"]), 1e-12),
+                             w["stream"], e["stream"], np.linalg.norm(e["c"]) / max(np.linalg.norm(comb.c), 1e-12),
                              row["first"]))
     print()
     print("job carrier frame slot mod | block err model err | model on block z, c | model on block y, b | "
@@ -146,7 +155,8 @@ def main():
     print(f"bit errors over {len(rows)} bursts: block {sums[0]}, model {sums[1]}, model back end on the block's z and c "
           f"{sums[2]}, model equalizer on the block's y and b {sums[3]}")
     print(f"jobs {totals['jobs']}, sync decision and mid_start equal on {totals['same_sync']}, loaded samples "
-          f"exact on {totals['exact']}, {totals['differing']} of {totals['samples']} sample values apart")
+          f"equal to the derotator's rounding on {totals['exact']}, {totals['differing']} of {totals['samples']} sample "
+          f"values apart")
 
 
 if __name__ == "__main__":
