@@ -56,6 +56,7 @@ class CarrierChain:
         self.clipped = np.zeros(frames, dtype=bool)
         self.m_prep = 0
         self.switches = []  # (first frame, gain code, NCO word)
+        self.switch_frame = {}  # slot g -> first bank frame of its settings
         initial = self.glob.agc_fixed_gain
         self.gain_table = [initial] * P.SLOTS_PER_FRAME
         self.floop = carrier.FrequencyLoop(ccfg.nco_freq, ccfg.loop_kp_shift, ccfg.loop_ki_shift)
@@ -129,6 +130,7 @@ class CarrierChain:
         if freq is not None:
             self.floop.update(freq)
         first = self.frame_at(slot_next.strobe_open)
+        self.switch_frame[slot_next.g] = first
         gain = self.gain_table[slot_next.slot]
         self.switches.append((first, gain, self.floop.word))
         self.trace["nco"].append((g, self.floop.word))
@@ -142,8 +144,10 @@ class CarrierChain:
         hi = min(st.guard_close, st.length)
         slot_part = samples[:, lo:hi]
         power12 = channelizer.power_dbfs(slot_part)
-        f0 = self.frame_at(st.strobe_open)
-        f1 = self.frame_at(st.strobe_close)
+        # The frames fixed at the strobes, because a timing ramp since then can move
+        # frame_at across a bank frame and misread the gain in force.
+        f0 = self.switch_frame.get(st.g, self.frame_at(st.strobe_open))
+        f1 = self.switch_frame.get(st.g + 1, self.frame_at(st.strobe_close))
         clips = int(np.count_nonzero(self.clipped[max(f0, 0) : max(f1, 0)]))
         gain = self._gain_of(f0)
         first_pos = self.positions[st.first_sample]
