@@ -133,7 +133,7 @@ Receiver chain
 
 **Resampler and timing loop.** Output sample n is the cubic Lagrange interpolation at bank position −2 + (n + φ/256)·48/65, so it stands between bank frames k − 2 and k − 1 of the word k that makes it, and taps before frame 0 are zero. Every strobe sets the ramp: R = round(t / 2^``TIMING_LOOP.shift``) (t itself at shift 0) for the timing t of a burst that is neither no-burst nor ambiguous, else 0. The next floor((625 − ``GUARD``)/2) outputs each move φ by clamp(R, ±min(``TIMING_LOOP.ramp``, 64)), and the rest of R is dropped. Low quality gates the frequency estimate only. In integer mode the position is counted in 1/1040 of a bank frame and the weights are the resampler document's Q.17 integers.
 
-**Frame model.** Quarter symbol Q of a carrier is output sample Q/2. Slot g starts at 625g + ``frame_offset``, its window opens 4·``WINDOW[4:0]`` quarter symbols earlier, rounded down to a sample (the remainder is ``half_sample``), and holds 2·``WINDOW[15:8]`` samples. The strobe ending slot g is at quarter symbol 625g + ``GUARD`` + ``frame_offset``, on the output sample that covers it (the quarter symbol halved and rounded down), as the scheduler places it. It switches the gain to that of slot g + 1 and applies the estimates of burst g − 1. In signal time the model switches gain and NCO word from the bank frame that the output sample at the strobe reads first, which is the intent of the strobe leads.
+**Frame model.** Quarter symbol Q of a carrier is output sample Q/2. Slot g starts at 625g + ``frame_offset``, its window opens 4·``WINDOW[4:0]`` quarter symbols earlier, rounded down to a sample (the remainder is ``half_sample``), and holds 2·``WINDOW[15:8]`` samples. The strobe ending slot g is at quarter symbol 625g + ``GUARD`` + ``frame_offset``, on the output sample that covers it (the quarter symbol halved and rounded down), as the scheduler places it. It switches the gain to that of slot g + 1 and applies the estimates of burst g − 1. As in the scheduler, the channelizer's strobe falls on the output that covers the guard point less 24 quarter symbols and the NCO's on the one less 16, and each unit applies it from the bank frame after the one that made that output (output n of frame k stands between frames k − 2 and k − 1).
 
 **Sync.** Each of the two rotations is removed and every lag ℓ correlates window samples ``r0 + ℓ + 2i`` (i = 0 to 25) with the ±1 midamble, with ``r0 = nominal + 2 t0 − 18``, so lag 18 is a path at the nominal position. There are 33 + 2L − 1 lags (46 for L = 7), so every one of the 33 window starts has a whole window of 2L lags. Energy is summed over antennas. The best window metric over rotation, TSC and start decides all three (ties to GMSK, the lower TSC, the earlier start). The timing is the strongest single lag in that window, refined by a three-point parabola clamped to ±0.5, less 18 and half a sample when ``half_sample`` is set. ``mid_start`` is ``r0 + start + 2(L − 1)``.
 

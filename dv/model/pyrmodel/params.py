@@ -20,6 +20,9 @@ assert Fraction(BANK_RATE) * Fraction(RESAMPLE_UP, RESAMPLE_DOWN) == SPS * SYMBO
 
 # TDMA
 QSYM_PER_SLOT = 625
+# Strobe leads of the channelizer and the NCO ahead of the guard point
+LEAD_CHAN_QSYM = 24
+LEAD_NCO_QSYM = 16
 SLOTS_PER_FRAME = 8
 QSYM_PER_FRAME = QSYM_PER_SLOT * SLOTS_PER_FRAME
 SLOT_SYMBOLS = QSYM_PER_SLOT / 4  # 156.25

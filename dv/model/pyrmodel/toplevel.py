@@ -55,7 +55,7 @@ class CarrierChain:
         self.prepared = np.zeros((frames, ants), dtype=complex)
         self.clipped = np.zeros(frames, dtype=bool)
         self.m_prep = 0
-        self.switches = []  # (first frame, gain code, NCO word)
+        self.switches = []  # (first frame, gain code or None, NCO word or None)
         self.switch_frame = {}  # slot g -> first bank frame of its settings
         initial = self.glob.agc_fixed_gain
         self.gain_table = [initial] * P.SLOTS_PER_FRAME
@@ -123,16 +123,26 @@ class CarrierChain:
         pos = self.START + sample * timing.STEP + self.tloop.phase / float(P.TIME_FRAC) * timing.STEP
         return int(math.floor(pos)) - 1
 
+    def frame_after(self, q):
+        """Bank frame after the one whose output covers quarter symbol q. A unit
+        applies a strobe from its next word, and the word k that makes an output
+        stands between frames k - 2 and k - 1."""
+        sample = framing.strobe_sample(q)
+        pos = self.START + (sample + self.tloop.phase / float(P.TIME_FRAC)) * timing.STEP
+        return int(math.floor(pos)) + 3
+
     # STROBES
     def strobe(self, g, slot_next):
         """Strobe that ends slot g: gain of slot g+1, loop estimates of burst g-1."""
         freq, tim = self.pending.pop(g, (None, None))
         if freq is not None:
             self.floop.update(freq)
-        first = self.frame_at(slot_next.strobe_open)
+        guard = slot_next.q_start - P.QSYM_PER_SLOT + self.glob.guard_point
+        first = self.frame_after(guard - P.LEAD_CHAN_QSYM)
         self.switch_frame[slot_next.g] = first
         gain = self.gain_table[slot_next.slot]
-        self.switches.append((first, gain, self.floop.word))
+        self.switches.append((first, gain, None))
+        self.switches.append((self.frame_after(guard - P.LEAD_NCO_QSYM), None, self.floop.word))
         self.trace["nco"].append((g, self.floop.word))
         self.trace["gain"].append((g + 1, gain))
         return tim
@@ -177,7 +187,8 @@ class CarrierChain:
         gain, word = self.current
         for first, g, w in self.switches:
             if first <= frame:
-                gain, word = g, w
+                gain = g if g is not None else gain
+                word = w if w is not None else word
         return gain, word
 
     def _gain_of(self, frame):
