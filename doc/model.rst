@@ -355,7 +355,7 @@ The MON4 urban6 floor is one burst lost in sync (an 8PSK burst taken as GMSK, TS
 Known weaknesses
 ----------------
 
-- The channelizer, AGC, NCO and resampler have an integer mode. Every later stage is double precision, so RTL of those stages is compared with tolerances or statistically. The top level switches gain and NCO word at the bank frame that the strobe's output sample reads first, which need not be the word at which the block switches, so window samples near a switch can differ.
+- The channelizer, AGC, NCO and resampler have an integer mode. Every later stage is double precision, so RTL of those stages is compared with tolerances or statistically. The top level's loops run on the model's own estimates, which differ from the block's by its arithmetic, so once a carrier's loop has moved, its NCO phase and so its window samples drift from the block's by an LSB or two.
 - The top level assumes that the back end keeps up. It makes no drop, takes no commits and no soft reset, and models no DMA ring. ``framing.region_drops`` gives the drops for given release times.
 - Blind TSC and modulation detection by the window metric is weak on multipath at Eb/N0 3 dB, because wrong hypotheses collect data correlation over 14 lags. The composite peak of a profile with close paths is also flat, so timing within half a sample is met on single path but not on every profile.
 - The window metric has a plateau on short channels, so the LS window can cut a tap at its edge. On the noise-free top level this limits the reported SNR of some bursts to about 18 dB.
