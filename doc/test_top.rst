@@ -45,8 +45,8 @@ The following fields must be exact: length, version, carrier, frame, slot, num_t
      - ±96 samples, and ±40 on the step from the carrier's last record
      - the model takes the count when the bank frame of the window's first sample is complete. The block samples it later in its pipeline, and a timing ramp can move the first sample across a bank frame (32 samples)
    * - timing
-     - ±16 (1/16 sample) on the burst position, ±64 where the gain differs from the model's or the model counts clipped samples
-     - with the same samples the lag energies differ only by the correlator's roundings, and the refinement is the sync document's parabola in 1/256 sample. A gain one code apart scales and clips the samples differently. Both loops are rebuilt exactly (see `Loops`_), and lags close to the strongest are allowed (see `Marginal decisions`_)
+     - ±16 (1/16 sample) on the burst position, ±64 where the gain differs from the model's, the model counts clipped samples or its SNR is below ``SYNC.loop_quality``
+     - with the same samples the lag energies differ only by the correlator's roundings, and the refinement is the sync document's parabola in 1/256 sample. A gain one code apart scales and clips the samples differently, and below the loop quality the peak is flat enough for a rounding to move the refinement by 20/256 (an empty slot of ``top_agc`` taken as a burst). Both loops are rebuilt exactly (see `Loops`_), and lags close to the strongest are allowed (see `Marginal decisions`_)
    * - frequency
      - ±40 Hz on the carrier frequency at 15 dB SNR and above, doubled for every 6 dB below, not checked below 6 dB
      - see `Loops`_. The estimate is the angle between two half-midamble correlations, and a rounding moves it in proportion to their noise amplitude. Below ``SYNC.loop_quality`` the estimate steers nothing
@@ -107,7 +107,34 @@ The sign of each soft byte is the block's decision, and a soft byte of 0 counts 
 - In a case at high SNR with no adjacent carriers, every burst that the model decodes without error must also be decoded without error by the block.
 - In every case the block's errors must not exceed 1.4 times the model's soft-value errors plus 16.
 
-The limit for the 0.3 dB target follows from the model's own slope on the same bursts. Let m be the model's soft-value errors and m' those of a second model run of the same case with 0.3 dB less SINR, so F = m'/m. A block exactly 0.3 dB worse than the model makes about F m errors, and its count has a spread of about the square root of that. The limit at three standard deviations is therefore F m + 3 √(F m).
+The limit for the 0.3 dB target follows from the model's own slope on the same bursts. Let m be the model's soft-value errors and m' those of a second model run of the same case with 0.3 dB less SINR, so F = m'/m. A block exactly 0.3 dB worse than the model makes about F m errors, and its count has a spread of about the square root of that. The limit at three standard deviations is therefore F m + 3 √(F m). The second run lowers Eb/N0 so that the noise and interference of a burst at the case's median SINR grow by 0.3 dB. In ``top_random`` and ``top_aligned`` the adjacent carriers hold the median SINR near 11.8 dB, so Eb/N0 goes from 20 to 18.3 dB. In ``mon4_interferer`` the combiner removes the interferer, so Eb/N0 goes from 9 to 8.7 dB.
+
+.. list-table:: Bit-error limit for 0.3 dB, from model runs of the cases (all bits of each case)
+   :header-rows: 1
+   :widths: 20 16 16 12 36
+
+   * - case
+     - m
+     - m'
+     - F
+     - limit F m + 3 √(F m)
+   * - ``top_random``
+     - 5,600
+     - 5,922
+     - 1.06
+     - 6,153 (1.10 m)
+   * - ``top_aligned``
+     - 6,692
+     - 6,947
+     - 1.04
+     - 7,197 (1.08 m)
+   * - ``mon4_interferer``
+     - 45
+     - 54
+     - 1.20
+     - 76 (1.69 m)
+
+The bench still applies 1.4 m + 16, and the limit above is proposed in its place. The ``top_aligned`` m is from the model before its guard and strobe corrections, which moved ``top_random`` by 0.1 %.
 
 Counters and status
 -------------------
@@ -176,52 +203,41 @@ Carriers sit on their bins at -30 dBFS each (16-bit scale), with the case's offs
 Results
 -------
 
-Each test was run on the MON1 top as integrated at the time of writing, with ``SEED`` 1. The figures are from those runs.
+Each test was run on the MON1 top as integrated at the time of writing, with ``SEED`` 1, the shared checks and the model of this page. The bit figures give the block's errors and the model's soft-value errors, with the model's hard-decision errors in parentheses.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 12 62
+   :widths: 18 8 74
 
    * - test
      - result
-     - simulation
      - figures
    * - ``top_directed``
      - pass
-     - 115 to 135 s
-     - 14 records, no bit error in 3,248 bits, largest differences 2/256 sample, 15 Hz, 0.4 dB SNR, 0.1 dB EVM
+     - 14 records, no bit error in 3,248 bits, largest differences 2/256 sample, 9.3 Hz, 0.23 dB SNR, 0.16 dB EVM, 0.02 dB power
    * - ``top_random``
      - pass
-     - 90 to 200 s
-     - 271 records, block 5,586 bit errors and model 4,303 in 59,856 bits (1.30 times)
+     - 271 records, block 5,586 and model 5,600 (4,306) bit errors in 59,856 bits, largest differences 5/256 sample, 0.36 dB SNR, 0.09 dB power
    * - ``top_agc``
-     - pass
-     - 115 to 220 s
-     - 36 records, 6 of the empty windows taken as bursts by the block (the no-burst rules disagree there)
+     - @AGC@
    * - ``top_bank``
      - pass
-     - 130 to 175 s
      - 42 records, one bit error in both block and model, the old bank idle 5,723 samples after the switch
    * - ``top_reset``
      - pass
-     - 165 to 220 s
-     - 42 records in three segments
+     - 42 records in three segments, settings-changed flag clear on the first records after the soft-reset cut
    * - ``top_aligned``
-     - pass
-     - 140 to 200 s
-     - 315 records, ``DROP_COUNT`` 0, block 6,694 bit errors and model 4,961 in 75,284 bits (1.35 times)
+     - @ALIGNED@
    * - ``top_corner``
      - pass
-     - 145 to 195 s
-     - 42 records, 2 ambiguous in the model, block 2,271 bit errors and model 1,809 (the same-TSC slots and the ±1 kHz carriers before pull-in)
+     - 42 records, block 2,271 and model 2,278 (1,812) bit errors in 9,164 bits (the same-TSC slots and the ±1 kHz carriers before pull-in)
    * - ``top_directed_4state``
      - pass
-     - about 4 min
      - 14 records, 2,577 checks
 
-The simulation times are with seven tests running at once on eight cores. The build takes 3 to 4 minutes with two jobs.
+The tests took 3 to 7 minutes each, two at a time on a loaded machine. The build takes 2 to 4 minutes with two jobs.
 
-``make top-rates`` ran 7.3 million cycles in 386 s. All 1,155 required records of 35 carriers and every slot came, with ``DROP_COUNT`` 0, so 280 slots a frame were sustained over four frames with all carriers aligned. The share of bursts with the right modulation and timing within half a sample was 0.9619 for the block and 0.9628 for the model, so the 99.5% target is missed by both at one antenna (modulation right on 1,143, TSC on 1,133, timing on 1,114 of 1,155). The block had 53,742 bit errors in 265,872 bits and the model 43,076 (1.25 times). Three records failed their checks, all on slot 7: two with a power 0.5 and 0.6 dB above the model's, one with the low-quality flag set where the model has it clear.
+``make top-rates`` ran 7.3 million cycles in 386 s. All 1,155 required records of 35 carriers and every slot came, with ``DROP_COUNT`` 0, so 280 slots a frame were sustained over four frames with all carriers aligned. The share of bursts with the right modulation and timing within half a sample was 0.9619 for the block and 0.9628 for the model, so the 99.5% target is missed by both at one antenna (modulation right on 1,143, TSC on 1,133, timing on 1,114 of 1,155). The block had 53,742 bit errors in 265,872 bits and the model 43,076 by its hard decisions (1.25 times). This run has not been repeated with the present checks and model. Three records failed their checks, all on slot 7: two with a power 0.5 and 0.6 dB above the model's, one with the low-quality flag set where the model has it clear.
 
 The gap between the model's 0.9628 and the sync unit's figure comes from the case, not from the top level. Nine carriers have a neighbour on an adjacent bin (bins 9 to 11, 21 to 23 and 43 to 45, because 35 carriers do not fit on the odd bins), and their median SNR is 1.3 dB lower than the others' because the neighbour's spectrum passes the prototype's transition band. In a model run of the same case the carriers without a neighbour reach 0.953 on GMSK and 0.998 on 8PSK, the burst-level figures, and those with one 0.860 and 0.986. Switching the frequency loop off, the AGC gain and the timing bias each moved the figure by 0.2 % or less. At one antenna the model's GMSK rate at the burst level is 0.95 to 0.97, so MON1 does not reach 99.5 % on GMSK at Eb/N0 3 dB in the model either.
 
@@ -263,9 +279,9 @@ MON4 top-level tests
      - pass, 20 records in 3 segments
    * - ``mon4_interferer``
      - five carriers, an equal-power co-channel interferer at −40° on another TSC, Eb/N0 9 dB
-     - records decoded, bit errors at most 1.4 times the model's plus 16
-     - pass, 53 block and 28 model errors in 2,320 bits
+     - records decoded, bit errors at most 1.4 times the model's soft-value errors plus 16
+     - pass, 53 block and 45 model errors (28 by hard decisions) in 2,320 bits
 
-In ``mon4_interferer`` the block makes 1.9 times the model's bit errors and passes through the allowance of 16. On the back-end chain (``make ber-mon4-tap``) the RTL's combiner, prefilter, equalizer and demapper make no more errors than the model's back end on the same loaded burst, so the difference comes from upstream of the combiner and from scoring the block's soft signs against the model's decisions.
+In ``mon4_interferer`` the block makes 1.18 times the model's soft-value errors. ``make mon4-front`` runs the case with the back-end tap and compares every loaded burst with the model's window: 13 of 15 are equal within the derotator's rounding, one has a gain one code apart and one took the other side of a marginal TSC decision. The channel estimates agree to −55 dB. The excess sits on one 8PSK burst (carrier 34, frame 1360, slot 0), where the decision-directed combiner has a decision with no slicer margin. The model's combiner on the block's loaded burst and channel codes makes 12 errors there, the block 10 and the model on its own input 3. ``make top-front-random`` does the same for MON1: the sync decision and mid_start agree on 268 of 271 bursts, and by the equalizer's decisions the block makes 4,316 errors against the model's 4,287 on the same 266 bursts. The loaded samples there differ by up to 1.5 LSB on a part of each burst (median −44 dB), where the NCO word switches at a different bank frame.
 
 The descriptor sequence number continues across a soft reset, and dropped records are counted in ``RECORD_COUNT``.

@@ -8,8 +8,8 @@ package top_check_pkg;
   localparam int HeaderBytes = 64;
 
   // TOLERANCES (see the top-level test notes)
-  localparam int TimingTol = 16;  // 1/256 sample, same gain and no clipping
-  localparam int TimingTolGain = 64;  // gain one code apart or a clipped slot
+  localparam int TimingTol = 16;  // 1/256 sample, same gain, no clipping, SNR that steers
+  localparam int TimingTolWide = 64;  // otherwise
   localparam int RatesTimingTol = 128;
   localparam longint FreqTol = 64'd429_497;  // 40 Hz in NCO words
   localparam int FreqTolSnr = 15 * 64;
@@ -348,8 +348,12 @@ package top_check_pkg;
   endfunction
 
   // With the model's gain and no clipping the block sees the model's own samples.
-  function automatic int timing_tol(input logic [7:0] bytes[], input expected_record exp);
-    return (field_u(bytes, 12, 1) == exp.gain && exp.clip_count == 0) ? TimingTol : TimingTolGain;
+  // Below the loop quality the peak is flat enough for the correlator's roundings
+  // to move the refinement by more.
+  function automatic int timing_tol(input logic [7:0] bytes[], input expected_record exp,
+                                    input measured_set set);
+    return (field_u(bytes, 12, 1) == exp.gain && exp.clip_count == 0 && set.snr >= SnrSteers) ?
+        TimingTol : TimingTolWide;
   endfunction
 
   function automatic bit set_matches(input logic [7:0] bytes[], input expected_record exp,
@@ -357,7 +361,7 @@ package top_check_pkg;
                                      input longint frequency);
     bit ok;
     int tol;
-    tol = timing_tol(bytes, exp);
+    tol = timing_tol(bytes, exp, set);
     ok = position >= set.timing_low + exp.phase - tol && position <= set.timing_high + exp.phase + tol;
     // A clipped slot's residual depends on how each rounding meets the clipping.
     if (exp.clip_count > 0) return ok;
@@ -387,7 +391,7 @@ package top_check_pkg;
                                      input longint frequency, input string where);
     $display("%s: burst at %0d/256 sample (loop phase %0d), model %0d (phase %0d), tolerance %0d",
              where, position, position - field_s16(bytes, 36), exp.timing + exp.phase, exp.phase,
-             timing_tol(bytes, exp));
+             timing_tol(bytes, exp, set));
     $display("%s: carrier frequency %0d, model %0d (freq_error %0d, model %0d), tolerance %0d",
              where, frequency, signed32(exp.nco_freq) + set.freq_error, signed32(
              field_l(bytes, 32, 4)), set.freq_error, freq_tol(set.snr));
