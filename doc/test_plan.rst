@@ -53,7 +53,7 @@ Unit tests
 Top-level tests
 ---------------
 
-``dv/top`` holds the MON1 testbench. Its tests and pass criteria are described in ``doc/test_top.rst``. They cover single GMSK and 8PSK bursts, random traffic with backpressure, empty and saturated slots (DR-4), a TSC table rewritten under traffic with a refused write, each reset alone in mid-traffic (DR-7), aligned carriers (DR-3, DR-9) and the corner cases of the requirements.
+``dv/top`` holds the MON1 and MON4 testbenches, which share their record checks (``top_check_pkg``). Their tests and pass criteria are described in ``doc/test_top.rst``. They cover single GMSK and 8PSK bursts, random traffic with backpressure, empty and saturated slots (DR-4), a TSC table rewritten under traffic with a refused write, each reset alone in mid-traffic (DR-7), the settings-changed flag after a soft reset with no commit, aligned carriers (DR-3, DR-9), DMA rings and the corner cases of the requirements. The model runs the channelizer, AGC, NCO and resampler in their integer arithmetic, so the records' position, power and measurements are held to tolerances set by the back end's arithmetic. ``make mon4-front`` and ``make top-front-NAME`` compare the loaded bursts and every later stage with the model's, burst by burst, outside ``make test``.
 
 Measured targets
 ----------------

@@ -134,7 +134,7 @@ The limit for the 0.3 dB target follows from the model's own slope on the same b
      - 1.20
      - 76 (1.69 m)
 
-The bench still applies 1.4 m + 16, and the limit above is proposed in its place. The ``top_aligned`` m is from the model before its guard and strobe corrections, which moved ``top_random`` by 0.1 %.
+The bench still applies 1.4 m + 16, and the limit above is proposed in its place. The pairs were run before the model's last two corrections of the gain and NCO switch frames, which moved m by 0.3 % or less. The ``top_aligned`` m is from a run before the guard and strobe corrections as well.
 
 Counters and status
 -------------------
@@ -217,9 +217,10 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
      - 14 records, no bit error in 3,248 bits, largest differences 2/256 sample, 9.3 Hz, 0.23 dB SNR, 0.16 dB EVM, 0.02 dB power
    * - ``top_random``
      - pass
-     - 271 records, block 5,586 and model 5,600 (4,306) bit errors in 59,856 bits, largest differences 5/256 sample, 0.36 dB SNR, 0.09 dB power
+     - 271 records, block 5,586 and model 5,598 (4,350) bit errors in 59,856 bits, largest differences 6/256 sample, 0.33 dB SNR, 0.02 dB power
    * - ``top_agc``
-     - @AGC@
+     - pass
+     - 36 records, 5 of the empty windows taken as bursts by the block (the no-burst rules disagree there), the largest timing difference 19/256 on one of them at an SNR of −2.6 dB
    * - ``top_bank``
      - pass
      - 42 records, one bit error in both block and model, the old bank idle 5,723 samples after the switch
@@ -227,7 +228,8 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
      - pass
      - 42 records in three segments, settings-changed flag clear on the first records after the soft-reset cut
    * - ``top_aligned``
-     - @ALIGNED@
+     - pass
+     - 315 records, ``DROP_COUNT`` 0, block 6,694 and model 6,676 (4,929) bit errors in 75,284 bits, largest differences 5/256 sample, 0.36 dB SNR, 0.02 dB power
    * - ``top_corner``
      - pass
      - 42 records, block 2,271 and model 2,278 (1,812) bit errors in 9,164 bits (the same-TSC slots and the ±1 kHz carriers before pull-in)
