@@ -232,7 +232,7 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
      - 315 records, ``DROP_COUNT`` 0, block 6,694 and model 6,676 (4,929) bit errors in 75,284 bits, largest differences 5/256 sample, 0.36 dB SNR, 0.02 dB power
    * - ``top_corner``
      - pass
-     - 42 records, block 2,271 and model 2,278 (1,812) bit errors in 9,164 bits (the same-TSC slots and the ±1 kHz carriers before pull-in)
+     - 42 records, block 2,271 and model 2,273 (1,811) bit errors in 9,164 bits (the same-TSC slots and the ±1 kHz carriers before pull-in)
    * - ``top_directed_4state``
      - pass
      - 14 records, 2,577 checks
@@ -241,7 +241,7 @@ The tests took 3 to 7 minutes each, two at a time on a loaded machine. The build
 
 ``make top-rates`` ran 7.3 million cycles in 386 s. All 1,155 required records of 35 carriers and every slot came, with ``DROP_COUNT`` 0, so 280 slots a frame were sustained over four frames with all carriers aligned. The share of bursts with the right modulation and timing within half a sample was 0.9619 for the block and 0.9628 for the model, so the 99.5% target is missed by both at one antenna (modulation right on 1,143, TSC on 1,133, timing on 1,114 of 1,155). The block had 53,742 bit errors in 265,872 bits and the model 43,076 by its hard decisions (1.25 times). This run has not been repeated with the present checks and model. Three records failed their checks, all on slot 7: two with a power 0.5 and 0.6 dB above the model's, one with the low-quality flag set where the model has it clear.
 
-The gap between the model's 0.9628 and the sync unit's figure comes from the case, not from the top level. Nine carriers have a neighbour on an adjacent bin (bins 9 to 11, 21 to 23 and 43 to 45, because 35 carriers do not fit on the odd bins), and their median SNR is 1.3 dB lower than the others' because the neighbour's spectrum passes the prototype's transition band. In a model run of the same case the carriers without a neighbour reach 0.953 on GMSK and 0.998 on 8PSK, the burst-level figures, and those with one 0.860 and 0.986. Switching the frequency loop off, the AGC gain and the timing bias each moved the figure by 0.2 % or less. At one antenna the model's GMSK rate at the burst level is 0.95 to 0.97, so MON1 does not reach 99.5 % on GMSK at Eb/N0 3 dB in the model either.
+The gap between the model's 0.9628 and the sync unit's figure comes from the case, not from the top level. Nine carriers have a neighbour on an adjacent bin (bins 9 to 11, 21 to 23 and 43 to 45, because 35 carriers do not fit on the odd bins), and their median SNR is 1.3 dB lower than the others' because the neighbour's spectrum passes the prototype's transition band. In a model run of the same case with the present model (0.9628 in all) the carriers without a neighbour reach 0.9767 (0.956 on GMSK and 0.998 on 8PSK, the burst-level figures), and those with one 0.9226 (0.860 and 0.986). Switching the frequency loop off, the AGC gain and the timing bias each moved the figure by 0.2 % or less. At one antenna the model's GMSK rate at the burst level is 0.95 to 0.97, so MON1 does not reach 99.5 % on GMSK at Eb/N0 3 dB in the model either.
 
 Known problems
 --------------
