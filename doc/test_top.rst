@@ -1,7 +1,7 @@
 MON1 top-level tests
 ====================
 
-The top-level testbench ``tb_mon1`` (``dv/top``) drives ``pyr_mon1_top`` through its ports only: the antenna source, the AXI4-Lite master and the record sink from ``dv/bfm``. Every record that leaves the stream port is compared with the record that the reference model gives for the same window. ``gen_top.py`` builds each case on a fixed seed, runs the model (``top_model.py``, which calls ``pyrmodel.toplevel.run`` with the channelizer in its integer mode) and writes the antenna stream, the register values and the expected records into the test's folder.
+The top-level testbench ``tb_mon1`` (``dv/top``) drives ``pyr_mon1_top`` through its ports only: the antenna source, the AXI4-Lite master and the record sink from ``dv/bfm``. Every record that leaves the stream port is compared with the record that the reference model gives for the same window. ``gen_top.py`` builds each case on a fixed seed, runs the model (``top_model.py``, which calls ``pyrmodel.toplevel.run`` with the channelizer, AGC, NCO and resampler in their integer modes) and writes the antenna stream, the register values and the expected records into the test's folder. The record checks are in the package ``top_check_pkg``, which the MON4 testbench shares.
 
 How a test runs
 ---------------
@@ -11,10 +11,10 @@ How a test runs
 3. The prototype is written (first reset only) and read back in part. After a later ``rst_n`` it is only read back, because it survives the reset.
 4. The bus responses of the interface document are tried once: an unmapped read and write (DECERR, data 0), a write to ``ID`` (OKAY, ignored), a byte write of ``IRQ_ENABLE`` (only byte 0 changes) and a byte write to a table (SLVERR).
 5. Global registers that the case changes are written and read back, ``IRQ_ENABLE`` is set to ``DROP``, ``LATE`` and ``RECORD``, and every carrier's ``SET_*`` registers are written, read back and committed. The carriers are disabled, so the commits must be taken within 12,000 cycles, and ``ACT_*`` must then equal ``SET_*``.
-6. ``CTRL`` is written with ``ENABLE``, ``SOFT_RESET`` and the table bank. The frame models then restart from the active settings with the input count at 0, which is where the model starts. No sample may be taken until ``SOFT_RESET`` has read 0, and the input must be ready in the cycle after that read. Every carrier is then committed again with the same settings. The commit is taken at the carrier's first frame boundary, before its first window opens, so the first record is the first after a commit whether or not a soft reset counts as one.
+6. ``CTRL`` is written with ``ENABLE``, ``SOFT_RESET`` and the table bank. The frame models then restart from the active settings with the input count at 0, which is where the model starts. No sample may be taken until ``SOFT_RESET`` has read 0, and the input must be ready in the cycle after that read. Every carrier is then committed again with the same settings, because the soft reset clears the settings-changed flag of the commits made during set-up. The commit is taken at the carrier's first frame boundary, before its first window opens.
 7. The segment's stream is fed at 225 cycles per 8 samples (12.8 MS/s). Records are checked as they arrive. When the stream has been taken, the testbench waits for every required record and 160,000 cycles more, then checks the counters, ``IRQ_STATUS``, ``irq``, ``STATUS``, ``FRAME_NOW`` and ``NCO_NOW``.
 
-A segment can instead end with ``rst_n`` or with a soft reset, while a record is on the stream. Records of the new segment are then compared with a new model run that starts from sample 0 again.
+A segment can instead end with ``rst_n`` or with a soft reset, while a record is on the stream. Records of the new segment are then compared with a new model run that starts from sample 0 again. No commit follows a soft reset that ends a segment, so the first record of each carrier in the next segment must have the settings-changed flag clear (interface document, where requests meet).
 
 A record is required when its window closed at least 256 input samples before the end of its segment. A segment that ends with a reset is cut at the first record on the stream in its last 3,000 samples, and there a record is required when its window closed at least 12,000 samples before the segment's end. Windows that close later may give a record. If they do, it is checked like any other.
 
@@ -36,8 +36,8 @@ The following fields must be exact: length, version, carrier, frame, slot, num_t
      - ±1 code
      - the block's AGC step uses its own decibel table, so a measured power at a rounding edge can step one code differently
    * - power
-     - ±0.5 dB, plus 10 log10(1 + 0.5 / P) for a slot of mean power P (in 12-bit LSB²)
-     - the same samples between the same strobes, with the block's decibel conversion. The front end's roundings add about 0.5 LSB² a sample, which matters in a weak slot. A slot below two codes of the block's mean power (8 fraction bits) may read -32768
+     - ±0.25 dB, plus 10 log10(1 + 0.5 / P) for a slot of mean power P (in 12-bit LSB²)
+     - the model's front end makes the block's integer samples, so the sum differs only where a strobe falls one sample apart at either end of the slot, and the decibel conversion is within 0.01 dB. The weak-slot term covers the roundings at gain switches, where the model's samples can differ. A slot below two codes of the block's mean power (8 fraction bits) may read -32768
    * - clip_count
      - ±(3 + model / 16)
      - the model counts resampled samples with a clipped bank frame among their four taps. Strobe positions can differ by a sample at each end
@@ -45,8 +45,8 @@ The following fields must be exact: length, version, carrier, frame, slot, num_t
      - ±96 samples, and ±40 on the step from the carrier's last record
      - the model takes the count when the bank frame of the window's first sample is complete. The block samples it later in its pipeline, and a timing ramp can move the first sample across a bank frame (32 samples)
    * - timing
-     - ±64 (a quarter sample) on the burst position
-     - see `Loops`_ and `Marginal decisions`_
+     - ±16 (1/16 sample) on the burst position, ±64 where the gain differs from the model's, the model counts clipped samples or its SNR is below ``SYNC.loop_quality``
+     - with the same samples the lag energies differ only by the correlator's roundings, and the refinement is the sync document's parabola in 1/256 sample. A gain one code apart scales and clips the samples differently, and below the loop quality the peak is flat enough for a rounding to move the refinement by 20/256 (an empty slot of ``top_agc`` taken as a burst). Both loops are rebuilt exactly (see `Loops`_), and lags close to the strongest are allowed (see `Marginal decisions`_)
    * - frequency
      - ±40 Hz on the carrier frequency at 15 dB SNR and above, doubled for every 6 dB below, not checked below 6 dB
      - see `Loops`_. The estimate is the angle between two half-midamble correlations, and a rounding moves it in proportion to their noise amplitude. Below ``SYNC.loop_quality`` the estimate steers nothing
@@ -68,9 +68,7 @@ The following fields must be exact: length, version, carrier, frame, slot, num_t
 
 A slot in which the model counts clipped samples is compared in timing only, because its residual depends on how each rounding meets the clipping. The last five rows are compared against a set of model results, one for each window start and T/2 phase that the block may take, as described under `Marginal decisions`_.
 
-For MON1 we take ``noise`` as the residual power of the selected T/2 phase, relative to 12-bit full scale (2048²) and referred to the input by the gain like the power field, and ``cir`` as the mean tap energy over the magnitude of the residual covariance between the two phases. These are the definitions of the selector and the channel estimator. The model's record has the mean of both phases on the 12-bit scale and C/I equal to SNR, so ``top_model.py`` recomputes both fields from the model's own channel result.
-
-The resampler document places output sample 0 at bank position -2, and the model's own chain starts at +1. We run the model's chain from -2 and place the bursts with the same latency, so both put quarter symbol 0 at the same input sample.
+For MON1 we take ``cir`` as the mean tap energy over the magnitude of the residual covariance between the two phases, the channel estimator's definition. The model's record has C/I equal to SNR, so ``top_model.py`` recomputes the field from the model's own channel result. The ``noise`` field is the model's (selected stream, input referred).
 
 Loops
 -----
@@ -78,12 +76,12 @@ Loops
 The estimates of slot g of a carrier take effect from slot g + 2. The testbench rebuilds each carrier's loops from the block's own records, by the rules of the carrier recovery and timing recovery documents:
 
 - ``nco_freq`` must equal ``ACT_NCO`` plus the frequency loop (``R += round(e / 2^ki)``, ``F += round(e / 2^kp) + R``, a shift of 0 turning its term off) run on the block's own ``freq_error`` of every record with the loops-updated flag. This is exact.
-- The grid phase of the timing loop is the sum, over every record that is neither no-burst nor ambiguous, of ``round(timing / 2^TIMING_LOOP.shift)`` limited to what the ramp reaches between the guard point and the end of the slot (16/256 sample at the register defaults). The burst position, timing plus grid phase, must be within a quarter sample of the model's, which is its timing plus the model's exact grid phase at the middle of the midamble.
+- The grid phase of the timing loop is the sum, over every record that is neither no-burst nor ambiguous, of ``round(timing / 2^TIMING_LOOP.shift)`` limited to what the ramp reaches between the guard point and the end of the slot (16/256 sample at the register defaults). The burst position, timing plus grid phase, must be within the timing tolerance of the model's, which is its timing plus the model's exact grid phase at the middle of the midamble.
 - The carrier frequency, the rebuilt NCO word plus ``freq_error``, must be within the frequency tolerance of the model's. A wrong ``nco_freq`` field therefore fails only its own check. The model's NCO word is taken at the middle of the midamble, because the model latches it at the opening strobe, where a timing ramp can leave it one update behind the word that derotated the burst.
 
 Comparing positions and frequencies rather than the loop inputs keeps one differing estimate from failing every later record of the carrier. ``NCO_NOW`` at the end must be the rebuilt word with none, some or all of the last estimates applied.
 
-The model's loops differ from those documents in three ways: it floors the shifts, it runs the whole timing correction as a ramp however long it takes (into the next burst for a large one), and it gates the timing estimate on low quality as well. The cases therefore keep every carrier within about an eighth of a symbol of its slot start, where the two timing loops move alike. The rates case switches the timing loop off.
+The model's loops follow the same documents, so the generator checks that this rebuild gives the model's own grid phase within 4/256 sample. The cases still keep every carrier within about an eighth of a symbol of its slot start, and the rates case switches the timing loop off.
 
 Marginal decisions
 ------------------
@@ -104,10 +102,39 @@ The window metric is flat across the starts whose window holds the whole channel
 Bits
 ----
 
-The sign of each soft byte is the block's decision, and a soft byte of 0 counts as an error. We count errors against the transmitted bits and disagreements with the model's decisions.
+The sign of each soft byte is the block's decision, and a soft byte of 0 counts as an error. We count errors against the transmitted bits and disagreements with the model's decisions. The model is scored twice: by its hard decisions, and by its own soft values read like the block's. Only the second compares like with like. About 3% of the soft values are 0 at the error rates of ``top_random`` and ``top_aligned``, and half of those are right by the hard decision, so the first score is about 1.3 times lower there.
 
 - In a case at high SNR with no adjacent carriers, every burst that the model decodes without error must also be decoded without error by the block.
-- In every case the block's errors must not exceed 1.4 times the model's plus 16. A factor of 1.4 is about 0.3 dB on the BER slope at these error rates.
+- In every case the block's errors must not exceed 1.4 times the model's soft-value errors plus 16.
+
+The limit for the 0.3 dB target follows from the model's own slope on the same bursts. Let m be the model's soft-value errors and m' those of a second model run of the same case with 0.3 dB less SINR, so F = m'/m. A block exactly 0.3 dB worse than the model makes about F m errors, and its count has a spread of about the square root of that. The limit at three standard deviations is therefore F m + 3 √(F m). The second run lowers Eb/N0 so that the noise and interference of a burst at the case's median SINR grow by 0.3 dB. In ``top_random`` and ``top_aligned`` the adjacent carriers hold the median SINR near 11.8 dB, so Eb/N0 goes from 20 to 18.3 dB. In ``mon4_interferer`` the combiner removes the interferer, so Eb/N0 goes from 9 to 8.7 dB.
+
+.. list-table:: Bit-error limit for 0.3 dB, from model runs of the cases (all bits of each case)
+   :header-rows: 1
+   :widths: 20 16 16 12 36
+
+   * - case
+     - m
+     - m'
+     - F
+     - limit F m + 3 √(F m)
+   * - ``top_random``
+     - 5,600
+     - 5,922
+     - 1.06
+     - 6,153 (1.10 m)
+   * - ``top_aligned``
+     - 6,692
+     - 6,947
+     - 1.04
+     - 7,197 (1.08 m)
+   * - ``mon4_interferer``
+     - 45
+     - 54
+     - 1.20
+     - 76 (1.69 m)
+
+The bench still applies 1.4 m + 16, and the limit above is proposed in its place. The pairs were run before the model's last two corrections of the gain and NCO switch frames, which moved m by 0.3 % or less. The ``top_aligned`` m is from a run before the guard and strobe corrections as well.
 
 Counters and status
 -------------------
@@ -176,58 +203,51 @@ Carriers sit on their bins at -30 dBFS each (16-bit scale), with the case's offs
 Results
 -------
 
-Each test was run on the MON1 top as integrated at the time of writing, with ``SEED`` 1. The figures are from those runs.
+Each test was run on the MON1 top as integrated at the time of writing, with ``SEED`` 1, the shared checks and the model of this page. The bit figures give the block's errors and the model's soft-value errors, with the model's hard-decision errors in parentheses.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 12 62
+   :widths: 18 8 74
 
    * - test
      - result
-     - simulation
      - figures
    * - ``top_directed``
      - pass
-     - 115 to 135 s
-     - 14 records, no bit error in 3,248 bits, largest differences 2/256 sample, 15 Hz, 0.4 dB SNR, 0.1 dB EVM
+     - 14 records, no bit error in 3,248 bits, largest differences 2/256 sample, 9.3 Hz, 0.23 dB SNR, 0.16 dB EVM, 0.02 dB power
    * - ``top_random``
      - pass
-     - 90 to 200 s
-     - 271 records, block 5,586 bit errors and model 4,303 in 59,856 bits (1.30 times)
+     - 271 records, block 5,586 and model 5,598 (4,350) bit errors in 59,856 bits, largest differences 6/256 sample, 0.33 dB SNR, 0.02 dB power
    * - ``top_agc``
      - pass
-     - 115 to 220 s
-     - 36 records, 6 of the empty windows taken as bursts by the block (the no-burst rules disagree there)
+     - 36 records, 5 of the empty windows taken as bursts by the block (the no-burst rules disagree there), the largest timing difference 19/256 on one of them at an SNR of −2.6 dB
    * - ``top_bank``
      - pass
-     - 130 to 175 s
      - 42 records, one bit error in both block and model, the old bank idle 5,723 samples after the switch
    * - ``top_reset``
      - pass
-     - 165 to 220 s
-     - 42 records in three segments
+     - 42 records in three segments, settings-changed flag clear on the first records after the soft-reset cut
    * - ``top_aligned``
      - pass
-     - 140 to 200 s
-     - 315 records, ``DROP_COUNT`` 0, block 6,694 bit errors and model 4,961 in 75,284 bits (1.35 times)
+     - 315 records, ``DROP_COUNT`` 0, block 6,694 and model 6,676 (4,929) bit errors in 75,284 bits, largest differences 5/256 sample, 0.36 dB SNR, 0.02 dB power
    * - ``top_corner``
      - pass
-     - 145 to 195 s
-     - 42 records, 2 ambiguous in the model, block 2,271 bit errors and model 1,809 (the same-TSC slots and the ±1 kHz carriers before pull-in)
+     - 42 records, block 2,271 and model 2,273 (1,811) bit errors in 9,164 bits (the same-TSC slots and the ±1 kHz carriers before pull-in)
    * - ``top_directed_4state``
      - pass
-     - about 4 min
      - 14 records, 2,577 checks
 
-The simulation times are with seven tests running at once on eight cores. The build takes 3 to 4 minutes with two jobs.
+The tests took 3 to 7 minutes each, two at a time on a loaded machine. The build takes 2 to 4 minutes with two jobs.
 
-``make top-rates`` ran 7.3 million cycles in 386 s. All 1,155 required records of 35 carriers and every slot came, with ``DROP_COUNT`` 0, so 280 slots a frame were sustained over four frames with all carriers aligned. The share of bursts with the right modulation and timing within half a sample was 0.9619 for the block and 0.9628 for the model, so the 99.5% target is missed by both at one antenna (modulation right on 1,143, TSC on 1,133, timing on 1,114 of 1,155). The block had 53,742 bit errors in 265,872 bits and the model 43,076 (1.25 times). Three records failed their checks, all on slot 7: two with a power 0.5 and 0.6 dB above the model's, one with the low-quality flag set where the model has it clear.
+``make top-rates`` ran 7.3 million cycles in 386 s. All 1,155 required records of 35 carriers and every slot came, with ``DROP_COUNT`` 0, so 280 slots a frame were sustained over four frames with all carriers aligned. The share of bursts with the right modulation and timing within half a sample was 0.9619 for the block and 0.9628 for the model, so the 99.5% target is missed by both at one antenna (modulation right on 1,143, TSC on 1,133, timing on 1,114 of 1,155). The block had 53,742 bit errors in 265,872 bits and the model 43,076 by its hard decisions (1.25 times). This run has not been repeated with the present checks and model. Three records failed their checks, all on slot 7: two with a power 0.5 and 0.6 dB above the model's, one with the low-quality flag set where the model has it clear.
+
+The gap between the model's 0.9628 and the sync unit's figure comes from the case, not from the top level. Nine carriers have a neighbour on an adjacent bin (bins 9 to 11, 21 to 23 and 43 to 45, because 35 carriers do not fit on the odd bins), and their median SNR is 1.3 dB lower than the others' because the neighbour's spectrum passes the prototype's transition band. In a model run of the same case with the present model (0.9628 in all) the carriers without a neighbour reach 0.9767 (0.956 on GMSK and 0.998 on 8PSK, the burst-level figures), and those with one 0.9226 (0.860 and 0.986). Switching the frequency loop off, the AGC gain and the timing bias each moved the figure by 0.2 % or less. At one antenna the model's GMSK rate at the burst level is 0.95 to 0.97, so MON1 does not reach 99.5 % on GMSK at Eb/N0 3 dB in the model either.
 
 Known problems
 --------------
 
 - A flop with an asynchronous reset is cleared in simulation only by a falling reset edge. The synchronized reset can start low from a random two-state value and give none, so the testbench holds ``core_rst_n`` high until ``rst_n`` falls at 1 ns. Without it about twenty bound checkers fire at the first clock edge in the four-state run.
-- The model differs from the unit documents where noted above: the resampler's output position, both loops, the MON1 noise and C/I fields, the no-burst threshold and the cycle at which the NCO word is latched. The glue follows the documents. The model's ``stream`` command also sets the noise 33 dB too low (it subtracts the bandwidth ratio where it should add it), which is why the glue computes the noise level itself.
+- The model differs from the unit documents where noted above: the MON1 C/I field, the no-burst threshold, the soft-bit rounding and the cycle at which the NCO word is latched. The glue follows the documents.
 
 Simulation speed
 ----------------
@@ -261,9 +281,9 @@ MON4 top-level tests
      - pass, 20 records in 3 segments
    * - ``mon4_interferer``
      - five carriers, an equal-power co-channel interferer at −40° on another TSC, Eb/N0 9 dB
-     - records decoded, bit errors at most 1.4 times the model's plus 16
-     - pass, 53 block and 28 model errors in 2,320 bits
+     - records decoded, bit errors at most 1.4 times the model's soft-value errors plus 16
+     - pass, 53 block and 45 model errors (28 by hard decisions) in 2,320 bits
 
-In ``mon4_interferer`` the block makes 1.9 times the model's bit errors and passes through the allowance of 16. On the back-end chain (``make ber-mon4-tap``) the RTL's combiner, prefilter, equalizer and demapper make no more errors than the model's back end on the same loaded burst, so the difference comes from upstream of the combiner and from scoring the block's soft signs against the model's decisions.
+In ``mon4_interferer`` the block makes 1.18 times the model's soft-value errors. ``make mon4-front`` runs the case with the back-end tap and compares every loaded burst with the model's window: 13 of 15 are equal within the derotator's rounding, one has a gain one code apart and one took the other side of a marginal TSC decision. The channel estimates agree to −55 dB. The excess sits on one 8PSK burst (carrier 34, frame 1360, slot 0), where the decision-directed combiner has a decision with no slicer margin. The model's combiner on the block's loaded burst and channel codes makes 12 errors there, the block 10 and the model on its own input 3. ``make top-front-random`` does the same for MON1: the sync decision and mid_start agree on 268 of 271 bursts, and by the equalizer's decisions the block makes 4,316 errors against the model's 4,287 on the same 266 bursts. The loaded samples there differ by up to 1.5 LSB on a part of each burst (median −44 dB), where the NCO word switches at a different bank frame.
 
 The descriptor sequence number continues across a soft reset, and dropped records are counted in ``RECORD_COUNT``.
