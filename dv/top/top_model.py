@@ -191,7 +191,7 @@ def loose_bits(res, cfg, window_clips):
     """Checks the block may fail on this record without being wrong."""
     s = res.sync
     bits = 0
-    metric = s.window_metric
+    metric = s.excess_metric
     best = metric.max()
     m = 0 if s.modulation == stimulus.GMSK else 1
     other = metric.copy()
@@ -199,20 +199,11 @@ def loose_bits(res, cfg, window_clips):
     runner = other.max()
     if runner > 0.0 and best < DETECT_MARGIN * runner:
         bits |= LOOSE_DETECT
-    # The sync document's rule is 64 W* <= ratio E_R, and the model's is W* <=
-    # ratio / 4 E_R. Where the two disagree, or either is close, the block may
-    # take either side.
-    doc_limit = cfg.glob.noburst_ratio / 64.0 * s.region_energy
-    model_limit = cfg.glob.noburst_ratio / 4.0 * s.region_energy
-    near = any(limit > 0.0 and limit / THRESHOLD_MARGIN < best < limit * THRESHOLD_MARGIN
-               for limit in (doc_limit, model_limit))
-    if near or (best <= doc_limit) != s.no_burst:
+    limit = cfg.glob.noburst_ratio * 16.0 / (1 << sync.NOBURST_SHIFT[cfg.antennas]) * s.region_energy
+    if (limit > 0.0 and limit / THRESHOLD_MARGIN < best < limit * THRESHOLD_MARGIN) or (best <= limit) != s.no_burst:
         bits |= LOOSE_NOBURST
-    span = 2 * res.record.num_taps
-    row = metric[m, s.tsc]
-    far = np.abs(np.arange(len(row)) - s.start) >= span
-    if np.any(far) and best > 0.0:
-        ratio = float(row[far].max()) / float(best)
+    if best > 0.0:
+        ratio = s.far_excess / best
         edge = cfg.glob.ambiguity_ratio / 256.0
         if edge / THRESHOLD_MARGIN < ratio < edge * THRESHOLD_MARGIN:
             bits |= LOOSE_AMBIGUOUS
@@ -239,13 +230,7 @@ def power_code(res):
 
 
 def refined_timing(energy, peak, half_sample, cfg):
-    delta = 0.0
-    if 0 < peak < len(energy) - 1:
-        den = energy[peak - 1] - 2.0 * energy[peak] + energy[peak + 1]
-        if den < 0.0:
-            delta = min(max(0.5 * (energy[peak - 1] - energy[peak + 1]) / den, -0.5), 0.5)
-    value = peak + delta - cfg.lag_nominal - 0.5 * half_sample
-    return value, int(np.clip(np.round(value * P.TIME_FRAC), -(1 << 15), (1 << 15) - 1))
+    return sync.fit_timing(energy, peak, half_sample, cfg)
 
 
 def db_code(value_db):
@@ -256,12 +241,10 @@ def measurements(res, truth):
     """Fields that depend on the window start: timing, snr, cir, noise, evm,
     training errors, frequency estimate and the model's bit errors (-1 without truth).
 
-    MON1 takes C/I against the residual covariance of the two phases, as the
-    channel estimator defines it. The model's record has C/I equal to SNR.
+    With one antenna the channel estimator gives C/(I+N), which equals the SNR.
     """
     rec = res.record
-    cross = abs(res.chan.covariance[0, 1])
-    cir = db_code(10.0 * math.log10(max(res.chan.signal, 1e-30) / max(cross, 1e-30)))
+    cir = rec.snr
     errors = -1
     if truth is not None and not truth.plan.empty and len(rec.hard_bits) == len(truth.burst.bits):
         errors = int(np.sum(np.asarray(rec.hard_bits) != np.asarray(truth.burst.bits)))
