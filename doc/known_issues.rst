@@ -13,47 +13,50 @@ Failing tests
    * - test
      - reason
    * - ``sync_rate_single_a1``
-     - One antenna on a single path reaches 98.1 % (target 99.5 %) at Eb/N0 3 dB. Misses are wrong TSCs and fits just over half a sample. The double-precision model reaches 96 to 99.8 % on the same case, so the method itself falls short.
+     - One antenna on a single path reaches 98.8 % of 20,000 bursts (target 99.5 %) at Eb/N0 3 dB (``make sync-rates``). The GMSK timing fit's spread at one antenna is 50/256 sample, so about 1.1 % of bursts land beyond half a sample whatever the thresholds, and 0.5 % are lost to no-burst at the threshold that keeps false alarms under 1 %.
    * - ``sync_rate_multi_a4``
-     - Four antennas on two-path, urban and weak-lead profiles reach 89.7 to 98.6 %. On the urban profile the broad correlation peak lets noise move the strongest lag along it.
+     - Four antennas on the multipath profiles reach 99.75 to 100 %, but urban6 reaches 98.78 %, from wrong modulation or TSC and 0.6 % no-burst.
    * - ``sync_rate_multi_a1``
-     - One antenna on the multipath profiles reaches 70.7 to 88.6 %.
+     - One antenna on the multipath profiles reaches 69.5 to 97.2 %, mostly bursts below the no-burst threshold. No statistic tried in the model does better at a false-alarm rate of 1 %.
    * - ``sync_cochannel_a4``
-     - An equal-power interferer with the same midamble is flagged ambiguous in 94 % of cases, not every case, at the reset ambiguity ratio.
+     - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.9 % of 800 pairs (target 99.5 %).
    * - ``sync_cochannel_a1``
-     - The same case with one antenna is flagged in 44 % of cases.
+     - The same case with one antenna is flagged in 64.6 %, because the two bursts' cross term hides the weaker peak.
    * - ``combiner_flow``
-     - The first job through an empty combiner takes 4,466 cycles from transfer to output, which the test holds to the 4,000-cycle budget. Jobs behind it take at most 3,892 (``comb_stage``, worst with L = 3), since the next job's reference and power and the last job's recombination overlap.
-   * - ``combiner_two_wave``
-     - On the two-wave case with λ = 1.0 two of the four cells (GMSK at SNR 20 dB, 8PSK at SNR 10 dB) are 0.52 dB from the Wiener SINR, against 0.5 dB. The block equals the double-precision model to 0.01 dB in every cell, so the method misses, not the fixed point.
+     - The first job through an empty combiner takes 4,466 cycles from transfer to output, against the 4,000-cycle stage budget. The reference (393 cycles) cannot start before the transfer that brings the channel result, and the recombination (about 260 cycles) needs the final weights. Jobs behind it take at most 3,892 (``comb_stage``). Starting the reference during the load would need an interface change and would still leave about 4,106 cycles.
 
 Missed targets and weaknesses
 -----------------------------
 
-- **Detection at the top level.** ``make top-rates`` (35 carriers aligned, every slot over 4.3 frames, Eb/N0 3 dB) measures 96.19 % of bursts with the right modulation and timing within half a sample, against 96.28 % for the double-precision model and the 99.5 % target. All 280 slots a frame were sustained for four frames with no dropped burst. Three of its 1,155 records differ from the model on slot 7 (power by 0.5 to 0.6 dB, one low-quality flag), which points at a difference at the frame-boundary strobe that is not yet found.
-- **Raw bit errors at the top level.** On random traffic the block makes 1.30 times the model's bit errors (``top_random``) and 1.35 times on aligned carriers (``top_aligned``), against a test limit of 1.4. The BER target of 0.3 dB from the double-precision model has not been measured.
-- **Detection at Eb/N0 3 dB.** The 99.5 % target is met only with four antennas on a single path, a late burst and the ±8-symbol edges (``make sync-rates``). The blind TSC and modulation decision by a 14-lag window collects data correlation under wrong hypotheses. A shorter window measured better in the reference model and is the first thing to try.
-- **No-burst decision with one antenna.** At the reset ratio 37.5 % of empty windows are reported as bursts in MON1. Four antennas gave no false alarm in 200 empty windows.
-- **Frequency estimate bias.** The two half-midamble correlations read low because the LS fit absorbs part of the rotation: mean error 50 to 150 Hz at ±1 kHz and up to 1.2 kHz at ±5 kHz. It is good enough for the ±1 kHz pull-in and coarse above about 2 kHz.
-- **Timing loop and quality.** Sync has no SNR, so the timing loop is updated by low-quality bursts, while the record's loops-updated flag follows the frequency loop's rule.
-- **Equalizer cycles on lopsided layouts.** With the training sequence at one edge of the burst a lone half takes 27 cycles a step and the burst 3,503 cycles, above the 3,000 target. Normal-burst layouts take at most 2,167.
+- **Detection at the top level.** ``make top-rates`` was not run after the sync rework. Before it, the MON1 top level measured 96.19 % against 96.28 % for the model. In the model, the whole gap to the burst-level figure came from the three carriers the case puts on even bins and their six neighbours, which lose about 1.3 dB of SNR to the neighbour's spectrum in the prototype's transition band. The case, not the receiver, is the cause, and the case has not been changed.
+- **Same-midamble interferer closer than 7 symbols.** It is never flagged ambiguous. It shows only in the training errors and the EVM.
+- **Timing-loop gate.** The timing estimate now passes the frequency loop's gate, but no test alternates good and low-quality bursts on one carrier.
+- **Combiner area.** The combiner alone is 492,857 cells at 360 MHz (``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f``), 1.6 times the 300,000 cells aimed at. Multiplier sharing and narrower multiplier pieces took it from 584,387. The breakdown, the steps tried and the steps left are in the synthesis notes.
+- **Combiner with a strong interferer.** No combiner test has a co-channel interferer 10 dB or more above the desired signal, because sync locks onto the stronger burst in the generator.
+- **Combiner at low SNR.** The two-wave SINR loss rises to 1.1 to 1.5 dB for 8PSK at 0 to 5 dB SNR, from decision errors in the decision-directed halves. The target applies at 10 and 20 dB.
+- **Equalizer cycles on lopsided layouts.** A layout whose longer half has 97 to 122 data symbols takes up to 3,504 cycles (``equalizer_lopsided``), above the 3,000-cycle target. The target is met for a longer half of at most 96 symbols, which includes the normal burst.
+- **BER against AWGN theory.** On the back-end chain (``make ber``) 8PSK on a flat channel reaches 1e-2 at 4.90 dB, 3.63 dB above single-antenna AWGN theory with the 6.02 dB array gain (the model is 3.62 dB above). The measured ladder (``make ber-ladder``) puts 0.83 dB on the pulse, 0.40 dB on the DDFSE front end, 1.34 dB on the LS channel estimate and 0.96 dB net on the combiner. Tap thresholding and a decision-directed re-estimate of the channel each gained about 0.4 to 1 dB in single model runs and are not in the units.
+- **BER at ±1 kHz.** With ±1 kHz left at the back-end input both block and model are near a BER of 0.3, because nothing inside a burst corrects the offset. The offset condition of the BER target rests on the frequency loop, and the top-level BER with the loop running has not been measured at 1e-2.
+- **Interferer bursts at the MON4 top.** ``mon4_interferer`` makes more bit errors than the model within its allowance. Burst by burst, one burst is a zero-margin decision in the combiner's decision-directed pass (the model makes the same errors on the block's input), and one burst took the other side of a marginal TSC decision. No fault was found.
 - **Minimum phase of the shortened channel.** The 16-tap feedforward filter leaves a root of b outside the unit circle in 7 % of channels at 20 dB and 30 % at 30 dB, in double precision as in fixed point. Energy in the first two taps still rises from 0.39 to 0.75 or more.
-- **Channel estimator C/I in MON1.** The only pair of streams is the two T/2 phases of one antenna, whose noise is correlated, so C/I reads high without an interferer.
-- **Reference model.** Only the channelizer has an integer mode, so the other units are compared at the top level with tolerances. The model differs from the unit documents in several places, and the top-level glue follows the unit documents: the resampler's start position, the timing loop's rounding, limit and gating, the frequency loop's rounding, MON1 noise and C/I, the no-burst threshold (the model's rule is 16 times the sync unit's), the soft-bit rounding and the EVM definition. The model's ``stream`` command also sets the noise 33 dB too low. These are to be brought into line with the specification.
-- **Settings-changed flag after a soft reset.** The block reports 0 on the first record after a soft reset without a new commit, while the model reports 1. The specification does not decide it yet, and the top-level tests commit again after every soft reset.
-- **Thin timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 16 ps to spare (``make synth``). The latest path reads, adds and writes back one of the scheduler's 35 window power accumulators in one cycle. It has not been placed and routed.
-- **Reads past 35-entry tables.** Elaboration warns that several per-carrier arrays of 35 entries are indexed by a 6-bit carrier number. Carrier numbers of 35 and above are filtered at the inputs, so the reads never happen, but synthesis is free to return any value for them.
-- **Disabled carriers.** The channelizer sends no words for a disabled carrier, so the scheduler takes a pending commit for an idle carrier after 2,048 to 4,096 cycles without words. A window still open when its carrier is disabled completes across the gap when words return.
-- **Large frame moves.** A commit that moves the frame offset by more than about ±550 quarter symbols repeats or skips the strobes of the last slot of the old frame.
-- **No synchronous clear in the common FIFO.** Units that must flush on the soft reset carry their own queues.
+- **Frequency estimate range.** The estimate is refined three times and is unbiased within ±5 kHz. Beyond that the first estimate is too far off (at 12 kHz its sign was right on only 22 to 38 % of bursts). At 3 dB SNR the refinements raise its spread 1.15 to 1.5 times.
+- **C/I and same-midamble interferers.** An interferer with the same midamble within the tap span is fitted into the taps and is not seen by C/I in either build (MON1 reads 27.7 dB at SNR 30 dB and a true C/I of 0 dB). MON4 C/I reads about 7 dB above SNR with no interferer. MON1 C/I is C/(I+N) and equals the SNR.
+- **Disabling a carrier loses its last burst.** At the default window geometry the window of the last slot before a disable is closed without a record at the idle tick and counted in ``SUPPRESS_COUNT``. The channelizer stops the carrier's words about 24 quarter symbols after the commit, but the window needs them up to quarter symbol 5047. Keeping the burst needs the channelizer to hold a disabled carrier's words until its slot 2 strobe.
+- **Carrier without words while enabled.** An enabled carrier whose words stop for more than 2,048 cycles keeps its windows open across the gap. Only windows of disabled carriers are closed at the idle tick.
+- **Short disable with a geometry change.** Changing ``WINDOW`` or ``GUARD`` with ``ENABLE`` low for less than a frame can make a second commit decision in one frame and count up to 7 suppressions that did not happen, because the rule asks for ``ENABLE`` low but not for how long.
+- **Frame phase after re-enable.** A re-enabled carrier resumes its frame phase from its word count, so its frame timing is behind the air by the time it was disabled.
+- **Idle-close corner cases untested.** No test reopens a region while its idle-close bank release is pending, or applies the soft reset with idle closes pending.
+- **Reads past table ends.** The per-carrier tables of the scheduler, register block, NCO, resampler and channelizer are read through a decode of the carrier number. Elaboration still warns about reads past a table's end in the common RAM wrappers (including a 35-deep flop RAM in MON1), the prefilter and selector 7-entry tables and the combiner.
+- **Own queues.** The equalizer's output queue and the sync unit's response FIFO do not yet use the common FIFO's synchronous clear.
+- **Formal sizes and progress.** The DMA ring proof runs on two rings of two slots and the dispatch proof on two carriers. Larger rings, rings 2 and 3, and 35 carriers at dispatch rest on the unit tests. The proofs are safety properties, so that a queued job or record eventually leaves rests on simulation. The DMA cover run takes about 4 minutes and is outside the formal stage (``make formal-dma_rings-cover``).
+- **Dispatch checker in simulation.** It has not been seen failing on a deliberate bug in simulation, because the scheduler's own checker fires first.
+- **Thin timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 1 ps to spare and MON4 with 0 ps (``make synth``). Both latest paths start at the ``rst_n`` port. The scheduler's accumulator path now has 62 ps. Neither build has been placed and routed whole.
+- **Demapper clear fan-out.** The demapper's worst path runs from the ``regs_dp_clear`` port through a fan-out of about 219 pins. It meets the clock by 136 ps in synthesis of the unit alone, but the margin moves from run to run.
+- **Model stream command.** The model's ``stream`` command sets its input noise about 33 dB too low, from a sign error in the oversampling term. The top-level tests use their own rule and are not affected.
 
 Not yet built or not yet measured
 ---------------------------------
 
-- **Layout.** ``make pnr`` lays out units one at a time (``doc/layout.rst``). Of seven units run, ``stream_out`` and ``dma`` pass every check. The equalizer, prefilter and register block end with router DRC violations at the pins of their 128x64 register-file macros, and the demapper and NCO route clean and meet timing at both corners but the equivalence check gives no answer within its budget. Six units have not been run, and neither build has been placed and routed whole.
-- **BER against AWGN theory.** On the back-end chain (``make ber``) 8PSK on a flat channel reaches 1e-2 at 5.23 dB, 3.96 dB above single-antenna AWGN theory with the 6 dB array gain (the model is 3.62 dB above). The gap to the model's decisions on the flat channel is 0.34 dB, over the 0.3 dB target, while the gap to the model's own soft signs is 0.00 dB. The multipath curves meet the target (0.12 dB GMSK, 0.18 dB 8PSK).
-- **BER at ±1 kHz.** With ±1 kHz left at the back-end input both block and model are near a BER of 0.3, because nothing inside a burst corrects the offset. The offset condition of the BER target therefore rests on the frequency loop, and the top-level BER with the loop running has not been measured at 1e-2.
-- **Combiner area.** The combiner is 589,568 cells of MON4's 1,261,755 (``make synth``), more than the whole MON1 build. Its area has not been broken down or reduced.
-- **Combiner forgetting factor.** In the reference model the two-wave case at SNR 20 dB misses the 0.5 dB SINR target by 0.04 dB with the reset forgetting factor (about 0.99) and meets it with 1.0. At 1.0 two cells miss by 0.02 dB (``combiner_two_wave``).
-- **Interferer bursts at the MON4 top.** ``mon4_interferer`` makes 1.9 times the model's bit errors and passes through its allowance. The back-end chain is no worse than the model on the same loaded burst, so the difference lies upstream of the combiner (loaded burst or channel estimate) and has not been found.
-- **Formal index bound.** The sample-index property of the region proof does not close and stays outside the formal stage (``make formal-index``).
+- **Layout.** ``make pnr`` lays out units one at a time (``doc/layout.rst``). See the layout note for which units pass each check. Neither build has been placed and routed whole.
+- **Netlists in simulation.** Neither build's synthesized netlist has been simulated.
+- **MON4 BER target at the top level.** ``make ber-top`` is not built, so the raw BER target has been measured on the back-end chain only.

@@ -190,7 +190,8 @@ def back_end(z, c, sigma2, sres, tab, cfg):
     metrics[t0 + P.MIDAMBLE_LEN :] = eq_r.metrics
     metrics[left_syms] = eq_l.metrics
     data = tab.data_indices()
-    _, _, codes = demap.soft_values(metrics[data], tab, PSK8, 0.5 * (pre_r.sigma2 + pre_l.sigma2), cfg.glob.soft_scale)
+    _, _, codes = demap.soft_values(metrics[data], tab, PSK8, 0.5 * (pre_r.sigma2 + pre_l.sigma2), cfg.glob.soft_scale,
+                                    points[data])
     return points, codes
 
 
