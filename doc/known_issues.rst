@@ -28,7 +28,7 @@ Failing tests
 Missed targets and weaknesses
 -----------------------------
 
-- **Detection at the top level.** ``make top-rates`` was not run after the sync rework. Before it, the MON1 top level measured 96.19 % against 96.28 % for the model. In the model, the whole gap to the burst-level figure came from the three carriers the case puts on even bins and their six neighbours, which lose about 1.3 dB of SNR to the neighbour's spectrum in the prototype's transition band. The case, not the receiver, is the cause, and the case has not been changed.
+- **Detection at the top level.** ``make top-rates`` was not run after the sync rework. Before it, the MON1 top level measured 96.19 % against 96.28 % for the model. In the model, the whole gap to the burst-level figure came from the three carriers the case puts on even bins and their six neighbours, which lose about 1.3 dB of SNR to the neighbour's spectrum in the prototype's transition band. The case, not the receiver, is the cause, and the case has not been changed. MON1 GMSK at one antenna reaches only 95 to 97 % at the burst level in the model too.
 - **Same-midamble interferer closer than 7 symbols.** It is never flagged ambiguous. It shows only in the training errors and the EVM.
 - **Timing-loop gate.** The timing estimate now passes the frequency loop's gate, but no test alternates good and low-quality bursts on one carrier.
 - **Combiner area.** The combiner alone is 492,857 cells at 360 MHz (``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f``), 1.6 times the 300,000 cells aimed at. Multiplier sharing and narrower multiplier pieces took it from 584,387. The breakdown, the steps tried and the steps left are in the synthesis notes.
@@ -37,7 +37,9 @@ Missed targets and weaknesses
 - **Equalizer cycles on lopsided layouts.** A layout whose longer half has 97 to 122 data symbols takes up to 3,504 cycles (``equalizer_lopsided``), above the 3,000-cycle target. The target is met for a longer half of at most 96 symbols, which includes the normal burst.
 - **BER against AWGN theory.** On the back-end chain (``make ber``) 8PSK on a flat channel reaches 1e-2 at 4.90 dB, 3.63 dB above single-antenna AWGN theory with the 6.02 dB array gain (the model is 3.62 dB above). The measured ladder (``make ber-ladder``) puts 0.83 dB on the pulse, 0.40 dB on the DDFSE front end, 1.34 dB on the LS channel estimate and 0.96 dB net on the combiner. Tap thresholding and a decision-directed re-estimate of the channel each gained about 0.4 to 1 dB in single model runs and are not in the units.
 - **BER at ±1 kHz.** With ±1 kHz left at the back-end input both block and model are near a BER of 0.3, because nothing inside a burst corrects the offset. The offset condition of the BER target rests on the frequency loop, and the top-level BER with the loop running has not been measured at 1e-2.
-- **Interferer bursts at the MON4 top.** ``mon4_interferer`` makes more bit errors than the model within its allowance. Burst by burst, one burst is a zero-margin decision in the combiner's decision-directed pass (the model makes the same errors on the block's input), and one burst took the other side of a marginal TSC decision. No fault was found.
+- **Interferer bursts at the MON4 top.** ``mon4_interferer`` makes 53 bit errors against the model's 45, both counted from the record's soft values. The excess is one burst where the decision-directed combiner meets a zero-margin decision. The model's combiner on the block's loaded burst makes 12 errors there and the block 10, so no fault is shown.
+- **Top-level bit-error limit.** The top-level benches still allow 1.4 times the model's errors plus 16. The limit of the 0.3 dB target at the benches' error counts, F m + 3√(F m) with F from a model run at 0.3 dB less SINR, is derived in the top-level test note (1.10 m, 1.08 m and 1.69 m for ``top_random``, ``top_aligned`` and ``mon4_interferer``) and not yet applied.
+- **Reference model.** The channelizer, AGC, NCO and resampler have integer modes, and at the top level the model follows the unit documents. The sync unit, channel estimator and combiner have no integer mode in the top-level model, so several record fields keep wide tolerances (frequency ±40 Hz, SNR ±1 dB, EVM ±2 dB, timestamp ±96). The model rounds soft values half to even, and its loops run on its own estimates, so its NCO phase drifts an LSB or two from the block's once a loop has moved.
 - **Minimum phase of the shortened channel.** The 16-tap feedforward filter leaves a root of b outside the unit circle in 7 % of channels at 20 dB and 30 % at 30 dB, in double precision as in fixed point. Energy in the first two taps still rises from 0.39 to 0.75 or more.
 - **Frequency estimate range.** The estimate is refined three times and is unbiased within ±5 kHz. Beyond that the first estimate is too far off (at 12 kHz its sign was right on only 22 to 38 % of bursts). At 3 dB SNR the refinements raise its spread 1.15 to 1.5 times.
 - **C/I and same-midamble interferers.** An interferer with the same midamble within the tap span is fitted into the taps and is not seen by C/I in either build (MON1 reads 27.7 dB at SNR 30 dB and a true C/I of 0 dB). MON4 C/I reads about 7 dB above SNR with no interferer. MON1 C/I is C/(I+N) and equals the SNR.
@@ -52,7 +54,6 @@ Missed targets and weaknesses
 - **Dispatch checker in simulation.** It has not been seen failing on a deliberate bug in simulation, because the scheduler's own checker fires first.
 - **Thin timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 1 ps to spare and MON4 with 0 ps (``make synth``). Both latest paths start at the ``rst_n`` port. The scheduler's accumulator path now has 62 ps. Neither build has been placed and routed whole.
 - **Demapper clear fan-out.** The demapper's worst path runs from the ``regs_dp_clear`` port through a fan-out of about 219 pins. It meets the clock by 136 ps in synthesis of the unit alone, but the margin moves from run to run.
-- **Model stream command.** The model's ``stream`` command sets its input noise about 33 dB too low, from a sign error in the oversampling term. The top-level tests use their own rule and are not affected.
 
 Not yet built or not yet measured
 ---------------------------------
