@@ -184,92 +184,89 @@ module pyr_stream_out_formal
   assert property (@(posedge clk) !rst_n || !m_axis_rec_tvalid || (m_axis_rec_tkeep == 8'hFF));
 
   // INDUCTIVE STRENGTHENING
-  // These tie the reference counts to the buffer and the beat registers, so the order
-  // properties are inductive. Words held after the buffer are ordered word, next, then the
-  // read in flight.
+  // These tie the reference counts to the buffer FIFO and the word register, so the order
+  // properties are inductive. The word register holds the oldest word, then the FIFO from its
+  // read pointer on.
+  localparam int unsigned BufWords = 31;
   localparam int unsigned PtrW = 5;
 
   logic              word_valid;
-  logic              next_valid;
-  logic              pending;
   logic              half;
   logic              in_record;
   logic [  PtrW-1:0] rd_ptr;
-  logic [       5:0] count;
-  logic [CountW-1:0] held;
-  logic [CountW-1:0] behind;  // position of the tracked word past the beat registers
+  logic [  PtrW-1:0] wr_ptr;
+  logic [       4:0] count;
+  logic [CountW-1:0] behind;  // position of the tracked word in the FIFO
+  logic [    PtrW:0] wr_sum;
+  logic [    PtrW:0] tracked_sum;
+  logic [  PtrW-1:0] wr_expected;
   logic [  PtrW-1:0] tracked_addr;
+  logic [     128:0] mem_entry;
   logic [       3:0] word_tag;
-  logic [       3:0] next_tag;
-  logic [       3:0] read_tag;
   logic [       3:0] mem_tag;
-  logic [     127:0] mem_word;
 
   assign word_valid   = u_stream_out.word_valid_q;
-  assign next_valid   = u_stream_out.next_valid_q;
-  assign pending      = u_stream_out.pending_q;
   assign half         = u_stream_out.half_q;
   assign in_record    = u_stream_out.in_record_q;
-  assign rd_ptr       = u_stream_out.rd_ptr_q;
-  assign count        = u_stream_out.count_q;
-  assign held         = CountW'(word_valid) + CountW'(next_valid) + CountW'(pending);
-  assign behind       = ahead_q - held;
-  assign tracked_addr = rd_ptr + behind[PtrW-1:0];
-  assign mem_word     = u_stream_out.u_buffer.g_flops.mem[tracked_addr];
+  assign rd_ptr       = u_stream_out.u_buffer.g_flops.rd_ptr_q;
+  assign wr_ptr       = u_stream_out.u_buffer.g_flops.wr_ptr_q;
+  assign count        = u_stream_out.u_buffer.count_q;
+  assign behind       = ahead_q - CountW'(word_valid);
+
+  // Pointers wrap at 31 entries.
+  assign wr_sum       = {1'b0, rd_ptr} + {1'b0, count};
+  assign wr_expected  = (wr_sum >= (PtrW + 1)'(BufWords)) ? PtrW'(wr_sum - (PtrW + 1)'(BufWords))
+                                                          : wr_sum[PtrW-1:0];
+  assign tracked_sum  = {1'b0, rd_ptr} + {1'b0, behind[PtrW-1:0]};
+  assign tracked_addr = (tracked_sum >= (PtrW + 1)'(BufWords))
+                      ? PtrW'(tracked_sum - (PtrW + 1)'(BufWords)) : tracked_sum[PtrW-1:0];
+  assign mem_entry    = u_stream_out.u_buffer.g_flops.mem[tracked_addr];
 
   function automatic logic [3:0] tag_of(input logic [127:0] word);
     return {word[127], word[64], word[63], word[0]};
   endfunction
 
   assign word_tag = tag_of(u_stream_out.word_q);
-  assign next_tag = tag_of(u_stream_out.next_q);
-  assign read_tag = tag_of(u_stream_out.rd_data);
-  assign mem_tag  = tag_of(mem_word);
+  assign mem_tag  = tag_of(mem_entry[127:0]);
+
+  h_fifo_count :
+  assert property (@(posedge clk) !rst_n || ((count <= 5'(BufWords))
+                   && (u_stream_out.u_buffer.space_q == (count != 5'(BufWords)))
+                   && (u_stream_out.u_buffer.g_flops.filled_q == (count != '0))));
+
+  h_fifo_pointers :
+  assert property (@(posedge clk) !rst_n || ((rd_ptr < PtrW'(BufWords)) && (wr_ptr == wr_expected)));
 
   h_inflight :
-  assert property (@(posedge clk) !rst_n || (inflight_q == CountW'(count) + held));
+  assert property (@(posedge clk) !rst_n
+                   || (inflight_q == CountW'(count) + CountW'(word_valid)));
 
   h_half :
   assert property (@(posedge clk) !rst_n || ((high_q == half) && (!half || word_valid)));
 
-  h_next_behind_word :
-  assert property (@(posedge clk) !rst_n || !next_valid || word_valid);
-
   h_port_busy :
-  assert property (@(posedge clk) !rst_n || !on_port_q || in_record || word_valid || pending);
+  assert property (@(posedge clk) !rst_n || !on_port_q || in_record || word_valid);
 
   h_record_tail :
-  assert property (@(posedge clk) !rst_n || in_record || (held == '0)
-                   || (pending ? u_stream_out.pending_last_q
-                       : next_valid ? u_stream_out.next_last_q : u_stream_out.word_last_q));
+  assert property (@(posedge clk) !rst_n || in_record || !word_valid || u_stream_out.word_last_q);
 
   h_high_on_port :
   assert property (@(posedge clk) !rst_n || !high_q || on_port_q);
 
-  h_count :
-  assert property (@(posedge clk) !rst_n || ((count <= 6'd32)
-                   && (u_stream_out.wr_ptr_q == rd_ptr + count[PtrW-1:0])));
+  h_idle_before_clear :
+  assert property (@(posedge clk) !rst_n || !(prev_clear_q || (prev_drain_q && prev_idle_q))
+                   || (!word_valid && !in_record && !on_port_q));
 
   h_tracked_in_flight :
   assert property (@(posedge clk) !rst_n || !tracked_q || (ahead_q < inflight_q));
-
-  h_tracked_in_buffer :
-  assert property (@(posedge clk) !rst_n || !tracked_q || (ahead_q < held)
-                   || ((mem_tag == tag_q)
-                       && (u_stream_out.last_q[tracked_addr] == tag_last_q)));
 
   h_tracked_in_word :
   assert property (@(posedge clk) !rst_n || !tracked_q || (ahead_q != '0) || !word_valid
                    || ((word_tag == tag_q) && (u_stream_out.word_last_q == tag_last_q)));
 
-  h_tracked_in_next :
-  assert property (@(posedge clk) !rst_n || !tracked_q || (ahead_q != CountW'(1)) || !next_valid
-                   || ((next_tag == tag_q) && (u_stream_out.next_last_q == tag_last_q)));
-
-  h_tracked_in_read :
-  assert property (@(posedge clk) !rst_n || !tracked_q || !pending
-                   || (ahead_q != held - 1'b1)
-                   || ((read_tag == tag_q) && (u_stream_out.pending_last_q == tag_last_q)));
+  h_tracked_in_buffer :
+  assert property (@(posedge clk) !rst_n || !tracked_q || (ahead_q < CountW'(word_valid))
+                   || ((mem_tag == tag_q) && (mem_entry[128] == tag_last_q)));
 
   // REACHABILITY
   logic cleared_q;  // a soft reset has passed
