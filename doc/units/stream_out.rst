@@ -82,7 +82,7 @@ A count of complete records goes up when a word with ``last`` is written and dow
 Soft reset
 ----------
 
-While ``regs_dp_drain`` is high no record is started. A record that has been started, which means its first word has been read, continues to ``tlast``. ``out_regs_idle`` is high when no record is started and no word is held in the two registers or in flight from the buffer, that is when the port has finished. It comes directly from registers, so it is low from the cycle after a record has been started. The register block then holds ``regs_dp_clear`` for two cycles, which empties the buffer, so the records that were buffered but not started are discarded without output. ``demap_out_rec_ready`` is low during the clear, and the input accepts a word in the first cycle after it.
+While ``regs_dp_drain`` is high no record is started. A record that has been started, which means its first word has been read, continues to ``tlast``. ``out_regs_idle`` is high when no record is started and the word register is empty, that is when the port has finished. It comes directly from registers, so it is low from the cycle after a record has been started. The register block then holds ``regs_dp_clear`` for two cycles, which empties the buffer, so the records that were buffered but not started are discarded without output. ``demap_out_rec_ready`` is low during the clear, and the input accepts a word in the first cycle after it.
 
 Resets
 ------
@@ -107,8 +107,8 @@ The testbench ``tb_stream_out`` in ``dv/unit/stream_out`` plays the demapper wit
      - content
      - result
    * - ``stream_out_flow``
-     - the traffic above, the drain raised after beat 11 of record 40 (the record completes, ``out_regs_idle`` follows, the clear discards the 3 records fed behind it, whole or in part), ``rst_n`` after beat 12 of record 65 (that record and the 3 fed behind it are lost), an input word offered across every reset and taken in the first cycle after it
-     - pass, 2,451 checks, 83 records out, 7 discarded
+     - the traffic above, the drain raised after beat 11 of record 40 (the record completes, ``out_regs_idle`` follows, the clear discards the 2 records fed behind it, whole or in part), ``rst_n`` after beat 12 of record 65 (that record and the 3 fed behind it are lost), an input word offered across every reset and taken in the first cycle after it
+     - pass, 2,473 checks, 84 records out, 6 discarded
    * - ``stream_out_flow_4state``
      - the same in the four-state simulator, every register without reset starting at x
      - pass
