@@ -23,10 +23,16 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 
-# The register-file pins sit on every third M4 track along one edge. A halo of
-# 2 um left the router over 2,000 violations at those edges in the equalizer,
-# and 10 um less than half of that.
-export MACRO_PLACE_HALO = 10 10
+# The register files carry about 200 pins along one M4 edge. Packed by the
+# macro placer they never routed clean, so they are placed by hand in columns
+# of back-to-back pairs with every pin edge facing a channel (macro_place.tcl).
+# Rows and cells keep 5 um off the macros, which leaves the channel's middle
+# for cells that drive the pins.
+export MACRO_PLACEMENT_TCL = $(ROOT)/syn/pnr/macro_place.tcl
+export PNR_MACRO_CHANNEL  ?= 24
+export MACRO_PLACE_HALO    = 5 5
+export MACRO_ROWS_HALO_X   = 5
+export MACRO_ROWS_HALO_Y   = 2
 
 # DIE AND DENSITY
 # The die follows the netlist's area (PNR_AREA, macros included). Larger units
