@@ -9,8 +9,15 @@ flow_reports=$dir/flow/reports/asap7/$unit/base
 flow_logs=$dir/flow/logs/asap7/$unit/base
 summary=$dir/summary.txt
 mkdir -p "$BUILD/pnr/results"
-rm -rf "$dir"
-mkdir -p "$dir/synth" "$dir/flow" "$dir/eq/in"
+# PNR_REUSE=1 keeps the netlist and layout of the last run and redoes the
+# figures and the proofs.
+reuse=${PNR_REUSE:-0}
+if [ "$reuse" = 1 ]; then
+  rm -rf "$dir/eq"
+else
+  rm -rf "$dir"
+fi
+mkdir -p "$dir/synth" "$dir/flow" "$dir/eq"
 rm -f "$BUILD/pnr/results/$unit"
 started=$(date +%s)
 
@@ -33,6 +40,7 @@ finish() {
 : > "$summary"
 figure unit "$unit"
 figure top "$top"
+figure rtl_commit "$(git -C "$ROOT" log -1 --format=%h -- rtl)$(git -C "$ROOT" diff --quiet HEAD -- rtl || echo +changes)"
 [ -n "$top" ] && [ -n "$flists" ] || finish FAIL "no top module or file list registered"
 
 # SOURCES
@@ -60,10 +68,12 @@ done
 
 # SYNTHESIS
 step_start=$(date +%s)
-PNR_TOP=$top PNR_SYNTH_DIR=$dir/synth PNR_SYNTH_LIBS=$libs PNR_THREADS=$PNR_CORES TMPDIR=/tmp \
-  timeout "$PNR_SYNTH_TIMEOUT" "$GATESYN" "$ROOT/tools/pnr_synth.tcl" > "$dir/synth/synth.log" 2>&1 \
-  || finish FAIL "synthesis, see $dir/synth/synth.log"
-figure synth_time_s $(($(date +%s) - step_start))
+if [ "$reuse" != 1 ]; then
+  PNR_TOP=$top PNR_SYNTH_DIR=$dir/synth PNR_SYNTH_LIBS=$libs PNR_THREADS=$PNR_CORES TMPDIR=/tmp \
+    timeout "$PNR_SYNTH_TIMEOUT" "$GATESYN" "$ROOT/tools/pnr_synth.tcl" > "$dir/synth/synth.log" 2>&1 \
+    || finish FAIL "synthesis, see $dir/synth/synth.log"
+  figure synth_time_s $(($(date +%s) - step_start))
+fi
 netlist=$dir/synth/$top.v
 estimate=$(grep -m 1 'FLOW-040' "$dir/synth/synth.log" || true)
 cells=$(sed -nE 's/.*FLOW-040\] ([0-9]+) cells.*/\1/p' <<< "$estimate")
@@ -91,13 +101,17 @@ figure macro_count "$(grep -cE "^[[:space:]]*($MACRO_PATTERN)[[:space:]]" "$netl
 # The flow copies the netlist and runs every stage through the final report,
 # whose hook writes signoff.txt.
 step_start=$(date +%s)
-(cd "$dir" && timeout "$PNR_FLOW_TIMEOUT" make -f "$FLOW_HOME/Makefile" \
-   DESIGN_CONFIG="$ROOT/syn/pnr/config.mk" WORK_HOME="$dir/flow" \
-   OPENROAD_EXE="$(command -v "$LAYPNR")" NUM_CORES="$PNR_CORES" \
-   PNR_UNIT="$unit" PNR_TOP="$top" PNR_NETLIST="$netlist" PNR_CELLS="$cells" PNR_AREA="$area" PNR_PORTS="$ports" PNR_MACROS="$macros" \
-   finish) > "$dir/flow.log" 2>&1
-status=$?
-figure layout_time_s $(($(date +%s) - step_start))
+if [ "$reuse" != 1 ]; then
+  (cd "$dir" && timeout "$PNR_FLOW_TIMEOUT" make -f "$FLOW_HOME/Makefile" \
+     DESIGN_CONFIG="$ROOT/syn/pnr/config.mk" WORK_HOME="$dir/flow" \
+     OPENROAD_EXE="$(command -v "$LAYPNR")" NUM_CORES="$PNR_CORES" \
+     PNR_UNIT="$unit" PNR_TOP="$top" PNR_NETLIST="$netlist" PNR_CELLS="$cells" PNR_AREA="$area" PNR_PORTS="$ports" PNR_MACROS="$macros" \
+     finish) > "$dir/flow.log" 2>&1
+  status=$?
+  figure layout_time_s $(($(date +%s) - step_start))
+else
+  [ -f "$flow_results/6_final.v" ] && status=0 || status=1
+fi
 
 # ROUTER DRC
 # The router's count after its last iteration, checked against its report
@@ -119,44 +133,58 @@ signoff=$flow_reports/signoff.txt
 cat "$signoff" >> "$summary"
 
 # EQUIVALENCE
+# Two proofs: the RTL against the synthesized netlist, guided by the stages of
+# synthesis, and that netlist against the routed one, register by register.
 # eqcheck refuses inputs in its working folder and paths through links, so the
 # inputs are copied one folder below.
-step_start=$(date +%s)
-cp "$dir/synth/ref.v" "$dir/synth/ref.v.boxes" "$dir/eq/in/"
-cp "$flow_results/6_final.v" "$dir/eq/in/routed.v"
-cp -r "$dir/synth/stages" "$dir/eq/in/stages"
 macro_libs=
 for macro in $macros; do
   macro_libs="$macro_libs $ASAP7_LIB_DIR/$macro.lib"
 done
-{
-  echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/routed.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$top'"
-  echo "verilog_design2_top: '$top'"
-  echo "liberty_files: [$(printf "'%s', " $SYNTH_LIBS $macro_libs | sed 's/, $//')]"
-  echo "mode: replace"
-  echo "golden_x: free"
-  echo "coarse_cells: true"
-  echo "clock: ['clk']"
-  echo "reset: {$SYNTH_RESET: 0}"
-  echo "reset_cycles: 2"
-  echo "hints: ['in/stages']"
-  echo "threads: $PNR_CORES"
-  echo "budget_wall_s: $PNR_EQUIV_BUDGET"
-  echo "report_json: 'report.json'"
-  echo "log_file: 'eqcheck.log'"
-} > "$dir/eq/job.yaml"
-(cd "$dir/eq" && timeout $((PNR_EQUIV_BUDGET + 300)) "$EQCHECK" --config job.yaml) > "$dir/eq/run.log" 2>&1
-status=$?
-figure equiv_time_s $(($(date +%s) - step_start))
-figure equiv_exit "$status"
-case $status in
-  0) figure equivalence pass ;;
-  1) figure equivalence "not equivalent" ;;
-  2) figure equivalence "no answer" ;;
-  *) figure equivalence "not run (exit $status)" ;;
+liberty="[$(printf "'%s', " $SYNTH_LIBS $macro_libs | sed 's/, $//')]"
+prove() {
+  local name=$1 golden=$2 candidate=$3 claim=$4 work=$dir/eq/$1 status
+  mkdir -p "$work/in"
+  cp $golden $candidate "$work/in/"
+  [ "$name" = rtl ] && cp -r "$dir/synth/stages" "$work/in/stages"
+  {
+    echo "input_paths:"
+    echo "  - [$(for f in $golden; do printf "'in/%s', " "$(basename "$f")"; done | sed 's/, $//')]"
+    echo "  - [$(for f in $candidate; do printf "'in/%s', " "$(basename "$f")"; done | sed 's/, $//')]"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo "liberty_files: $liberty"
+    echo "clock: ['clk']"
+    echo "threads: $PNR_CORES"
+    echo "budget_wall_s: $PNR_EQUIV_BUDGET"
+    echo "report_json: 'report.json'"
+    echo "log_file: 'eqcheck.log'"
+    echo "$claim"
+  } > "$work/job.yaml"
+  local step_start=$(date +%s)
+  (cd "$work" && timeout $((PNR_EQUIV_BUDGET + 300)) "$EQCHECK" --config job.yaml) > "$work/run.log" 2>&1
+  status=$?
+  figure "equiv_${name}_time_s" $(($(date +%s) - step_start))
+  figure "equiv_${name}_exit" "$status"
+  return $status
+}
+if [ "${PNR_EQUIV:-1}" = 0 ]; then
+  figure equivalence "not run"
+  finish FAIL "equivalence not run (PNR_EQUIV=0); PNR_REUSE=1 runs it on this layout"
+fi
+prove rtl "$dir/synth/ref.v $dir/synth/ref.v.boxes" "$netlist $dir/synth/ref.v.boxes" \
+  "$(printf '%s\n' "mode: replace" "golden_x: free" "coarse_cells: true" "reset: {$SYNTH_RESET: 0}" \
+     "reset_cycles: 2" "hints: ['in/stages']")"
+rtl_status=$?
+cp "$flow_results/6_final.v" "$dir/eq/routed.v"
+prove routed "$netlist $dir/synth/ref.v.boxes" "$dir/eq/routed.v $dir/synth/ref.v.boxes" "registers: paired"
+routed_status=$?
+status=$((rtl_status > routed_status ? rtl_status : routed_status))
+case "$rtl_status/$routed_status" in
+  0/0) figure equivalence pass ;;
+  1/*|*/1) figure equivalence "not equivalent" ;;
+  2/*|*/2) figure equivalence "no answer" ;;
+  *) figure equivalence "not run (exit $rtl_status and $routed_status)" ;;
 esac
 
 # VERDICT
@@ -175,7 +203,8 @@ for corner in WC BC; do
 done
 [ "$(lookup drc_violations "$summary")" = 0 ] || faults+=("$(lookup drc_violations "$summary") DRC violations")
 [ "$(lookup unrouted_nets "$summary")" = 0 ] || faults+=("$(lookup unrouted_nets "$summary") unrouted nets")
-[ "$status" = 0 ] || faults+=("equivalence exit $status, see $dir/eq/run.log")
+[ "$rtl_status" = 0 ] || faults+=("equivalence of the RTL and the netlist exit $rtl_status, see $dir/eq/rtl/run.log")
+[ "$routed_status" = 0 ] || faults+=("equivalence of the netlist and the routed netlist exit $routed_status, see $dir/eq/routed/run.log")
 if [ ${#faults[@]} -eq 0 ]; then
   finish PASS
 else

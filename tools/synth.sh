@@ -3,7 +3,9 @@
 set -eu
 cd "$ROOT"
 mkdir -p "$SYNTH_DIR"
-[ -f "$SYNTH_FLIST" ] || { echo "synth: no file list $SYNTH_FLIST" >&2; exit 1; }
+for list in $SYNTH_FLIST; do
+  [ -f "$list" ] || { echo "synth: no file list $list" >&2; exit 1; }
+done
 [ -f "$SYNTH_SDC" ] || { echo "synth: no constraints $SYNTH_SDC" >&2; exit 1; }
 "$ROOT/dv/scripts/flist.sh" $SYNTH_FLIST > "$SYNTH_DIR/files.txt"
 

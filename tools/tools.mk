@@ -94,3 +94,9 @@ pnr:
 
 pnr-%:
 	@$(ROOT)/tools/pnr.sh $* "$(call pnr_field,$*,2)" "$(subst $(comma), ,$(call pnr_field,$*,3))"
+
+# GATE-LEVEL SIMULATION
+# The cell models run without their specify blocks, and on one thread because
+# the machine is shared.
+GATE_SIM_ARGS := -nospecify --threads 1
+-include dv/top/gates.mk
