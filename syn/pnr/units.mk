@@ -9,9 +9,13 @@ PNR_UNITS := \
   prefilter:pyr_prefilter:rtl/common/common.f,rtl/prefilter/rtl.f \
   regs:pyr_regs:rtl/common/common.f,rtl/regs/rtl.f \
   selector:pyr_selector:rtl/common/common.f,rtl/selector/deps.f,rtl/selector/rtl.f \
+  loader:pyr_burst_loader:rtl/common/common.f,rtl/selector/deps.f,rtl/selector/rtl.f \
   resampler:pyr_resampler:rtl/common/common.f,rtl/nco/rtl.f,rtl/resampler/rtl.f \
   nco:pyr_nco:rtl/common/common.f,rtl/nco/rtl.f \
   chanest:pyr_chanest:rtl/common/common.f,rtl/selector/deps.f,rtl/chanest/rtl.f \
   sync:pyr_sync:rtl/common/common.f,rtl/sync/rtl.f \
   scheduler:pyr_scheduler:rtl/common/common.f,rtl/scheduler/rtl.f \
-  channelizer:pyr_channelizer:rtl/common/common.f,rtl/channelizer/rtl.f
+  channelizer:pyr_channelizer:rtl/common/common.f,rtl/channelizer/rtl.f \
+  combiner:pyr_combiner:rtl/common/common.f,rtl/prefilter/rtl.f,rtl/combiner/rtl.f \
+  comb_ref:pyr_comb_ref:rtl/common/common.f,rtl/combiner/ref.f \
+  comb_rls:pyr_comb_rls:rtl/common/common.f,rtl/combiner/rls.f
