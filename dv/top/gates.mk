@@ -25,9 +25,11 @@ gate-list: $(GATE_UNITS:%=gate-netlist-%)
 	   ls $(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v; \
 	   echo dv/top/gates/pyr_reset_known_chk.sv; } > $(ROOT)/$(GATE_FLIST)
 
-# top_directed_gates starts the whole DUT from random two-state values, as
-# top_directed_4state does. top_directed_xstart starts every register at x, and its
-# checker counts the edges after the start of reset with a control output unknown.
+# top_directed_xstart starts every register at x, and its checker counts the
+# edges after the start of reset with a control output unknown. The channelizer
+# then writes x into its reorder RAM during the first frame, which the RAM
+# checker refuses, so top_directed_gates starts the channelizer alone from
+# random two-state values.
 GATE_RUNARGS := $(GATE_SIM_ARGS) +verilator+error+limit+1000
-$(eval $(call fourstate_test,top_directed_gates,tb_mon1,$(GATE_FLIST),$(GATE_RUNARGS),gate-list top-gen-directed_gates,pyr_mon1_top))
+$(eval $(call fourstate_test,top_directed_gates,tb_mon1,$(GATE_FLIST),$(GATE_RUNARGS),gate-list top-gen-directed_gates,pyr_channelizer))
 $(eval $(call fourstate_test,top_directed_xstart,tb_mon1,$(GATE_FLIST),$(GATE_RUNARGS),gate-list top-gen-directed_xstart))

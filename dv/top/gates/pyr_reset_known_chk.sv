@@ -13,17 +13,23 @@ module pyr_reset_known_chk (
     input logic m_axis_rec_tlast
 );
 
-  // The first edge is left out: flops behind the reset synchronizer are
-  // cleared by it.
+  localparam int unsigned ReportEdges = 2000;
+
   int unsigned edges = 0;
   int unsigned unknown = 0;
 
+  // The first edge is left out, because flops behind the reset synchronizer
+  // are cleared by it.
   always @(posedge clk) begin
     if (!rst_n || edges != 0) edges <= edges + 1;
     if (edges >= 2 && $isunknown({irq, s_axis_ant0_tready, s_axil_awready, s_axil_wready, s_axil_bvalid,
                                   s_axil_arready, s_axil_rvalid, m_axis_rec_tvalid, m_axis_rec_tlast})) begin
       unknown++;
       if (unknown <= 10) $error("control output unknown at edge %0d after reset began", edges);
+    end
+    if (edges == ReportEdges) begin
+      $display("RESET KNOWN: %0d edges from the start of reset, %0d with a control output unknown", edges,
+               unknown);
     end
   end
 
