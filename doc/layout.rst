@@ -1,12 +1,12 @@
 Layout
 ======
 
-MON1 synthesizes to about 640,000 cells, far beyond what the layout flow takes whole, so we lay it out unit by unit. Every unit is synthesized on its own from its file lists, placed and routed on ASAP7 by the stock OpenROAD-flow-scripts with the settings in ``syn/pnr/config.mk``, timed after routing at the slow and the fast corner, and its routed netlist is proved equal to its RTL. All units share the one config and the one SDC (``syn/constraints.sdc``), so the clock (2,778 ps, 360 MHz) and the port budgets are those of the full design: maximum delays of 30% of the period on every input and output, minimum delays of 35 ps on inputs and -15 ps on outputs. Which tools run each step is in ``tools/README.rst``.
+MON1 synthesizes to about 640,000 cells and MON4 to 1.26 million, far beyond what the layout flow takes whole, so we lay out the design unit by unit. Every unit is synthesized on its own from its file lists, placed and routed on ASAP7 by the stock OpenROAD-flow-scripts with the settings in ``syn/pnr/config.mk``, timed after routing at the slow and the fast corner, and its routed netlist is proved equal to its RTL. All units share the one config and the one SDC (``syn/constraints.sdc``), so the clock (2,778 ps, 360 MHz) and the port budgets are those of the full design: maximum delays of 30% of the period on every input and output, minimum delays of 35 ps on inputs and -15 ps on outputs. Each unit is laid out at its default parameters, which are the MON4 sizes (``NumAnt = 4``) apart from ``pyr_selector``, which exists in MON1 only. Which tools run each step is in ``tools/README.rst``.
 
 Running
 -------
 
-``make pnr`` runs every unit named in ``PNR_UNITS`` (``syn/pnr/units.mk``) one after the other, prints a table of their figures and counts the units that passed. ``make pnr-<unit>`` runs one unit. A run uses three cores (``PNR_CORES``). Results go to ``build/pnr/<unit>/`` and are never committed.
+``make pnr`` runs every unit named in ``PNR_UNITS`` (``syn/pnr/units.mk``) one after the other, prints a table of their figures and counts the units that passed. ``make pnr-<unit>`` runs one unit. A run uses three cores (``PNR_CORES``). Results go to ``build/pnr/<unit>/`` and are never committed. ``PNR_EQUIV=0`` stops a run after the sign-off figures, which then fails as not proved, and ``PNR_REUSE=1`` takes the netlist and layout of the last run and redoes the figures and the proofs.
 
 .. list-table::
    :header-rows: 1
@@ -17,22 +17,22 @@ Running
    * - ``summary.txt``
      - every figure of the run, one name and value a line, and the verdict with its reason
    * - ``synth/``
-     - the netlist, the reference for the equivalence check, the synthesis log and reports
+     - the netlist, the reference for the equivalence check, the stages of synthesis, the log and reports
    * - ``flow/``
      - the flow's results, logs and reports under ``asap7/<unit>/base``
    * - ``flow/reports/asap7/<unit>/base/signoff_<corner>_<check>.rpt``
      - the worst setup or hold paths at one corner, sorted by slack
-   * - ``eq/``
-     - the job file, log and report of the equivalence check
+   * - ``eq/rtl/``, ``eq/routed/``
+     - job file, log and report of the two equivalence proofs
 
 A unit passes only when every step ran to its end and all of these hold:
 
 - worst setup and hold slack of 0 ps or more at both corners (WC and BC), with propagated clocks and extracted parasitics,
 - no violation left by the router after its last iteration,
 - no signal net of two or more pins left without wire,
-- the routed netlist proved equal to the RTL.
+- the synthesized netlist proved equal to the RTL, and the routed netlist proved equal to the synthesized one.
 
-A step that stops, times out or leaves its figures unwritten fails the unit. The clock is never relaxed to pass a unit. A path that misses is reported to the designers and fixed in the RTL.
+A step that stops, times out or leaves its figures unwritten fails the unit, and so does a proof that ends without an answer. The clock is never relaxed to pass a unit. A path that misses is reported to the designers and fixed in the RTL.
 
 Settings
 --------
@@ -41,158 +41,199 @@ Every unit uses the same settings apart from the die size and placement density,
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 22 22 26
+   :widths: 40 30 30
 
    * - cells after synthesis
      - core utilization
      - placement density
-     - units run
    * - under 20,000
      - 50%
      - 0.62
-     - stream_out, dma
    * - 20,000 to 60,000
      - 45%
      - 0.58
-     - demapper, equalizer, regs, nco
    * - 60,000 or more
      - 40%
      - 0.55
-     - prefilter
 
 The other settings are these:
 
 - Platform ``asap7`` with RVT cells. Optimization times the slow corner (``CORNER = WC``), and ``CORNERS = WC BC`` times both. Each corner takes the platform's NLDM libraries of that corner and the Liberty files of the macros.
 - The macros are the fakeram and fakeregfile macros that the RAM wrappers in ``rtl/common`` instantiate. The run finds them in the netlist and adds their LEF and Liberty files from the platform. Each has a single Liberty view, which both corners use.
-- A macro halo of 10 µm. With 2 µm the equalizer ended routing with 2,045 violations at the pin edges of its register files, and with 10 µm it ended with 876.
+- The macros are placed by ``syn/pnr/macro_place.tcl`` (see below), and rows and cells keep 5 µm off them.
 - A unit whose ports need more perimeter than its area gives is sized by its pins, with a tenth spare. Only the register block is (9,998 port bits, a die of 275 µm).
 - Square die, 2 µm core margin, hold repaired with a margin of 10 ps, and setup repair going on until no endpoint misses (``TNS_END_PERCENT = 100``).
+
+Memory macros
+-------------
+
+The register files and RAMs have all their signal pins on M4 along one edge, one pin on every third track. The macro placer used to pack them back to back, and every unit with 128x64 register files ended routing with hundreds to thousands of violations at those edges. The macros are now placed by hand in columns of pairs. In each pair the left macro keeps its pins on the left (R0) and the right one is mirrored (MY), so every pin edge faces a channel of 24 µm. Each pin edge lies halfway between two M5 supply stripes, so that the via stacks of the stripes stay at least 2 µm from the pins. The pins sit on M4 tracks and halfway between two M5 tracks. Pairs stand 0.1 µm apart and stacked macros 0.2 µm apart, because the lower-layer obstructions and the wide M4 supply rails of neighbouring macros break the spacing rules when they abut.
+
+In the register block this placement alone does not clear the 128x64 register files. Their LEF view runs the M4 supply rails from 0.048 µm inside the pin edge at a pitch of 0.384 µm, so a third of the pins lie beside a rail only 0.024 µm past the pin's end. A wire that ends on such a pin easily breaks the M4 end-of-line keep-out rule, and the router cannot move the rail out of the way. The 32x46 and 64x64 register files start their rails 0.096 µm in and place them twice as far apart, and they routed clean in the DMA and in the register-block run below. The fakeram7 RAMs have the same rail geometry as the 128x64 register file.
+
+We measured this on the register block, which holds 32 register files of 128x64 for the pseudo-inverse table:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - register block
+     - macros
+     - router violations
+     - where
+   * - present RTL, macro placer (earlier run)
+     - 32 of 128x64
+     - 2,842
+     - pin edges
+   * - present RTL, macros in paired columns
+     - 32 of 128x64
+     - 1,587
+     - pin edges, and corners of the macros in each pair
+   * - wrapper without the 128x64 shape, paired columns
+     - 64 of 64x64
+     - 56
+     - between stacked macros, none on signal wires
+
+The last run used a copy of the tree in which ``pyr_ram_1r1w`` offers only the 32x46 and 64x64 shapes. Its signal wires routed with no violation from the fifth iteration on, and the 56 violations left were M4 spacing between the supply rails of macros stacked with no gap. The 0.2 µm stack gap was added after that run and has not been rerun on it. That run met timing at both corners with no unrouted net (setup 49.6 ps and hold 63.0 ps at WC, setup 633.6 ps and hold 20.4 ps at BC). The register block then takes 19,981 µm² instead of 14,067 µm² by the synthesis estimate.
+
+The fix therefore belongs in ``rtl/common/pyr_ram_1r1w.sv``: the shape list should end at the 64x64 register file (``NumShapes = 2``), so that no memory is tiled from 128x64 register files. The units that hold 128x64 register files today (register block, prefilter, equalizer, selector, sync, scheduler, channelizer) fail the DRC check until then.
+
+Equivalence
+-----------
+
+Each unit takes two proofs, run with a wall budget of ``PNR_EQUIV_BUDGET`` seconds each (900 s in the runs below):
+
+- The RTL against the synthesized netlist, in mode ``replace`` with ``rst_n`` low for 2 cycles. The stages that synthesis writes guide the search.
+- The synthesized netlist against the routed one, register by register. The router keeps every register and its name, so this proof needs no search and took 5 s on the demapper.
+
+Only a proof that ends equivalent passes. An answer of "no answer" fails the unit.
+
+The routed demapper is proved equal to its synthesized netlist, but the proof of that netlist against the RTL gives no answer within 900 s, as the single proof of the routed netlist did before. Two groups of points stay open:
+
+- ``u_recip.corr_s7``, a 16 x 17 bit product (``pyr_demap_recip.sv``). No relation was found between the product register of the RTL and that of the netlist, whose multiplier synthesis has rebuilt.
+- The read data of ``u_body.u_slots``, a flop RAM of 115 words. Its read address has seven bits, and a read of words 115 to 127 is undefined in the RTL but gives a value in the netlist. The proof would need the invariant that the address stays below 115. Returning zero for those addresses in the flop branch of ``pyr_ram_1r1w`` (``rd_addr < DEPTH ? mem[rd_addr] : '0``) would make the two agree everywhere.
+
+Glue and large units
+--------------------
+
+``pyr_rx_core``, ``pyr_mon1_top`` and ``pyr_mon4_top`` hold no logic. They contain no process, and their continuous assignments only connect ports, split structures, tie unused outputs to constants or XOR unused inputs into signals that nothing reads. Every port connection of the unit instances is a plain signal. We therefore lay out the units and not the glue.
+
+Units past 40,000 cells may be laid out at a reduced size or by their submodules. The NCO (42,179 cells) was laid out whole. The prefilter (102,815 cells) has not been run in this round. The combiner (589,568 cells) is registered with its two large submodules (``comb_ref`` and ``comb_rls``) but none of them has been run.
 
 Results
 -------
 
-Figures are from ``build/pnr/<unit>/summary.txt``. Cells are those of the synthesized netlist. Area is the placed area of the routed netlist without fill and tap cells, macros included. Slack is in ps. Run time is the wall time of the whole unit, with the cores used in brackets.
+Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured with ``make pnr-<unit>``. Cells are those of the synthesized netlist, and macros the memory macros it holds. Unrouted nets are signal nets left without wire. The NCO, selector and loader were laid out with ``PNR_EQUIV=0`` and their proofs run afterwards with ``PNR_REUSE=1``. Slack is given as worst slack over total negative slack, in ps. The RTL commit is the last commit that changed ``rtl/`` in the tree that was laid out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 8 7 7 7 7 7 6 7 10 10 14
+   :widths: 9 7 8 6 6 8 9 8 9 14 7 9
 
    * - unit
      - cells
-     - area, µm²
+     - macros
+     - unrouted nets
+     - DRC
      - setup WC
      - hold WC
      - setup BC
      - hold BC
-     - DRC
-     - unrouted nets
      - equivalence
-     - run time
-     - result
-   * - stream_out
-     - 15,723
-     - 2,590
-     - 940.2
-     - 56.5
-     - 997.3
-     - 15.4
-     - 0
-     - 0
-     - proved
-     - 1.3 min (3)
-     - pass, ``make pnr-stream_out``
-   * - dma
-     - 9,704
-     - 2,127
-     - 156.7
-     - 56.3
-     - 733.4
-     - 10.5
-     - 0
-     - 0
-     - proved
-     - 1.2 min (3)
-     - pass, ``make pnr-dma``
+     - RTL commit
+     - result, target
    * - demapper
      - 33,276
-     - 5,646
-     - 683.0
-     - 51.6
-     - 872.0
-     - 15.4
      - 0
      - 0
-     - no answer
-     - 12.9 min (3)
+     - 0
+     - 683.0 / 0
+     - 51.6 / 0
+     - 872.0 / 0
+     - 15.4 / 0
+     - netlist = routed: proved (5 s). RTL = netlist: no answer (900 s)
+     - 75af27e
      - fail, ``make pnr-demapper``
-   * - equalizer
-     - 36,817
-     - not timed
-     - 
-     - 
-     - 
-     - 
-     - 2,045
-     - 0
-     - not run
-     - 7.6 min (2)
-     - fail, ``make pnr-equalizer``
-   * - prefilter
-     - 102,815
-     - not timed
-     - 
-     - 
-     - 
-     - 
-     - 807
-     - 0
-     - not run
-     - 8.0 min (1)
-     - fail, ``make pnr-prefilter``
-   * - regs
-     - 32,704
-     - not timed
-     - 
-     - 
-     - 
-     - 
-     - 2,842
-     - 0
-     - not run
-     - 17.3 min (1)
-     - fail, ``make pnr-regs``
    * - nco
      - 42,179
-     - 8,461
-     - 443.3
-     - 58.5
-     - 1,325.6
-     - 19.1
      - 0
      - 0
-     - no answer
-     - 19.3 min (3)
+     - 0
+     - 443.3 / 0
+     - 58.5 / 0
+     - 1,325.6 / 0
+     - 19.1 / 0
+     - netlist = routed: proved (10 s). RTL = netlist: no answer (825 s)
+     - 75af27e
      - fail, ``make pnr-nco``
-   * - selector, resampler, chanest, sync, scheduler, channelizer
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+   * - selector
+     - 10,431
+     - 8 RF 128x64
+     - 0
+     - 0
+     - 601.1 / 0
+     - -208.3 / -42,291.4
+     - 857.5 / 0
+     - -108.6 / -25,308.8
      - not run
+     - 75af27e
+     - fail (hold), ``make pnr-selector``
+   * - loader
+   * - regs
+     - 32,704
+     - 32 RF 128x64
+     - not measured
+     - 1,587
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - not run
+     - 75af27e
+     - fail (run stopped after routing), ``make pnr-regs``
+   * - regs, wrapper without 128x64
+     - 32,894
+     - 64 RF 64x64
+     - 0
+     - 56
+     - 49.6 / 0
+     - 63.0 / 0
+     - 633.6 / 0
+     - 20.4 / 0
+     - not run
+     - 75af27e with the wrapper change
+     - fail (DRC between stacked macros), ``make pnr-regs`` on a copy of the tree
 
-The equalizer row is from a run with the earlier halo of 2 µm. A run of the same flow with the present halo of 10 µm, outside ``make pnr``, left 876 violations.
+Gate-level simulation
+---------------------
 
-Every unit that reached the end of the flow met setup and hold at both corners, so no path has to be changed in the RTL yet. The smallest margins are the hold slack at the fast corner (10.5 ps in the DMA, 15 to 19 ps in the others), on the reset input to the removal checks of the registers, and the setup slack of the DMA at the slow corner (156.7 ps). Synthesis of the DMA met the clock with 16 ps to spare on its own estimate.
+The synthesized netlists of the prefilter (102,815 cells), the equalizer (36,817) and the demapper (33,276) run inside the MON1 RTL build in the four-state simulator, with the platform's cell models and without their specify blocks. These are the largest MON1 units that have no parameters, so their default netlists are the MON1 ones. The rest of MON1 stays RTL, because the whole build as a netlist (about 640,000 cells, and 1.26 million for MON4) is beyond what we can simulate in the time we have. ``dv/top/gates.mk`` synthesizes the three netlists (``make gate-list``), drops the RTL of their top modules and the checkers bound to them, and binds a checker into ``pyr_mon1_top`` that counts the clock edges, from the second edge of reset on, on which a control output (``irq``, every VALID and READY, ``m_axis_rec_tlast``) is unknown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 36 20
+
+   * - test
+     - start
+     - result
+     - verdict
+   * - ``make test-top_directed_xstart``
+     - every register at x
+     - TEST PASSED (2,577 checks, 14 records, no block error), 1,414,481 edges with every control output known
+     - fail: 512 errors of the channelizer's reorder RAM checker
+   * - ``make test-top_directed_gates``
+     - channelizer random, the rest at x
+     - not finished
+     - not finished
+
+Started from x, MON1 with the three netlists leaves reset with every control output known and stays so to the end of the directed case. The run fails only on the RAM checker of ``u_channelizer.u_reorder``, which refuses 512 writes of unknown data between 199 ns and 1,471 ns. The first frame after reset reads the channelizer's history banks, which are not reset, so the FFT writes x into the reorder RAM. ``top_directed_gates`` starts the channelizer from random two-state values to take that out.
+
+Neither build has been simulated whole as a netlist, and no unit has been simulated as a routed netlist.
 
 Open problems
 -------------
 
-- Units with 128x64 register files do not route clean. The router leaves its violations on M4 at the pin edges of those macros (metal spacing, end-of-line rules and shorts) and notes that the pins there are hemmed in by obstructions or supply wires. The M5 supply stripes run 0.4 µm from some of those edges, and the macro placer sets the macros within 1 µm of one another, back to back. The DMA, with two 64x64 register files, routes clean. Letting wires leave the tracks did not help the equalizer (937 violations). A floorplan that keeps the pin edges clear of the stripes is the next step.
-- Where the router leaves shorts, extraction refuses the layout and the flow stops before the timing reports, so these units have no slack figures.
-- The equivalence checks of the demapper and the NCO give no answer. Both layouts are clean and meet timing. The check of the demapper found no relation for 460 registers of the routed netlist in 49 minutes, and in 28 more with unreset registers left free after reset. It found no case in which the two netlists differ. The check of the NCO ran out of its 600 s budget in the same way. The stream output unit and the DMA were proved in seconds. Hints that pair those registers, or a proof of the synthesized netlist against the RTL followed by one of the routed netlist against the synthesized one, are the next steps.
+- The equivalence of the RTL and the synthesized netlist gives no answer for the demapper and the NCO. In both, what stays open is a multiplier register (``u_recip.corr_s7`` in the demapper, ``u_derot.i_sum_s7`` in the NCO) and the read data of a flop array that can be read out of its range (the demapper's slot RAM, the NCO's ``word_b``). The second proof, of the routed netlist against the synthesized one, passes for both in seconds.
+- The selector misses hold by up to 208 ps at the slow corner and 109 ps at the fast one, on 2,155 paths from its input ports straight into registers. The clock tree adds some 270 ps against an input hold budget of 35 ps, and the first hold repair stops at its buffer limit. A second repair after the clock tree (``syn/pnr/post_cts.tcl``) allows more buffers.It has not yet been run to its end.
+- Every unit with 128x64 register files fails DRC until ``pyr_ram_1r1w`` drops that shape: the register block, prefilter, equalizer, sync, scheduler and channelizer. The selector, a unit of 10,431 cells, routed its 8 such macros clean with the paired columns, so the rails bite where the wiring around the pins is dense, as in the register block with its 9,998 port bits.
+- Not run in this round: prefilter, equalizer, resampler, channel estimator, sync, scheduler, channelizer, combiner, stream output and DMA. The equalizer, sync, scheduler, channel estimator and combiner RTL is being changed on other branches. The stream output unit and the DMA passed every check in an earlier round, with the single proof of the routed netlist against the RTL and the macro placer, and have not been rerun with the present flow.
+- The combiner (589,568 cells) is past 40,000 cells and has entries for its two large submodules. The size of the channelizer at its default parameters has not been measured.

@@ -184,7 +184,8 @@ Open items
 
 - The thirteen history banks of the channelizer (64 x 32 each) stay in flops in MON1, about 26,600 registers and a tenth of the gates. Moving them into macros would need a wrapper limit below 4,096 bits.
 - The port reset reaches data pins through the assertion path of the reset synchronizer, which ready terms use. Its latest path (through the input handshake to the 64-bit input counter of the channelizer) has 40 ps.
-- ``doc/known_issues.rst`` still lists many small macros as an issue, ``doc/units/prefilter.rst`` still gives 12 register files of 32x46 for the burst buffer (now 3 of 128x64), and the flow check in ``tools/README.rst`` gives the old shape for a 4,096 x 96 RAM (now 6 macros of 2048x39).
+- ``doc/known_issues.rst`` still lists many small macros as an issue, and ``doc/units/prefilter.rst`` still gives 12 register files of 32x46 for the burst buffer (now 3 of 128x64).
+- The 128x64 register file does not route clean in any floorplan we tried, because of the supply rails of its LEF view (see ``doc/layout.rst``). Dropping that shape from ``pyr_ram_1r1w`` would turn each 128x64 tile into two of 64x64, as in the register block's 64 macros of 64x64 for the pseudo-inverse table.
 - No test configuration of the wrappers now picks the 64x256 RAM or the 64x64 register file.
 
 Synthesis of MON4
