@@ -10,7 +10,7 @@ for unit in "$@"; do
   printf '%-12s' "$unit"
   for column in $columns; do
     value=$(awk -v key="$column" '$1 == key { $1 = ""; sub(/^ /, ""); print; exit }' "$summary" 2>/dev/null)
-    printf ' %-15s' "${value:--}"
+    printf ' %-14s' "${value:--}"
   done
   echo
 done
