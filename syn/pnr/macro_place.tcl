@@ -61,6 +61,7 @@ if {[llength $macros] == 0} {
   return
 }
 set pairs {}
+set plan {}
 for {set i 0} {$i < [llength $macros]} {incr i 2} {
   lappend pairs [lrange $macros $i [expr {$i + 1}]]
 }
@@ -104,12 +105,21 @@ foreach pair $pairs {
   set column_width [expr {max($column_width, $x - $x_pins)}]
   foreach inst $pair {
     lassign [dict get $placed $inst] left orient
-    place_macro -macro_name [$inst getName] -location [list [expr {double($left) / $dbu}] [expr {double($y_snapped) / $dbu}]] \
-      -orientation $orient -exact
-    $inst setPlacementStatus FIRM
+    lappend plan [list $inst $left $y_snapped $orient]
   }
   set y [expr {$y_snapped + $height + $stack_gap}]
 }
+
+# PLACEMENT
+# A core too narrow for the columns and their channels (a small unit with
+# few macros) is left to the macro placer.
 if {$x_pins + $column_width + $channel > [$core xMax]} {
-  error "the macro columns need more width than the core has"
+  puts "macro_place.tcl: the macro columns need more width than the core has, so the macro placer places the macros"
+  return
+}
+foreach entry $plan {
+  lassign $entry inst left bottom orient
+  place_macro -macro_name [$inst getName] -location [list [expr {double($left) / $dbu}] [expr {double($bottom) / $dbu}]] \
+    -orientation $orient -exact
+  $inst setPlacementStatus FIRM
 }
