@@ -79,5 +79,7 @@ export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
 
+export POST_CTS_TCL = $(ROOT)/syn/pnr/post_cts.tcl
+
 # SIGN-OFF REPORT
 export POST_FINAL_REPORT_TCL = $(ROOT)/syn/pnr/signoff.tcl
