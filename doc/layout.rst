@@ -63,6 +63,7 @@ The other settings are these:
 - The macros are placed by ``syn/pnr/macro_place.tcl`` (see below), and rows and cells keep 5 µm off them.
 - A unit whose ports need more perimeter than its area gives is sized by its pins, with a tenth spare. Only the register block is (9,998 port bits, a die of 275 µm).
 - Square die, 2 µm core margin, hold repaired with a margin of 10 ps, and setup repair going on until no endpoint misses (``TNS_END_PERCENT = 100``).
+- A second hold repair after the clock tree (``syn/pnr/post_cts.tcl``) may add buffers up to 60% of the instances, for units whose wide input ports feed registers directly. The demapper, NCO, stream output unit and DMA were laid out before it was added.
 
 Memory macros
 -------------
@@ -96,7 +97,7 @@ We measured this on the register block, which holds 32 register files of 128x64 
 
 The last run used a copy of the tree in which ``pyr_ram_1r1w`` offers only the 32x46 and 64x64 shapes. Its signal wires routed with no violation from the fifth iteration on, and the 56 violations left were M4 spacing between the supply rails of macros stacked with no gap. The 0.2 µm stack gap was added after that run and has not been rerun on it. That run met timing at both corners with no unrouted net (setup 49.6 ps and hold 63.0 ps at WC, setup 633.6 ps and hold 20.4 ps at BC). The register block then takes 19,981 µm² instead of 14,067 µm² by the synthesis estimate.
 
-The fix therefore belongs in ``rtl/common/pyr_ram_1r1w.sv``: the shape list should end at the 64x64 register file (``NumShapes = 2``), so that no memory is tiled from 128x64 register files. The units that hold 128x64 register files today (register block, prefilter, equalizer, selector, sync, scheduler, channelizer) fail the DRC check until then.
+The fix therefore belongs in ``rtl/common/pyr_ram_1r1w.sv``: the shape list should end at the 64x64 register file (``NumShapes = 2``), so that no memory is tiled from 128x64 register files. The selector routed its eight 128x64 register files clean with the paired columns. The other units that hold them (prefilter, equalizer, sync, scheduler, channelizer) have not been rerun with the paired columns.
 
 Equivalence
 -----------
@@ -107,6 +108,8 @@ Each unit takes two proofs, run with a wall budget of ``PNR_EQUIV_BUDGET`` secon
 - The synthesized netlist against the routed one, register by register. The router keeps every register and its name, so this proof needs no search and took 5 s on the demapper.
 
 Only a proof that ends equivalent passes. An answer of "no answer" fails the unit.
+
+The second proof passed on every unit it was run on (demapper, NCO, resampler, DMA). The first gave no answer on all four. On the DMA it ended after 291 s on one core with ``m_axi_awlen[7]`` open, where the earlier single proof of the routed netlist against the RTL had passed in seconds on three cores.
 
 The routed demapper is proved equal to its synthesized netlist, but the proof of that netlist against the RTL gives no answer within 900 s, as the single proof of the routed netlist did before. Two groups of points stay open:
 
@@ -123,7 +126,7 @@ Units past 40,000 cells may be laid out at a reduced size or by their submodules
 Results
 -------
 
-Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured with ``make pnr-<unit>``. Cells are those of the synthesized netlist, and macros the memory macros it holds. Unrouted nets are signal nets left without wire. The NCO, selector and loader were laid out with ``PNR_EQUIV=0`` and their proofs run afterwards with ``PNR_REUSE=1``. Slack is given as worst slack over total negative slack, in ps. The RTL commit is the last commit that changed ``rtl/`` in the tree that was laid out.
+Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured with ``make pnr-<unit>``. Cells are those of the synthesized netlist, and macros the memory macros it holds. Unrouted nets are signal nets left without wire. Apart from the demapper, the units were laid out with ``PNR_EQUIV=0`` and one core, and their proofs run afterwards with ``PNR_REUSE=1`` where time allowed. Slack is given as worst slack over total negative slack, in ps. The RTL commit is the last commit that changed ``rtl/`` in the tree that was laid out.
 
 .. list-table::
    :header-rows: 1
@@ -165,7 +168,7 @@ Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured wit
      - netlist = routed: proved (10 s). RTL = netlist: no answer (825 s)
      - 75af27e
      - fail, ``make pnr-nco``
-   * - selector
+   * - selector, one hold repair
      - 10,431
      - 8 RF 128x64
      - 0
@@ -176,8 +179,67 @@ Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured wit
      - -108.6 / -25,308.8
      - not run
      - 75af27e
-     - fail (hold), ``make pnr-selector``
+     - fail (hold), ``make pnr-selector`` before ``post_cts.tcl``
+   * - selector
+     - 10,431
+     - 8 RF 128x64
+     - 0
+     - 0
+     - 589.5 / 0
+     - 56.1 / 0
+     - 857.5 / 0
+     - -2.7 / -2.7
+     - not run
+     - 75af27e
+     - fail (hold at BC), ``make pnr-selector``
    * - loader
+     - 18,980
+     - 0
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not run
+     - 75af27e
+     - fail: hold repair after the clock tree stopped at its buffer limit (22,931 buffers), ``make pnr-loader``
+   * - resampler
+     - 48,840
+     - 5 RF 64x64
+     - 0
+     - 0
+     - 574.1 / 0
+     - 53.0 / 0
+     - 1,453.4 / 0
+     - 12.9 / 0
+     - netlist = routed: proved (3 s). RTL = netlist: no answer (412 s, one core)
+     - 75af27e
+     - fail (not proved), ``make pnr-resampler``
+   * - stream_out
+     - 15,723
+     - 0
+     - 0
+     - 0
+     - 940.2 / 0
+     - 56.5 / 0
+     - 997.3 / 0
+     - 15.4 / 0
+     - not run
+     - 75af27e
+     - fail (not proved), ``make pnr-stream_out``
+   * - dma
+     - 9,704
+     - 2 RF 64x64
+     - 0
+     - 0
+     - 189.1 / 0
+     - 56.5 / 0
+     - 756.6 / 0
+     - 10.1 / 0
+     - netlist = routed: proved (1 s). RTL = netlist: no answer (291 s, one core)
+     - 75af27e
+     - fail (not proved), ``make pnr-dma``
    * - regs
      - 32,704
      - 32 RF 128x64
@@ -222,18 +284,19 @@ The synthesized netlists of the prefilter (102,815 cells), the equalizer (36,817
      - fail: 512 errors of the channelizer's reorder RAM checker
    * - ``make test-top_directed_gates``
      - channelizer random, the rest at x
-     - not finished
+     - did not reach cycle 500,000 of about 1,180,000 in 25 minutes
      - not finished
 
-Started from x, MON1 with the three netlists leaves reset with every control output known and stays so to the end of the directed case. The run fails only on the RAM checker of ``u_channelizer.u_reorder``, which refuses 512 writes of unknown data between 199 ns and 1,471 ns. The first frame after reset reads the channelizer's history banks, which are not reset, so the FFT writes x into the reorder RAM. ``top_directed_gates`` starts the channelizer from random two-state values to take that out.
+Started from x, MON1 with the three netlists leaves reset with every control output known and stays so to the end of the directed case. The run fails only on the RAM checker of ``u_channelizer.u_reorder``, which refuses 512 writes of unknown data between 199 ns and 1,471 ns. The first frame after reset reads the channelizer's history banks, which are not reset, so the FFT writes x into the reorder RAM. ``top_directed_gates`` starts the channelizer from random two-state values to take that out, but a random start runs the simulator's slow path, and the run did not finish in time.
 
 Neither build has been simulated whole as a netlist, and no unit has been simulated as a routed netlist.
 
 Open problems
 -------------
 
-- The equivalence of the RTL and the synthesized netlist gives no answer for the demapper and the NCO. In both, what stays open is a multiplier register (``u_recip.corr_s7`` in the demapper, ``u_derot.i_sum_s7`` in the NCO) and the read data of a flop array that can be read out of its range (the demapper's slot RAM, the NCO's ``word_b``). The second proof, of the routed netlist against the synthesized one, passes for both in seconds.
-- The selector misses hold by up to 208 ps at the slow corner and 109 ps at the fast one, on 2,155 paths from its input ports straight into registers. The clock tree adds some 270 ps against an input hold budget of 35 ps, and the first hold repair stops at its buffer limit. A second repair after the clock tree (``syn/pnr/post_cts.tcl``) allows more buffers.It has not yet been run to its end.
-- Every unit with 128x64 register files fails DRC until ``pyr_ram_1r1w`` drops that shape: the register block, prefilter, equalizer, sync, scheduler and channelizer. The selector, a unit of 10,431 cells, routed its 8 such macros clean with the paired columns, so the rails bite where the wiring around the pins is dense, as in the register block with its 9,998 port bits.
-- Not run in this round: prefilter, equalizer, resampler, channel estimator, sync, scheduler, channelizer, combiner, stream output and DMA. The equalizer, sync, scheduler, channel estimator and combiner RTL is being changed on other branches. The stream output unit and the DMA passed every check in an earlier round, with the single proof of the routed netlist against the RTL and the macro placer, and have not been rerun with the present flow.
+- In the demapper and the NCO, what stays open is a multiplier register (``u_recip.corr_s7`` in the demapper, ``u_derot.i_sum_s7`` in the NCO) and a register whose next value may rest on an undefined bit of the RTL (the read data of the demapper's slot RAM, and ``word_b`` in the NCO). The second proof, of the routed netlist against the synthesized one, passes for both in seconds.
+- The selector and the burst loader miss hold on thousands of paths from input ports straight into registers (2,155 endpoints in the selector, 3,888 in the loader). The clock tree adds some 270 ps at those registers against an input hold budget of 35 ps, and the first hold repair stops at its buffer limit of 20% of the instances. A second repair after the clock tree (``syn/pnr/post_cts.tcl``, up to 60%) added 5,225 buffers to the selector and left it 2.7 ps short at the fast corner. The loader ran out of buffers (22,931) and stopped. The port budgets launch the inputs from a clock with no latency, while in the chip the neighbouring registers hang on the same tree. Whether the SDC should give the inputs that latency is for the designers to decide, because it would loosen the hold check as it stands.
+- The register block fails DRC at the pins of its 128x64 register files until ``pyr_ram_1r1w`` drops that shape. The selector, a unit of 10,431 cells, routed its 8 such macros clean with the paired columns, so the rails bite where the wiring around the pins is dense, as in the register block with its 9,998 port bits.
+- Not run in this round: prefilter, equalizer, channel estimator, sync, scheduler, channelizer and combiner. The equalizer, sync, scheduler, channel estimator and combiner RTL is being changed on other branches. The stream output unit has no proof in this round.
+- The proof of the RTL against the synthesized netlist gives no answer on every unit tried in this round (demapper, NCO, resampler, DMA), so no unit passes. The resampler leaves 846 points open at the write-data pins of its history register files.
 - The combiner (589,568 cells) is past 40,000 cells and has entries for its two large submodules. The size of the channelizer at its default parameters has not been measured.
