@@ -63,7 +63,7 @@ The other settings are these:
 - The macros are placed by ``syn/pnr/macro_place.tcl`` (see below), and rows and cells keep 5 µm off them.
 - A unit whose ports need more perimeter than its area gives is sized by its pins, with a tenth spare. Only the register block is (9,998 port bits, a die of 275 µm).
 - Square die, 2 µm core margin, hold repaired with a margin of 10 ps, and setup repair going on until no endpoint misses (``TNS_END_PERCENT = 100``).
-- A second hold repair after the clock tree (``syn/pnr/post_cts.tcl``) may add buffers up to 60% of the instances, for units whose wide input ports feed registers directly. The demapper, NCO, stream output unit and DMA were laid out before it was added.
+- A second hold repair after the clock tree (``syn/pnr/post_cts.tcl``) may add buffers up to 60% of the instances, for units whose wide input ports feed registers directly. The demapper, the NCO and the first selector run were laid out before it was added.
 
 Memory macros
 -------------
