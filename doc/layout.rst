@@ -109,7 +109,7 @@ Each unit takes two proofs, run with a wall budget of ``PNR_EQUIV_BUDGET`` secon
 
 Only a proof that ends equivalent passes. An answer of "no answer" fails the unit.
 
-The second proof passed on every unit it was run on (demapper, NCO, resampler, DMA). The first gave no answer on all four. On the DMA it ended after 291 s on one core with ``m_axi_awlen[7]`` open, where the earlier single proof of the routed netlist against the RTL had passed in seconds on three cores.
+The second proof passed on every unit it was run on (demapper, NCO, resampler, DMA). The first gave no answer on all four. On the DMA it ended after 291 s on one core and again after 240 s on two with ``m_axi_awlen[7]`` open, where the earlier single proof of the routed netlist against the RTL had passed in seconds on three cores. The first proof therefore needs more work before it can stand in for the single one.
 
 The routed demapper is proved equal to its synthesized netlist, but the proof of that netlist against the RTL gives no answer within 900 s, as the single proof of the routed netlist did before. Two groups of points stay open:
 
@@ -237,7 +237,7 @@ Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured wit
      - 56.5 / 0
      - 756.6 / 0
      - 10.1 / 0
-     - netlist = routed: proved (1 s). RTL = netlist: no answer (291 s, one core)
+     - netlist = routed: proved (1 s). RTL = netlist: no answer (291 s on one core, 240 s on two)
      - 75af27e
      - fail (not proved), ``make pnr-dma``
    * - regs
