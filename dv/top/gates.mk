@@ -33,3 +33,9 @@ gate-list: $(GATE_UNITS:%=gate-netlist-%)
 GATE_RUNARGS := $(GATE_SIM_ARGS) +verilator+error+limit+1000
 $(eval $(call fourstate_test,top_directed_gates,tb_mon1,$(GATE_FLIST),$(GATE_RUNARGS),gate-list top-gen-directed_gates,pyr_channelizer))
 $(eval $(call fourstate_test,top_directed_xstart,tb_mon1,$(GATE_FLIST),$(GATE_RUNARGS),gate-list top-gen-directed_xstart))
+
+# The gate-level runs belong to the release checks with the layout, not to make test.
+TEST_TARGETS := $(filter-out test-top_directed_gates test-top_directed_xstart,$(TEST_TARGETS))
+
+.PHONY: gates
+gates: test-top_directed_xstart test-top_directed_gates
