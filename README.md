@@ -33,10 +33,10 @@ The units themselves take the antenna count as a parameter and are tested with o
 - 64-bin 2x-oversampled polyphase filter bank with a loadable 768-tap prototype, radix-2^2 streaming FFT, 35 selectable bins and per-(carrier, slot) AGC switched at guard strobes.
 - 35 NCO contexts with a second-order frequency loop, and a cubic Farrow resampler at exactly 65/48 with a per-carrier timing loop applied as a bounded ramp in the guard period.
 - Quarter-symbol TDMA frame model per carrier, capture windows up to 188 symbols into double-buffered burst memory, frame-boundary commits of shadowed settings, drops counted when the back end falls behind.
-- Blind TSC and modulation detection by a sign-only sliding correlator over 46 lags, with sub-sample timing, no-burst and ambiguity decisions.
-- Least-squares channel estimate of up to 7 taps per T/2 stream from a loadable pseudo-inverse, residual covariance, SNR, C/I and a per-burst frequency estimate.
+- Blind TSC and modulation detection by a sign-only sliding correlator over 46 lags, decided on lag energy above a noise floor, with sub-sample timing from a parabola on log energy, no-burst and same-midamble ambiguity decisions.
+- Least-squares channel estimate of up to 7 taps per T/2 stream from a loadable pseudo-inverse, residual covariance, SNR, C/I and a per-burst frequency estimate refined three times, unbiased within ±5 kHz.
 - MON4 space-time combiner: inverse QR-RLS over 4 antennas x 2 T/2 taps with Givens rotations from prefix sums (17 cycles per update), trained on a reference built from the whitened antenna channels and continued decision-directed over both halves.
-- MMSE-DFE prefilter per burst half, solved by Cholesky, and a DDFSE equalizer (8 states for 8PSK, 2 for GMSK) with max-log soft output.
+- MMSE-DFE prefilter per burst half, solved by Cholesky, and a DDFSE equalizer (8 states for 8PSK, 2 for GMSK) with max-log soft output relative to the decision, so no soft-bit sign contradicts it.
 - Records with 6-bit soft bits, timing, frequency, SNR, C/I, EVM, training errors, power and a 64-bit timestamp, sent as AXI4-Stream (MON1) or written by a 128-bit AXI4 master into four descriptor rings with overrun counts and error stop (MON4). Register map, record format, rings and resets are in `doc/interface.rst`.
 
 ## Measured results
@@ -45,27 +45,31 @@ Figures below were measured by the make target named with them. The full list of
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| equalizer cycles per 8PSK burst | 2,167 at most | 3,000 | `make test-equalizer_8psk` |
-| sync cycles per burst, 4 antennas | 2,088 at most | 4,000 | `make test-sync_cycles_a4` |
-| channel estimator cycles, 4 antennas, L = 7 | 411 (569 under memory contention) | 4,000 | `make test-chanest_budget4` |
+| equalizer cycles per 8PSK burst | 2,168 at most (3,504 for a lone half of 97 to 122 data symbols, missed) | 3,000 | `make test-equalizer_8psk`, `make test-equalizer_lopsided` |
+| sync cycles per burst, 4 antennas | 2,126 at most | 4,000 | `make test-sync_cycles_a4` |
+| channel estimator cycles, 4 antennas, L = 7 | 1,096 (1,236 under memory contention) | 4,000 | `make test-chanest_budget4` |
 | prefilter cycles per burst | 1,770 | 4,000 | `make test-prefilter_bursts` |
-| timing and modulation right at Eb/N0 3 dB, 4 antennas, single path | 99.96 % | 99.5 % | `make sync-rates` |
-| same, 1 antenna, single path | 98.6 % (missed) | 99.5 % | `make sync-rates` |
-| same, multipath profiles | 70.7 to 98.6 % (missed) | 99.5 % | `make sync-rates` |
+| timing, modulation and TSC right at Eb/N0 3 dB, single path | MON4 100.00 %, MON1 98.80 % (missed) | 99.5 % | `make sync-rates` |
+| same, multipath profiles | MON4 98.78 to 100 %, MON1 69.5 to 97.2 % (missed) | 99.5 % | `make sync-rates` |
+| empty windows reported as bursts | MON4 0.24 %, MON1 0.80 % | 1 % at most | `make sync-rates` |
+| same-midamble interferer 8 to 16 symbols away flagged ambiguous | MON4 98.9 %, MON1 64.6 % (missed) | 99.5 % | `make test-sync_cochannel_a4`, `make test-sync_cochannel_a1` |
 | all 35 carriers aligned, every slot captured | 0 drops over 3 frames (scheduler alone) | no drop | `make test-scheduler_aligned` |
-| MON1 top level, 35 carriers aligned at Eb/N0 3 dB: timing and modulation right | 96.19 % (model 96.28 %, missed) | 99.5 % | `make top-rates` |
-| MON1 top level, 280 slots a frame sustained | 4 frames, no dropped burst | no drop | `make top-rates` |
-| MON1 raw bit errors against the double-precision model, random traffic | 1.30 times the model's count | within 0.3 dB | `make test-top_random` |
-| MON1 synthesis at the slow corner, 2,778 ps | met by 16 ps on the layout estimate, 640,789 cells, 172 macros | met | `make synth` |
-| MON4 synthesis at the slow corner, 2,778 ps | met by 14 ps on the layout estimate, 1,261,755 cells, 55 macros | met | `make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f` |
+| MON1 top level, 35 carriers aligned: timing and modulation right | 96.19 % before the sync rework (model 96.28 %), not rerun | 99.5 % | `make top-rates` |
+| MON1 raw bit errors against the model, both counted from the record's soft values | 5,586 against 5,598 (`top_random`), 6,694 against 6,676 (`top_aligned`) | within 0.3 dB | `make test-top_random`, `make test-top_aligned` |
+| MON4 interferer bursts, bit errors against the model | 53 against 45 | within 0.3 dB | `make test-mon4_interferer` |
+| MON4 back-end BER at 1e-2 against the model | GMSK multipath +0.00 dB, 8PSK multipath −0.05 dB, 8PSK flat +0.01 dB | 0.3 dB | `make ber` |
+| 8PSK flat BER above AWGN theory with the 6.02 dB array gain | block 3.63 dB, model 3.62 dB (the measured ladder's budget, not a target) | none stated | `make ber`, `make ber-ladder` |
+| combiner SINR against Wiener, two-wave case, λ = 1 (GMSK 10/20 dB, 8PSK 10/20 dB) | 0.21 / 0.23 / 0.38 / 0.21 dB | 0.5 dB | `make test-combiner_two_wave` |
 | combiner cycles per burst, back to back | 3,892 at most | 4,000 | `make test-comb_stage` |
 | combiner cycles from an empty stage (first job) | 4,466 (missed) | 4,000 | `make test-combiner_flow` |
-| combiner SINR against Wiener, two-wave case, λ = 1 | 0.28 to 0.52 dB (two of four cells missed, as in the model) | 0.5 dB | `make test-combiner_two_wave` |
-| MON4 back-end BER at 1e-2 against the model, multipath | GMSK +0.12 dB, 8PSK +0.18 dB | 0.3 dB | `make ber` |
-| same, 8PSK flat channel | +0.34 dB (missed) | 0.3 dB | `make ber` |
+| combiner area at 360 MHz | 492,857 cells, met by 16 ps (missed) | 300,000 cells | `make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f` |
+| MON1 synthesis at the slow corner, 2,778 ps | met by 1 ps on the layout estimate, 640,118 cells | met | `make synth` |
+| MON4 synthesis at the slow corner, 2,778 ps | met by 0 ps on the layout estimate, 1,171,125 cells | met | `make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f` |
 | DMA: 35 records of 416 bytes back to back | 48,513 cycles worst | 207,690 | `make test-dma_backpressure` |
-| line and branch coverage of the RTL | 98.9 % and 97.9 % | 90 % | `make coverage` after `make test` |
-| layout, unit by unit | 2 of 7 units pass (stream output, DMA) | all | `make pnr` |
+| formal proofs (regions, index bound, dispatch order, equalizer banks, DMA rings, stream output) | 10 of 10 tasks pass, all unbounded | all | `make formal` |
+| layout, unit by unit (RTL of the commit named in the layout note) | 0 of 8 units pass every check; demapper, NCO, resampler, stream output and DMA route with no DRC and meet timing at both corners | all | `make pnr` |
+| equivalence of routed units | routed equal to synthesized on 4 units, RTL equal to synthesized gives no answer | proved | `make pnr` |
+| MON1 with prefilter, equalizer and demapper as netlists, from x | record checks pass, control outputs known on every edge after reset, 512 channelizer RAM checker errors | pass | `make gates` |
 
 ## Layout of the repository
 
@@ -86,7 +90,9 @@ make coverage    # line, branch and cover-point counts of the tests that ran
 make formal      # SymbiYosys proofs
 make synth       # MON1 at the slow corner and 360 MHz (SYNTH_TOP, SYNTH_FLIST for MON4)
 make pnr         # layout of the units in syn/pnr/units.mk, outside CI
-make ber         # back-end bit error rate against the model, outside CI
+make gates       # MON1 with its largest units as netlists, outside CI
+make ber         # back-end bit error rate against the model and the measured budget, outside CI
+make ber-ladder  # loss ladder of the model against AWGN theory, outside CI
 make sync-rates  # long detection-rate run
 ```
 
