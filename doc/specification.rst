@@ -224,9 +224,9 @@ Every step is swept in 0.5 dB steps with 2,000 bursts per point, and the Eb/N0 a
      - ``make ber-ladder``
    * - 7
      - signs of the model's soft values
-     - 5.01 ± 0.05 dB
-     - +0.21 dB
-     - +3.74 dB
+     - 4.80 ± 0.05 dB
+     - +0.00 dB
+     - +3.53 dB
      - ``make ber-ladder``
 
 Step 1 checks the calibration. The burst windows measure 5.97 dB at a nominal Eb/N0 of 6.00 dB (symbol energy per antenna over the data fields, noise density in the passband), and an 8PSK carrier through the filter bank and the AGC's 12-bit rounding measures 6.01 dB when the input noise density is N0 = Es/(3 Eb/N0). With white noise in place of the burst-level noise the matched-filter bound reaches 1e-2 at 1.26 ± 0.03 dB, on theory. The 0.07 dB it gains with the burst-level noise come from the noise cut-off at 130 kHz, because the pulse reaches slightly further. ``make ber-ladder`` fails when the windows are more than 0.1 dB off their Eb/N0, the front end more than 0.15 dB (its record is shorter), or the bound with white noise more than 0.1 dB off theory.
@@ -237,11 +237,11 @@ The shares are owned as follows:
 - Step 3 is about 0.14 dB for the 8-state trellis against a full-state trellis on the same symbol-spaced stream, and about 0.27 dB for equalizing one T/2 phase instead of the matched filter. The second part belongs to the ladder's single-stream front end. MON4 forms z from both phases.
 - The LS estimate (step 4) leaves an error of about 0.39 σ² in the 7 taps, taken from 20 observations, and the combined channel c = wᴴĥ keeps it.
 - The combiner costs 0.96 dB net over step 4 (steps 5 and 6). Training alone sets 8 weights from 20 observations, and the decision-directed pass recovers half of it.
-- Soft signs (step 7) never contradict the decisions, since the equalizer's metrics are relative to the decided path. The share is that of soft values rounded to 0, which are read as bit 0 whatever the decision.
+- Soft signs (step 7) equal the decisions, since the equalizer's metrics are relative to the decided path and the demapper signs every soft value with the decided bit and never sends 0.
 
-The back-end BER bench measures the same scene with 12-bit windows and without sync losses. It found the model 3.62 dB and the block 3.85 dB above theory, in agreement with steps 6 and 7.
+The back-end BER bench measures the same scene with 12-bit windows and without sync losses. It found the model 3.62 dB and the block 3.63 dB above theory, in agreement with steps 6 and 7.
 
-``make ber`` holds both to the ladder. It fails when the model's decisions are more than 3.53 dB above theory, or the block's soft signs more than 4.04 dB (step 7 plus the 0.3 dB that the requirements allow between block and model), by more than 1.96 bootstrap standard deviations of its own flat-channel points. These limits are the measured ladder, not targets. A change of the model's method is followed by ``make ber-ladder`` and new limits.
+``make ber`` holds both to the ladder. It fails when the model's decisions are more than 3.53 dB above theory, or the block's soft signs more than 3.83 dB (step 7 plus the 0.3 dB that the requirements allow between block and model), by more than 1.96 bootstrap standard deviations of its own flat-channel points. These limits are the measured ladder, not targets. A change of the model's method is followed by ``make ber-ladder`` and new limits.
 
 Units
 -----

@@ -27,7 +27,7 @@ BER_POINTS ?= $(BER_GMSK) $(BER_8PSK) $(BER_FLAT) $(BER_OFFSET)
 # in the specification. The model is held to its decisions and the block to the model's soft signs
 # plus the requirement's 0.3 dB.
 BER_BUDGET_MODEL_DB := 3.53
-BER_BUDGET_BLOCK_DB := 4.04
+BER_BUDGET_BLOCK_DB := 3.83
 LADDER_JOBS ?= 2
 
 ber_name  = ber_$(subst :,_,$(1))
