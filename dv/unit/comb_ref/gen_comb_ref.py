@@ -200,6 +200,10 @@ MODES = {
 }
 
 
+def output_limit(value):
+    return complex(min(max(value.real, -32767.0), 32767.0), min(max(value.imag, -32767.0), 32767.0))
+
+
 def write_cases(path, cases):
     lines = []
     stats = {"candidates": 0, "ties": 0, "indefinite": 0}
@@ -227,7 +231,8 @@ def write_cases(path, cases):
         for stream, ref in cands:
             vals = [stream]
             for k in range(MAX_TAPS):
-                v = ref[k] if k < taps else 0.0
+                # The unit saturates every output part to 16 bits.
+                v = output_limit(ref[k]) if k < taps else 0.0
                 vals += [f"{v.real:.6f}", f"{v.imag:.6f}"]
             text += " " + " ".join(str(v) for v in vals)
         lines.append(text)
