@@ -105,6 +105,7 @@ module pyr_ram_1p #(
 
     // FLOP ARRAY
     logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem_rdata;
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk) begin
@@ -113,9 +114,19 @@ module pyr_ram_1p #(
       end
     end
 
+    // Decoded over DEPTH words, so an address past the end reads 0.
+    always_comb begin
+      mem_rdata = '0;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (addr == AddrW'(i)) begin
+          mem_rdata = mem[i];
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (en && !we) begin
-        rdata_q <= mem[addr];
+        rdata_q <= mem_rdata;
       end
     end
 
@@ -156,7 +167,14 @@ module pyr_ram_1p #(
       end
     end
 
-    assign rdata = tile_rdata[tile_sel_q][WIDTH-1:0];
+    always_comb begin
+      rdata = '0;
+      for (int unsigned i = 0; i < TilesDeep; i++) begin
+        if (tile_sel_q == SelW'(i)) begin
+          rdata = tile_rdata[i][WIDTH-1:0];
+        end
+      end
+    end
 
     // Address bits above the tile select and pad columns of the last tile are unused.
     logic unused_addr;

@@ -96,6 +96,7 @@ module pyr_ram_1r1w #(
 
     // FLOP ARRAY
     logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem_rd_data;
     logic [WIDTH-1:0] rd_data_q;
 
     always_ff @(posedge clk) begin
@@ -104,9 +105,19 @@ module pyr_ram_1r1w #(
       end
     end
 
+    // Decoded over DEPTH words, so an address past the end reads 0.
+    always_comb begin
+      mem_rd_data = '0;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (rd_addr == AddrW'(i)) begin
+          mem_rd_data = mem[i];
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        rd_data_q <= collide ? wr_data : mem[rd_addr];
+        rd_data_q <= collide ? wr_data : mem_rd_data;
       end
     end
 
@@ -162,7 +173,18 @@ module pyr_ram_1r1w #(
       end
     end
 
-    assign rd_data = bypass_q ? bypass_data_q : tile_rdata[rd_sel_q][WIDTH-1:0];
+    logic [WIDTH-1:0] tile_rd_sel;
+
+    always_comb begin
+      tile_rd_sel = '0;
+      for (int unsigned i = 0; i < TilesDeep; i++) begin
+        if (rd_sel_q == SelW'(i)) begin
+          tile_rd_sel = tile_rdata[i][WIDTH-1:0];
+        end
+      end
+    end
+
+    assign rd_data = bypass_q ? bypass_data_q : tile_rd_sel;
 
     // Address bits above the tile select and pad columns of the last tile are unused.
     logic unused_addr;
