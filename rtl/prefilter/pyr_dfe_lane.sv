@@ -273,6 +273,27 @@ module pyr_dfe_lane
     from_real.im = '0;
   endfunction
 
+  // TABLE READS
+  function automatic store_cplx_t fresh_entry(input store_cplx_t [MaxTaps-1:0] fresh,
+                                              input logic [2:0] idx);
+    fresh_entry = '0;
+    for (int unsigned i = 0; i < MaxTaps; i++) begin
+      if (idx == 3'(i)) begin
+        fresh_entry = fresh[i];
+      end
+    end
+  endfunction
+
+  // Index 0 reads entry 1.
+  function automatic op_cplx_t lreg_entry(input op_cplx_t [VecEntry:1] lreg, input logic [2:0] idx);
+    lreg_entry = lreg[1];
+    for (int unsigned i = 2; i <= VecEntry; i++) begin
+      if (idx == 3'(i)) begin
+        lreg_entry = lreg[i];
+      end
+    end
+  endfunction
+
   function automatic store_cplx_t fetch_operand(
       input src_e src, input logic [FfIdxW-1:0] idx, input store_cplx_t ram,
       input store_cplx_t [MaxTaps-1:0] fresh, input op_cplx_t [VecEntry:1] lreg,
@@ -281,8 +302,8 @@ module pyr_dfe_lane
       input inv_t [FfTaps-1:0] inv);
     case (src)
       SRC_RAM: fetch_operand = ram;
-      SRC_FRESH: fetch_operand = fresh[idx[2:0]];
-      SRC_LREG: fetch_operand = from_op(lreg[(idx[2:0]==3'd0)?3'd1 : idx[2:0]]);
+      SRC_FRESH: fetch_operand = fresh_entry(fresh, idx[2:0]);
+      SRC_LREG: fetch_operand = from_op(lreg_entry(lreg, idx[2:0]));
       SRC_FREG: fetch_operand = from_op(freg[idx]);
       SRC_TREG: fetch_operand = from_op(treg);
       SRC_GREG: fetch_operand = from_real(greg);
@@ -325,7 +346,7 @@ module pyr_dfe_lane
   always_comb begin
     case (iss_q.init_src)
       INIT_RAM: init_sel = ram_rd_data;
-      INIT_FRESH: init_sel = fresh_q[iss_q.init_idx];
+      INIT_FRESH: init_sel = fresh_entry(fresh_q, iss_q.init_idx);
       INIT_GREG: init_sel = from_real(greg_q);
       INIT_S2N: init_sel = from_real(s2n_q);
       default: init_sel = '0;

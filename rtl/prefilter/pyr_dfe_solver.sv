@@ -77,7 +77,11 @@ module pyr_dfe_solver
       taps_left[tap]  = '0;
       if (TapsW'(tap) < num_taps) begin
         taps_right[tap] = in_taps[tap];
-        taps_left[tap]  = in_taps[num_taps-TapsW'(1)-TapsW'(tap)];
+        for (int unsigned source = 0; source < MaxTaps; source++) begin
+          if (num_taps - TapsW'(1) - TapsW'(tap) == TapsW'(source)) begin
+            taps_left[tap] = in_taps[source];
+          end
+        end
       end
     end
   end

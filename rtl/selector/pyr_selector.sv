@@ -239,9 +239,20 @@ module pyr_selector
     end
   end
 
+  ch_iq_t energy_tap_value;
+
+  always_comb begin
+    energy_tap_value = '0;
+    for (int unsigned i = 0; i < MaxTaps; i++) begin
+      if (energy_tap == TapsW'(i)) begin
+        energy_tap_value = job.h[energy_stream][i];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (energy_issue) begin
-      tap_s1        <= job.h[energy_stream][energy_tap];
+      tap_s1        <= energy_tap_value;
       tap_stream_s1 <= energy_stream;
       tap_last_s1   <= energy_tap == num_taps - 1'b1;
     end
