@@ -147,7 +147,7 @@ module pyr_comb_recomb
       OP_FTAP: begin
         for (int s = 0; s < NumStreams; s++) begin
           op_a[s] = weights_f[s];
-          op_b[s] = job_chan.h[s][op_index[TapsW-1:0]];
+          op_b[s] = tap_at(job_chan.h[s], op_index[TapsW-1:0]);
         end
       end
       OP_FRC: begin

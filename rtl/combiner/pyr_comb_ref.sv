@@ -232,10 +232,20 @@ module pyr_comb_ref
   endfunction
 
   bval_t bcast_value;
+  xval_t bcast_x;
+
+  always_comb begin
+    bcast_x = '0;
+    for (int unsigned i = 0; i < NumX; i++) begin
+      if (issue_bcast.addr == XAddrW'(i)) begin
+        bcast_x = x_q[i];
+      end
+    end
+  end
 
   always_comb begin
     case (issue_bcast.mode)
-      B_X:     bcast_value = to_b(widen(x_q[issue_bcast.addr]), 7'sd2);
+      B_X:     bcast_value = to_b(widen(bcast_x), 7'sd2);
       B_PIVOT: bcast_value = real_b(pivot_mant_q);
       B_VW:    bcast_value = to_b(vec_w_q[issue_bcast.addr[2:0]], ShiftW'(int'(lead_w_q) - 14));
       B_VY:    bcast_value = to_b(vec_y_q[issue_bcast.addr[2:0]], ShiftW'(int'(lead_y_q) - 14));
@@ -249,7 +259,12 @@ module pyr_comb_ref
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       xval_t raw;
-      raw = x_q[issue_ctl[lane].a_addr];
+      raw = '0;
+      for (int unsigned i = 0; i < NumX; i++) begin
+        if (issue_ctl[lane].a_addr == XAddrW'(i)) begin
+          raw = x_q[i];
+        end
+      end
       case (issue_ctl[lane].amode)
         A_INIT: begin
           if (issue_ctl[lane].a_addr < xaddr_t'(TapBase)) begin

@@ -214,7 +214,7 @@ module pyr_comb_seq
     c_dir = '0;
     for (int k = 0; k < MaxTaps; k++) begin
       if (TapsW'(k) < num_taps) begin
-        c_dir[k] = pass_left ? c_train[num_taps-TapsW'(1)-TapsW'(k)] : c_train[k];
+        c_dir[k] = pass_left ? tap_reversed(c_train, num_taps, TapsW'(k)) : c_train[k];
       end
     end
     b_dir     = pass_left ? sol_b_left : sol_b_right;
@@ -328,7 +328,7 @@ module pyr_comb_seq
       OP_CTAP: begin
         for (int s = 0; s < NumStreams; s++) begin
           op_a[s] = weights_q[s];
-          op_b[s] = job_chan.h[s][op_index[TapsW-1:0]];
+          op_b[s] = tap_at(job_chan.h[s], op_index[TapsW-1:0]);
         end
       end
       OP_YLO, OP_YHI: begin

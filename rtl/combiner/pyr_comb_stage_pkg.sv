@@ -96,7 +96,30 @@ package pyr_comb_stage_pkg;
 
   function automatic logic [2:0] train_point(input logic [MidambleLen-1:0] bits,
                                              input logic [4:0] index);
-    return {bits[index], 2'b00};
+    logic bit_value;
+    bit_value = 1'b0;
+    for (int unsigned i = 0; i < MidambleLen; i++) begin
+      if (index == 5'(i)) begin
+        bit_value = bits[i];
+      end
+    end
+    return {bit_value, 2'b00};
+  endfunction
+
+  // Tap read decoded over the MaxTaps entries
+  function automatic ch_iq_t tap_at(input taps_t taps, input logic [TapsW-1:0] index);
+    tap_at = '0;
+    for (int unsigned i = 0; i < MaxTaps; i++) begin
+      if (index == TapsW'(i)) begin
+        tap_at = taps[i];
+      end
+    end
+  endfunction
+
+  // Tap L - 1 - k of the L taps, for the left-going pass
+  function automatic ch_iq_t tap_reversed(input taps_t taps, input logic [TapsW-1:0] num_taps,
+                                          input logic [TapsW-1:0] k);
+    return tap_at(taps, num_taps - TapsW'(1) - k);
   endfunction
 
   // round(2^23 / count) for the observation and residual counts of every L
