@@ -334,7 +334,7 @@ Resets
 
 ``rst_n`` and ``regs_dp_clear`` both return every control flop to its reset state: both banks free, no job in the loader, the correlator and the decision block idle, the output register empty and no pulse. Jobs in the unit are lost. While ``rst_n`` is low, ``sched_sync_job_ready``, ``sync_bmem_rd_valid``, ``sync_est_job_valid`` and both pulses are low. ``sched_sync_job_ready`` rises in the second cycle after either reset, so a job offered in the first cycle is accepted one cycle later. The ready is also low in a cycle with ``regs_dp_clear`` high.
 
-We assume that the burst memory drops its responses in flight on ``regs_dp_clear``, as every datapath unit clears its control state. A response that arrives with no request outstanding is dropped, and words left in the response FIFO are drained before the next job is accepted.
+We assume that the burst memory drops its responses in flight on ``regs_dp_clear``, as every datapath unit clears its control state. A response that arrives with no request outstanding is dropped, and the clear also empties the response FIFO.
 
 Verification
 ------------

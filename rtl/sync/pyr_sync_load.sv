@@ -87,7 +87,7 @@ module pyr_sync_load
     end else begin
       unique case (state_q)
         LD_IDLE: begin
-          // Responses left over from a clear are drained before the next job.
+          // No response may be left in the FIFO when the next job starts.
           if (!full_q[load_bank_q] && !resp_valid) begin
             state_q <= LD_WAIT_JOB;
           end
@@ -175,8 +175,9 @@ module pyr_sync_load
   end
 
   // RESPONSES
-  // A response with no request outstanding is left over from a clear and is dropped.
-  assign resp_push = bmem_sync_rd_valid && (outstanding_q != '0);
+  // A response with no request outstanding is left over from a clear and is dropped, as is one
+  // in the clear cycle itself.
+  assign resp_push = bmem_sync_rd_valid && (outstanding_q != '0) && !regs_dp_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,6 +195,7 @@ module pyr_sync_load
   ) u_resp_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (regs_dp_clear),
       .in_valid (resp_push),
       .in_ready (resp_fifo_ready),
       .in_data  ($bits(ant_iq_t)'(bmem_sync_rd_data)),
