@@ -309,7 +309,7 @@ Memories
 Resets
 ------
 
-``rst_n`` and ``regs_dp_clear`` both return every control register to idle: banks empty, sequencer, pipeline valids, drain and output queue. ``pre_eq_free`` and ``pre_eq_job_ready`` are low while either is asserted and high in the first cycle after, and every valid output is low during ``rst_n``. Jobs in the banks and symbols not yet sent are discarded. Tables, survivor state and stores are datapath registers that are rewritten before they are read, so they need no reset.
+``rst_n`` and ``regs_dp_clear`` both return every control register to idle: banks empty, sequencer, pipeline valids, drain and output queue. ``pre_eq_free`` and ``pre_eq_job_ready`` are low while either is asserted and high in the first cycle after, and every valid output is low during ``rst_n``. ``eq_demap_sym_valid`` is also low in a cycle with ``regs_dp_clear`` high. Jobs in the banks and symbols not yet sent are discarded. Tables, survivor state and stores are datapath registers that are rewritten before they are read, so they need no reset.
 
 Verification
 ------------

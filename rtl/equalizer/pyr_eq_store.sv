@@ -22,8 +22,7 @@ module pyr_eq_store
   localparam int unsigned SurvW = $bits(surv_word_t);
   localparam int unsigned HypW = $bits(hyp_word_t);
   localparam int unsigned QueueDepth = 4;
-  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
-  localparam int unsigned QueueCountW = QueuePtrW + 1;
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned CreditW = QueueCountW + 1;
   localparam logic [SymW-1:0] MidLen = SymW'(MidambleLen);
 
@@ -249,48 +248,39 @@ module pyr_eq_store
   end
 
   // OUTPUT QUEUE
-  eq_symbol_t [QueueDepth-1:0] queue_sym_q;
-  logic       [QueueDepth-1:0] queue_last_q;
-  logic       [ QueuePtrW-1:0] queue_head_q;
-  logic       [ QueuePtrW-1:0] queue_tail_q;
-  logic                        out_fire;
+  // The read credit keeps a free entry for every symbol in flight, so the queue's ready is
+  // never needed.
+  localparam int unsigned QueueW = $bits(eq_symbol_t) + 1;
 
-  assign out_fire = eq_demap_sym_valid && eq_demap_sym_ready;
+  logic              queue_ready;
+  logic [QueueW-1:0] queue_out;
+  logic              queue_last;
+  logic              out_fire;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_count_q <= '0;
-      queue_head_q  <= '0;
-      queue_tail_q  <= '0;
-    end else if (clear) begin
-      queue_count_q <= '0;
-      queue_head_q  <= '0;
-      queue_tail_q  <= '0;
-    end else begin
-      if (rd2_valid_q) begin
-        queue_tail_q <= queue_tail_q + 1'b1;
-      end
-      if (out_fire) begin
-        queue_head_q <= queue_head_q + 1'b1;
-      end
-      if (rd2_valid_q && !out_fire) begin
-        queue_count_q <= queue_count_q + 1'b1;
-      end else if (out_fire && !rd2_valid_q) begin
-        queue_count_q <= queue_count_q - 1'b1;
-      end
-    end
-  end
+  pyr_fifo #(
+      .WIDTH(QueueW),
+      .DEPTH(QueueDepth)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (rd2_valid_q),
+      .in_ready (queue_ready),
+      .in_data  ({rd2_last_q, rel_sym}),
+      .out_valid(eq_demap_sym_valid),
+      .out_ready(eq_demap_sym_ready),
+      .out_data (queue_out),
+      .count    (queue_count_q)
+  );
 
-  always_ff @(posedge clk) begin
-    if (rd2_valid_q) begin
-      queue_sym_q[queue_tail_q]  <= rel_sym;
-      queue_last_q[queue_tail_q] <= rd2_last_q;
-    end
-  end
+  logic unused_queue_ready;
 
-  assign eq_demap_sym_valid = (queue_count_q != '0);
-  assign eq_demap_sym       = queue_sym_q[queue_head_q];
-  assign eq_demap_sym_last  = eq_demap_sym_valid && queue_last_q[queue_head_q];
-  assign drain_done         = out_fire && queue_last_q[queue_head_q];
+  assign unused_queue_ready = queue_ready;
+
+  assign out_fire           = eq_demap_sym_valid && eq_demap_sym_ready;
+  assign eq_demap_sym       = eq_symbol_t'(queue_out[QueueW-2:0]);
+  assign queue_last         = queue_out[QueueW-1];
+  assign eq_demap_sym_last  = eq_demap_sym_valid && queue_last;
+  assign drain_done         = out_fire && queue_last;
 
 endmodule
