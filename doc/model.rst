@@ -131,7 +131,7 @@ Receiver chain
 
 **NCO and frequency loop.** Bank samples are derotated by the 32-bit phase before each step. A good burst's estimate e (NCO word units) updates ``rate += round(e / 2^ki)`` and ``offset += round(e / 2^kp) + rate``, with round(x) = floor(x + 1/2), a shift of 0 turning its term off and both sums wrapping at 32 bits. The word in force is ``ACT_NCO + offset``. In integer mode the derotation uses the carrier recovery document's table (the top 13 phase bits, 32767 cos and sin at the centre of each step) and its rounding and saturation.
 
-**Resampler and timing loop.** Output sample n is the cubic Lagrange interpolation at bank position −2 + (n + φ/256)·48/65, so it stands between bank frames k − 2 and k − 1 of the word k that makes it, and taps before frame 0 are zero. Every strobe sets the ramp: R = round(t / 2^``TIMING_LOOP.shift``) (t itself at shift 0) for the timing t of a burst that is neither no-burst nor ambiguous, else 0. The next floor((625 − ``GUARD``)/2) outputs each move φ by clamp(R, ±min(``TIMING_LOOP.ramp``, 64)), and the rest of R is dropped. Low quality gates the frequency estimate only. In integer mode the position is counted in 1/1040 of a bank frame and the weights are the resampler document's Q.17 integers.
+**Resampler and timing loop.** Output sample n is the cubic Lagrange interpolation at bank position −2 + (n + φ/256)·48/65, so it stands between bank frames k − 2 and k − 1 of the word k that makes it, and taps before frame 0 are zero. Every strobe sets the ramp: R = round(t / 2^``TIMING_LOOP.shift``) (t itself at shift 0) for the timing t of a burst that is neither no-burst, ambiguous nor low quality, else 0. The next floor((625 − ``GUARD``)/2) outputs each move φ by clamp(R, ±min(``TIMING_LOOP.ramp``, 64)), and the rest of R is dropped. Both loops take their estimates from the same bursts. In integer mode the position is counted in 1/1040 of a bank frame and the weights are the resampler document's Q.17 integers.
 
 **Frame model.** Quarter symbol Q of a carrier is output sample Q/2. Slot g starts at 625g + ``frame_offset``, its window opens 4·``WINDOW[4:0]`` quarter symbols earlier, rounded down to a sample (the remainder is ``half_sample``), and holds 2·``WINDOW[15:8]`` samples. The strobe ending slot g is at quarter symbol 625g + ``GUARD`` + ``frame_offset``, on the output sample that covers it (the quarter symbol halved and rounded down), as the scheduler places it. It switches the gain to that of slot g + 1 and applies the estimates of burst g − 1. As in the scheduler, the channelizer's strobe falls on the output that covers the guard point less 24 quarter symbols and the NCO's on the one less 16, and each unit applies it from the bank frame after the one that made that output (output n of frame k stands between frames k − 2 and k − 1).
 

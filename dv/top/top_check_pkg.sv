@@ -594,10 +594,10 @@ package top_check_pkg;
     end
     timing = field_s16(bytes, 36);
     freq_error = signed32(field_l(bytes, 32, 4));
-    if (!(flags & ((1 << FlagNoBurst) | (1 << FlagAmbiguous)))) begin
+    if ((flags >> FlagLoopsUpdated) & 1) begin
       cs.pending_g.push_back(g);
       cs.pending_timing.push_back(ramp_of(timing));
-      cs.pending_freq.push_back(((flags >> FlagLoopsUpdated) & 1) ? freq_error : NoEstimate);
+      cs.pending_freq.push_back(freq_error);
     end
     cs.last_g = g;
 

@@ -376,7 +376,7 @@ def check_phase_rule(jobs, glob):
         done = updates.setdefault(job.carrier, [])
         phase = sum(v for g, v in done if g <= job.desc.g - 2)
         worst = max(worst, abs(phase - job.desc.grid_phase))
-        if not (rec.no_burst or rec.ambiguous):
+        if rec.loops_updated:
             done.append((job.desc.g, rule.reach(rec.timing)))
     return worst
 

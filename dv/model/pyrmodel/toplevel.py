@@ -246,11 +246,10 @@ def run(streams, carriers, rcfg=None, tables=None, prototype=None, integer_bank=
             if ccfg.slot_mask >> st.slot & 1:
                 samples, desc = chain.capture(st)
                 res = receiver.process(samples, desc, tables, rcfg)
-                # Sync sends the timing of every burst that is neither no-burst nor
-                # ambiguous, and the estimator the frequency of a good one only.
-                if not (res.record.no_burst or res.record.ambiguous):
-                    freq = res.chan.freq_word if res.steers_loops and res.chan is not None else None
-                    chain.pending[g + 1] = (freq, res.record.timing)
+                # The frequency and the timing of a good burst go to the loops together.
+                # No-burst, ambiguous and low-quality bursts send neither.
+                if res.steers_loops and res.chan is not None:
+                    chain.pending[g + 1] = (res.chan.freq_word, res.record.timing)
                 res.record.loops_updated = res.steers_loops
                 jobs.append(TopJob(c, st.last_sample, res, st, samples, desc))
             g += 1
