@@ -48,8 +48,6 @@ Missed targets and weaknesses
 - **Short disable with a geometry change.** Changing ``WINDOW`` or ``GUARD`` with ``ENABLE`` low for less than a frame can make a second commit decision in one frame and count up to 7 suppressions that did not happen, because the rule asks for ``ENABLE`` low but not for how long.
 - **Frame phase after re-enable.** A re-enabled carrier resumes its frame phase from its word count, so its frame timing is behind the air by the time it was disabled.
 - **Idle-close corner cases untested.** No test reopens a region while its idle-close bank release is pending, or applies the soft reset with idle closes pending.
-- **Reads past table ends.** The per-carrier tables of the scheduler, register block, NCO, resampler and channelizer are read through a decode of the carrier number. Elaboration still warns about reads past a table's end in the common RAM wrappers (including a 35-deep flop RAM in MON1), the prefilter and selector 7-entry tables and the combiner.
-- **Own queues.** The equalizer's output queue and the sync unit's response FIFO do not yet use the common FIFO's synchronous clear.
 - **Formal sizes and progress.** The DMA ring proof runs on two rings of two slots and the dispatch proof on two carriers. Larger rings, rings 2 and 3, and 35 carriers at dispatch rest on the unit tests. The proofs are safety properties, so that a queued job or record eventually leaves rests on simulation. The DMA cover run takes about 4 minutes and is outside the formal stage (``make formal-dma_rings-cover``).
 - **Dispatch checker in simulation.** It has not been seen failing on a deliberate bug in simulation, because the scheduler's own checker fires first.
 - **Thin timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 1 ps to spare and MON4 with 0 ps (``make synth``). Both latest paths start at the ``rst_n`` port. The scheduler's accumulator path now has 62 ps. Neither build has been placed and routed whole.
