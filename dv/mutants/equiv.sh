@@ -21,7 +21,15 @@ packages=("$ROOT/rtl/common/pyr_pkg.sv")
 for pkg in "$ROOT/$(dirname "$file")"/pyr_*_pkg.sv; do
   [ -f "$pkg" ] && [ "$pkg" != "$ROOT/$file" ] && packages+=("$pkg")
 done
-cp "${packages[@]}" "$dir/work/"
+# Submodules come from the common folder and the unit's own folder, less checkers.
+modules=()
+for src in "$ROOT"/rtl/common/pyr_*.sv "$ROOT/$(dirname "$file")"/pyr_*.sv; do
+  case "$src" in
+    *_pkg.sv | *_chk.sv | "$ROOT/$file") ;;
+    *) modules+=("$src") ;;
+  esac
+done
+cp "${packages[@]}" "${modules[@]}" "$dir/work/"
 cp "$ROOT/$file" "$dir/work/gold.sv"
 if ! "$PYTHON" - "$dir/work/gold.sv" "$line" "$old" "$new" "$dir/work/gate.sv" <<'PY'; then
 import sys
@@ -35,7 +43,7 @@ PY
   echo "equiv $id: could not apply the row"
   exit 1
 fi
-names=$(for p in "${packages[@]}"; do basename "$p"; done | tr '\n' ' ')
+names=$(for p in "${packages[@]}" "${modules[@]}"; do basename "$p"; done | tr '\n' ' ')
 
 # PROOF
 cat > "$dir/work/mutant.eqy" <<EQY
