@@ -17,7 +17,8 @@ module pyr_sync_decide_chk
     input logic         [LagEnergyW-1:0] peak_q,
     input logic         [WinEnergyW-1:0] best_excess_q,
     input logic         [LagEnergyW-1:0] floor_q,
-    input logic signed  [     FracW-1:0] frac
+    input logic signed  [     FracW-1:0] frac,
+    input logic                          ratio_done
 );
 
   a_result_hold :
@@ -36,6 +37,10 @@ module pyr_sync_decide_chk
   a_window_holds_peak :
   assert property (@(posedge clk) disable iff (!rst_n)
     decide_sync_valid |-> 39'(peak_q) <= 39'(best_excess_q) + 39'(floor_q));
+
+  // The no-burst and ambiguity limits are complete before a result is offered.
+  a_result_after_ratio :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_sync_valid |-> ratio_done);
 
   a_start_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,5 +89,6 @@ bind pyr_sync_decide pyr_sync_decide_chk u_pyr_sync_decide_chk (
     .peak_q            (peak_q),
     .best_excess_q     (best_excess_q),
     .floor_q           (floor_q),
-    .frac              (frac)
+    .frac              (frac),
+    .ratio_done        (ratio_done)
 );
