@@ -32,6 +32,7 @@ Missed targets and weaknesses
 - **Same-midamble interferer closer than 7 symbols.** It is never flagged ambiguous. It shows only in the training errors and the EVM.
 - **Timing-loop gate.** The timing estimate now passes the frequency loop's gate, but no test alternates good and low-quality bursts on one carrier.
 - **Combiner area.** The combiner alone is 492,857 cells at 360 MHz (``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f``), 1.6 times the 300,000 cells aimed at. Multiplier sharing and narrower multiplier pieces took it from 584,387. The breakdown, the steps tried and the steps left are in the synthesis notes.
+- **Combiner word widths.** The widths have not been derived from the model's error budget, and the combiner's DFE solver is not shared with the prefilter's.
 - **Combiner with a strong interferer.** No combiner test has a co-channel interferer 10 dB or more above the desired signal, because sync locks onto the stronger burst in the generator.
 - **Combiner at low SNR.** The two-wave SINR loss rises to 1.1 to 1.5 dB for 8PSK at 0 to 5 dB SNR, from decision errors in the decision-directed halves. The target applies at 10 and 20 dB.
 - **Equalizer cycles on lopsided layouts.** A layout whose longer half has 97 to 122 data symbols takes up to 3,504 cycles (``equalizer_lopsided``), above the 3,000-cycle target. The target is met for a longer half of at most 96 symbols, which includes the normal burst.
