@@ -66,6 +66,7 @@ Figures below were measured by the make target named with them. The full list of
 | MON1 synthesis at the slow corner, 2,778 ps | met by 1 ps on the layout estimate, 640,118 cells | met | `make synth` |
 | MON4 synthesis at the slow corner, 2,778 ps | met by 0 ps on the layout estimate, 1,171,125 cells | met | `make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f` |
 | DMA: 35 records of 416 bytes back to back | 48,513 cycles worst | 207,690 | `make test-dma_backpressure` |
+| line and branch coverage of the RTL | 99.0 % and 97.9 % | 90 % | `make coverage` after `make test` |
 | formal proofs (regions, index bound, dispatch order, equalizer banks, DMA rings, stream output) | 10 of 10 tasks pass, all unbounded | all | `make formal` |
 | layout, unit by unit (RTL of the commit named in the layout note) | 0 of 8 units pass every check; demapper, NCO, resampler, stream output and DMA route with no DRC and meet timing at both corners | all | `make pnr` |
 | equivalence of routed units | routed equal to synthesized on 4 units, RTL equal to synthesized gives no answer | proved | `make pnr` |
