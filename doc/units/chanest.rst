@@ -315,6 +315,77 @@ Each of the four frequency passes gives a step f\ :sub:`i` (i = 1 to 4), and ``f
 
 The sequencer forms s from two 16-bit partial products and keeps one phase accumulator per T/2 phase, which starts at (p − (N − 1)) · s and adds 2s per row. A refinement's angles stay well inside the CORDIC's range (about 4,300 steps at most at 5 kHz with L = 7).
 
+Angle and magnitude CORDIC
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The angles and the pair magnitudes come from one vectoring CORDIC (``pyr_cordic_vec`` with IN_W 24, ANGLE_W 16 and ITER 16). Its results are defined exactly by the steps below, so a model can match it bit for bit. Every value is an integer, x >> k is an arithmetic shift right (floor of x / 2\ :sup:`k`), and x mod m is the residue in 0 to m − 1.
+
+The input is the normalizer's output (i, q), two 24-bit two's complement values with no fraction bits. The datapath carries G = 6 guard bits (⌈log\ :sub:`2` ITER⌉ + 2). x and y are 32-bit signed values, and the angle z is a 22-bit unsigned value in which a full turn is 2\ :sup:`22`.
+
+Pre-rotation turns a vector in the left half plane by a quarter turn:
+
+- i ≥ 0: (x, y, z) = (i · 2\ :sup:`6`, q · 2\ :sup:`6`, 0)
+- i < 0 and q ≥ 0: (x, y, z) = (q · 2\ :sup:`6`, −i · 2\ :sup:`6`, 2\ :sup:`20`)
+- i < 0 and q < 0: (x, y, z) = (−q · 2\ :sup:`6`, i · 2\ :sup:`6`, 2\ :sup:`22` − 2\ :sup:`20`)
+
+The negations are exact, including that of −2\ :sup:`23`.
+
+Then 16 iterations run, k = 0 to 15, each on the values of the one before:
+
+- y ≥ 0: x ← x + (y >> k), y ← y − (x >> k), z ← (z + A[k]) mod 2\ :sup:`22`
+- y < 0: x ← x − (y >> k), y ← y + (x >> k), z ← (z − A[k]) mod 2\ :sup:`22`
+
+The arctangent table is A[k] = (T[k] + 2\ :sup:`17`) >> 18, where T[k] = floor(2\ :sup:`40` · atan(2\ :sup:`−k`) / 2π + 1/2) is the arctangent in 2\ :sup:`−40` turn. The 16 entries are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - A[k]
+     - 524288
+     - 309505
+     - 163534
+     - 83012
+     - 41667
+     - 20854
+     - 10430
+     - 5215
+   * - k
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - A[k]
+     - 2608
+     - 1304
+     - 652
+     - 326
+     - 163
+     - 81
+     - 41
+     - 20
+
+x and y stay within 32 signed bits for every input, and x is never negative after the pre-rotation, so no step wraps or saturates. With x, z the values after the last iteration, the outputs are:
+
+- angle = ((z + 2\ :sup:`5`) mod 2\ :sup:`22`) >> 6, taken as a 16-bit two's complement value in 2\ :sup:`−16` turn, so that angles near a half turn read −32768,
+- magnitude = ((x · 159188 + 2\ :sup:`23`) >> 24) mod 2\ :sup:`24`, unsigned, where 159188 is 1/K = 0.607253 in 18 fraction bits.
+
+The magnitude needs no saturation, because its largest value (11,863,305 for i = q = −2\ :sup:`23`) is below 2\ :sup:`24`. A zero input gives magnitude 0 and angle 18183 (the table's sum, rounded), which the estimator replaces by angle 0 as stated above. The result leaves 20 cycles after its input.
+
+We checked this text against the RTL. A direct transcription of the steps above in Python matched ``pyr_cordic_vec`` in simulation on all 20,788 inputs of the kind the CORDIC unit test draws (its special points, circles and random magnitudes). The same transcription, with G = ⌈log\ :sub:`2` ITER⌉ + 2, a quarter turn of 2\ :sup:`ANGLE_W + G − 2`, A[k] rounded from T[k] to ANGLE_W + G bits and a magnitude shift of 18 + G, also matched at the unit test's two sizes (IN_W 16, ANGLE_W 16, ITER 16 and IN_W 24, ANGLE_W 20, ITER 20).
+
 Accuracy of the frequency estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
