@@ -147,7 +147,7 @@ In integer mode ``fixed.synchronize`` gives the sync unit's result bit for bit: 
 
 **Channel estimator.** h = P·y per stream on training symbols L − 1 to 25. The residual covariance is EEᴴ/(27 − 2L), the noise floor its mean diagonal, the signal the mean tap energy per stream. SNR is signal over noise floor. C/I is signal over the mean magnitude of the same-phase cross-antenna terms (MON1: equal to SNR). The frequency error is the phase step between the correlations of the two halves of the observations with the reconstructed training signal, summed over streams, divided by 2π times the distance between the half centres.
 
-In integer mode ``fixed.estimate`` follows the channel estimator document: taps, residual, covariance and noise per stream are exact, and SNR (and MON1 C/I, which equals it) comes from the common decibel conversion, which is exact too. The CORDIC is specified by a bound only, so its angles are taken as the exact angle rounded to 1/65536 turn and its magnitudes rounded to an integer. The result carries the bound that this leaves between the unit's frequency error and ours, and between the unit's MON4 C/I and ours (``freq_tol``, ``cir_tol``). The per-pass bound counts both angles (1 + 3,687/\|z\| steps each, plus our rounding) and, for the first three passes, twice, because a different step also moves the samples of the next pass. The noise field is then the selector's ``noise_db`` from the integer noise (MON4: the sum of the eight noise values shifted right by 3).
+In integer mode ``fixed.estimate`` follows the channel estimator document: taps, residual, covariance and noise per stream are exact, and SNR (and MON1 C/I, which equals it) comes from the common decibel conversion, which is exact too. The angles of the half correlations and the magnitudes of the MON4 pairs come from ``fixed.cordic_vector``, which follows the channel estimator document's section on its CORDIC step by step, so the frequency error and the MON4 C/I are meant to be exact too. The result still carries the CORDIC's bound against the exact angle and magnitude (``freq_tol``, ``cir_tol``), and the top-level tests compare these two fields within it. The per-pass bound counts both angles (1 + 3,687/\|z\| steps each, plus one step) and, for the first three passes, twice, because a different step also moves the samples of the next pass. The noise field is then the selector's ``noise_db`` from the integer noise (MON4: the sum of the eight noise values shifted right by 3).
 
 **Loaded burst.** The combiner and the selector take the window with every sample outside the slot's guard strobes set to zero, as the loader does, so a neighbouring slot at its own gain stays out of the burst. Sync and the channel estimator see the whole window.
 
@@ -235,7 +235,7 @@ The command line writes files with fixed seeds:
    * - ``carriers.txt``
      - bin, frame offset, NCO word, ring, proportional shift, integral shift, slot mask
 
-``python3 -m pyrmodel.selftest`` checks the chain end to end in double precision and prints the figures below. It exits 1 on a failure and ends with ``SELFTEST PASSED``.
+``python3 -m pyrmodel.selftest`` checks the CORDIC against the points that the channel estimator document gives and against the common blocks' bounds on random inputs, then checks the chain end to end in double precision and prints the figures below. It exits 1 on a failure and ends with ``SELFTEST PASSED``.
 
 Measured figures
 ----------------
@@ -363,7 +363,7 @@ Known weaknesses
 ----------------
 
 - The selector, combiner, prefilter, equalizer and demapper are double precision, so the soft values, EVM and training errors are compared with tolerances or statistically.
-- The CORDIC of the channel estimator is specified by its error bound, so the model's frequency error can differ from the block's within that bound. The top level's frequency loop runs on the model's own estimates, so once one differs, that carrier's NCO phase and so its window samples drift from the block's by an LSB or two, and its later records can no longer be compared field by field.
+- The top level's frequency loop runs on the model's own estimates, so once one differs from the block's, that carrier's NCO phase and so its window samples drift from the block's by an LSB or two, and its later records can no longer be compared field by field.
 - The top level assumes that the back end keeps up. It makes no drop, takes no commits and no soft reset, and models no DMA ring. ``framing.region_drops`` gives the drops for given release times.
 - Blind TSC and modulation detection by the window metric is weak on multipath at Eb/N0 3 dB, because wrong hypotheses collect data correlation over 14 lags. The composite peak of a profile with close paths is also flat, so timing within half a sample is met on single path but not on every profile.
 - The window metric has a plateau on short channels, so the LS window can cut a tap at its edge. On the noise-free top level this limits the reported SNR of some bursts to about 18 dB.

@@ -116,16 +116,47 @@ def synchronize(window, tables, cfg):
     )
 
 
+# CORDIC
+CORDIC_ITER = 16
+CORDIC_GUARD = 6
+CORDIC_TURN = 1 << 22
+CORDIC_QUARTER = 1 << 20
+CORDIC_INV_GAIN = 159188  # 1/K in 18 fraction bits
+CORDIC_ATAN = [(math.floor(2.0**40 * math.atan(2.0**-k) / (2.0 * math.pi) + 0.5) + (1 << 17)) >> 18
+               for k in range(CORDIC_ITER)]
+
+
+def cordic_vector(i, q):
+    """pyr_cordic_vec at IN_W 24, ANGLE_W 16, ITER 16: the angle in 1/65536 turn as a
+    signed 16-bit value and the unsigned magnitude of a normalized (i, q)."""
+    if i >= 0:
+        x, y, z = i << CORDIC_GUARD, q << CORDIC_GUARD, 0
+    elif q >= 0:
+        x, y, z = q << CORDIC_GUARD, -i << CORDIC_GUARD, CORDIC_QUARTER
+    else:
+        x, y, z = -q << CORDIC_GUARD, i << CORDIC_GUARD, CORDIC_TURN - CORDIC_QUARTER
+
+    for k in range(CORDIC_ITER):
+        if y >= 0:
+            x, y, z = x + (y >> k), y - (x >> k), (z + CORDIC_ATAN[k]) % CORDIC_TURN
+        else:
+            x, y, z = x - (y >> k), y + (x >> k), (z - CORDIC_ATAN[k]) % CORDIC_TURN
+
+    angle = ((z + (1 << (CORDIC_GUARD - 1))) % CORDIC_TURN) >> CORDIC_GUARD
+    angle = angle - ANGLE_STEPS if angle >= ANGLE_STEPS // 2 else angle
+    magnitude = ((x * CORDIC_INV_GAIN + (1 << 23)) >> 24) % (1 << 24)
+    return angle, magnitude
+
+
 # CHANNEL ESTIMATOR
 def _angle(vector):
-    """CORDIC angle of a normalized correlation in 1/65536 turn, rounded, and the
-    bound of the unit's angle against the exact one."""
+    """Angle of a half correlation in 1/65536 turn, from the CORDIC after the normalizer,
+    and the common blocks' bound of that angle against the exact one."""
     shift = chanest_unit.norm_shift(*vector)
-    xs, ys = vector[0] >> shift, vector[1] >> shift
+    xs, ys = int(vector[0]) >> shift, int(vector[1]) >> shift
     if xs == 0 and ys == 0:
         return 0, 0.0
-    exact = math.atan2(ys, xs) / (2.0 * math.pi) * ANGLE_STEPS
-    return int(math.floor(exact + 0.5)), 1.0 + CORDIC_B / math.hypot(xs, ys)
+    return cordic_vector(xs, ys)[0], 1.0 + CORDIC_B / math.hypot(xs, ys)
 
 
 def _wrap16(value):
@@ -133,9 +164,8 @@ def _wrap16(value):
 
 
 def estimate(samples, sres, tables, cfg):
-    """Channel estimate as the unit forms it. The CORDIC is the one part that the
-    common blocks specify by a bound only, so the frequency and the MON4 C/I come
-    with the bound of the unit's value against ours (freq_tol, cir_tol)."""
+    """Channel estimate as the unit forms it, with the CORDIC's bounds against the
+    exact angle and magnitude kept as tolerances (freq_tol, cir_tol)."""
     unit = chanest_unit
     taps = tables.num_taps
     n_obs = P.MIDAMBLE_LEN + 1 - taps
@@ -195,8 +225,8 @@ def estimate(samples, sres, tables, cfg):
         for r, c in pairs:
             are, aim = int(avg[r, c].real), int(avg[r, c].imag)
             shift = unit.norm_shift(are, aim)
-            mag = math.hypot(are >> shift, aim >> shift)
-            interference += int(math.floor(mag + 0.5)) << shift
+            mag = cordic_vector(are >> shift, aim >> shift)[1]
+            interference += mag << shift
             bound += (1.5 + mag * 2.0**-18) * (1 << shift)
         if energy == 0:
             cir = DB_MIN
@@ -218,8 +248,8 @@ def estimate(samples, sres, tables, cfg):
         a2, t2 = _angle(x2)
         step = (_wrap16(a2 - a1) * gain + (1 << (unit.FREQ_SHIFT - 1))) >> unit.FREQ_SHIFT
         freq += step
-        # The unit's angles can differ from ours by their bound plus our rounding, and a
-        # different step also changes the samples that the next pass sees.
+        # The bound counts each angle's CORDIC error and, for a step that steers the next
+        # pass, counts it again because the derotated samples move with it.
         doubt = t1 + t2 + 1.0
         freq_tol += (2.0 * doubt if refinement < unit.REFINEMENTS else doubt) * gain / (1 << unit.FREQ_SHIFT)
         if refinement < unit.REFINEMENTS:

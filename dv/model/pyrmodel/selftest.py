@@ -1,11 +1,12 @@
 """End-to-end check of the model in double precision, with a few figures."""
 
+import math
 import sys
 import time
 
 import numpy as np
 
-from . import measure, receiver, stimulus
+from . import fixed, measure, receiver, stimulus
 from . import params as P
 from .tables import Tables
 
@@ -43,10 +44,44 @@ def exact_cases(tables):
     return rows, failures
 
 
+def cordic_cases():
+    """The estimator's CORDIC against the points that its document gives and against
+    the common blocks' error bounds on random normalized inputs."""
+    failures = []
+    table = [524288, 309505, 163534, 83012, 41667, 20854, 10430, 5215, 2608, 1304, 652, 326, 163, 81, 41, 20]
+    if fixed.CORDIC_ATAN != table:
+        failures.append("CORDIC arctangent table")
+    points = (((0, 0), (18183, 0)), ((-(1 << 23), -(1 << 23)), (-24576, 11863305)), ((-(1 << 23), -1), (-32768, None)))
+    for (i, q), (angle, magnitude) in points:
+        got = fixed.cordic_vector(i, q)
+        if got[0] != angle or (magnitude is not None and got[1] != magnitude):
+            failures.append(f"CORDIC ({i}, {q}): {got}, expected angle {angle} magnitude {magnitude}")
+
+    rng = np.random.default_rng(7)
+    worst_angle = worst_magnitude = 0.0
+    for _ in range(20000):
+        size = 1 << int(rng.integers(1, 24))
+        i, q = (int(v) for v in rng.integers(-size, size, 2))
+        if i == 0 and q == 0:
+            continue
+        angle, magnitude = fixed.cordic_vector(i, q)
+        exact = math.atan2(q, i) / (2.0 * math.pi) * fixed.ANGLE_STEPS
+        error = abs((angle - exact + fixed.ANGLE_STEPS / 2) % fixed.ANGLE_STEPS - fixed.ANGLE_STEPS / 2)
+        length = math.hypot(i, q)
+        worst_angle = max(worst_angle, error / (1.0 + fixed.CORDIC_B / length))
+        worst_magnitude = max(worst_magnitude, abs(magnitude - length) / (1.0 + length * 2.0**-18))
+    if worst_angle > 1.0 or worst_magnitude > 1.0:
+        failures.append(f"CORDIC bound: angle {worst_angle:.3f}, magnitude {worst_magnitude:.3f} of the bound")
+    return worst_angle, worst_magnitude, failures
+
+
 def main():
     tables = Tables()
+    worst_angle, worst_magnitude, failures = cordic_cases()
+    print(f"CORDIC, worst error as a fraction of its bound: angle {worst_angle:.3f}, magnitude {worst_magnitude:.3f}")
     print("Exact decisions at Eb/N0 %.0f dB, static channels, timing within +-6 symbols" % HIGH_EBN0)
-    rows, failures = exact_cases(tables)
+    rows, decision_failures = exact_cases(tables)
+    failures += decision_failures
     for build, profile, mod, errors, bits, per_burst in rows:
         print(f"  {build} {profile:8} {mod:5} {errors:5d} errors in {bits:5d} bits, {1000 * per_burst:5.1f} ms per burst")
 
