@@ -72,6 +72,10 @@ class InverseQrRls:
         self.min_gamma = 1.0
         self.min_diag = float("inf")
         self.updates = 0
+        self.errors = []
+
+    def weights(self):
+        return self.w.copy()
 
     def output(self, x):
         return np.vdot(self.w, x)
@@ -104,6 +108,123 @@ class InverseQrRls:
         assert np.max(np.abs(np.imag(diag))) <= 1e-9 * max(1.0, float(np.max(np.abs(diag))))
         assert 0.0 < gamma <= 1.0
         self.updates += 1
+        self.errors.append(abs(err) ** 2)
+        return err
+
+
+@dataclass(frozen=True)
+class RlsFormats:
+    """Word formats of the recursion as (bits, fraction bits), signed unless noted."""
+
+    factor: tuple = (20, 14)  # L, lead vector l and gain k
+    b: tuple = (18, 10)  # b = (x / 2^E)^H L
+    h: tuple = (34, 16)  # prefix sums of |b|^2, unsigned
+    t: tuple = (34, 18)  # prefix sums of conj(b) L
+    rotation: tuple = (18, 16)  # c and s, with lambda^-1/2
+    root: int = 17  # fraction bits of the rsqrt mantissa in (1/2, 1)
+    error: tuple = (18, 12)  # e / 2^E
+    weight: tuple = (22, 18)  # weights inside
+    weight_out: tuple = (20, 16)  # weights at the port
+    lambda_root: tuple = (17, 16)  # lambda^-1/2, unsigned
+
+
+def _fix(value, fmt, unsigned=False):
+    """Round half up to fmt = (bits, fraction) and saturate, part by part."""
+    bits, frac = fmt
+    scale = float(1 << frac)
+    top = float((1 << (bits - 1)) - 1) if not unsigned else float((1 << bits) - 1)
+    low = -top - 1.0 if not unsigned else 0.0
+
+    def one(v):
+        return np.clip(np.floor(v * scale + 0.5), low, top) / scale
+
+    v = np.asarray(value)
+    if np.iscomplexobj(v):
+        return one(v.real) + 1j * one(v.imag)
+    return one(v)
+
+
+def _rsqrt(value, frac):
+    """1/sqrt(value) as y 2^(8 - k) with the mantissa y rounded to frac bits."""
+    code = max(int(round(value * 65536.0)), 1)
+    k = (code.bit_length() - 1) // 2
+    y = min(math.floor(2.0 ** (k - 8) / math.sqrt(value) * (1 << frac) + 0.5), (1 << frac) - 1)
+    return y / float(1 << frac) * 2.0 ** (8 - k), k
+
+
+class FixedQrRls:
+    """The recursion in the fixed-point formats of the combiner recursion document.
+
+    Inputs are integers in ch_iq_t units. Every burst is normalized by the block exponent E
+    of its training power, the factor starts at (delta P)^-1/2 in those units, and every
+    named word is rounded half up and saturated to its format.
+    """
+
+    def __init__(self, size, lam, power, formats=None):
+        self.fmt = formats or RlsFormats()
+        self.size = size
+        self.lam = float(lam)
+        y, k = _rsqrt(2.0 * max(float(power), 1.0) / 65536.0, self.fmt.root)
+        self.exp = k
+        diag = _fix(16.0 * y * 2.0 ** (k - 8), self.fmt.factor)
+        self.factor = np.eye(size, dtype=complex) * diag
+        self.ilam = _fix(1.0 / math.sqrt(self.lam), self.fmt.lambda_root, unsigned=True)
+        self.w = np.zeros(size, dtype=complex)
+        self.min_gamma = 1.0
+        self.min_diag = float("inf")
+        self.updates = 0
+        self.errors = []
+
+    def weights(self):
+        return _fix(self.w, self.fmt.weight_out)
+
+    def output(self, x):
+        return np.vdot(self.weights(), x)
+
+    def update(self, x, d):
+        f = self.fmt
+        m = self.size
+        x = _fix(np.asarray(x, dtype=complex), (16, 0))
+        d = complex(_fix(complex(d), (16, 0)))
+        xn = x * 2.0 ** -self.exp
+        low = self.factor
+        b = _fix(np.conj(xn) @ low, f.b)
+        bb = _fix(np.abs(b) ** 2, (2 * f.b[0], f.h[1]), unsigned=True)
+        bl = _fix(np.conj(b)[None, :] * low, (2 * f.t[0], f.t[1]))
+
+        # Prefix sums and roots from the last column down
+        h = np.zeros(m + 1)
+        t = np.zeros((m, m + 1), dtype=complex)
+        h[m] = self.lam
+        top_h = float((1 << f.h[0]) - 1) / (1 << f.h[1])
+        for j in range(m - 1, -1, -1):
+            h[j] = min(h[j + 1] + bb[j], top_h)
+            t[:, j] = _fix(t[:, j + 1] + bl[:, j], f.t)
+        roots = [_rsqrt(h[j], f.root)[0] for j in range(m)]
+        lead = np.zeros((m, m + 1), dtype=complex)
+        for j in range(m):
+            lead[:, j] = _fix(roots[j] * t[:, j], f.factor)
+
+        new = np.zeros_like(low)
+        for j in range(m - 1, -1, -1):
+            c = _fix(roots[j] * math.sqrt(h[j + 1]) * self.ilam, f.rotation)
+            s = _fix(roots[j] * b[j] * self.ilam, f.rotation)
+            new[:, j] = _fix(c * low[:, j] - s * lead[:, j + 1], f.factor)
+        new = np.tril(new)
+        gain = _fix(roots[0] * lead[:, 0], f.factor)
+
+        # A priori error against the held weights, then the weight step
+        err = complex(d) - np.vdot(self.w, x)
+        en = _fix(err * 2.0 ** -self.exp, f.error)
+        self.w = _fix(self.w + _fix(gain * np.conj(en), f.weight), f.weight)
+        self.factor = new
+        gamma = self.lam / h[0]
+        self.min_gamma = min(self.min_gamma, gamma)
+        self.min_diag = min(self.min_diag, float(np.min(np.real(np.diag(new)))))
+        assert np.all(np.imag(np.diag(new)) == 0.0)
+        assert 0.0 < gamma <= 1.0
+        self.updates += 1
+        self.errors.append(abs(err) ** 2)
         return err
 
 
@@ -198,14 +319,19 @@ def combine(samples, sync, chan, tables, cfg):
     train_syms = np.arange(first, t0 + P.MIDAMBLE_LEN)
     x_train = symbol_streams(z, sync.mid_start, tables, train_syms)
     power = float(np.mean(np.abs(x_train) ** 2)) + 1e-30
-    rls = InverseQrRls(size, cfg.glob.lam, cfg.rls_delta * power)
+    if getattr(cfg, "comb_fixed_point", False):
+        # The recursion's own formats assume delta = 2^-7 and the power as the stage rounds it.
+        assert cfg.rls_delta == 2.0**-7
+        rls = FixedQrRls(size, cfg.glob.lam, max(1, int(power + 0.5)))
+    else:
+        rls = InverseQrRls(size, cfg.glob.lam, cfg.rls_delta * power)
     trace = {}
 
     # TRAINING
     for i, n in enumerate(train_syms):
         d = sum(h_ref[k] * POINTS[burst_pts[n - k]] for k in range(L))
         rls.update(x_train[:, i], d)
-    w_train = rls.w.copy()
+    w_train = rls.weights()
     c_train = w_train.conj() @ h
     z_train = w_train.conj() @ x_train
     a_mat = np.array([[POINTS[burst_pts[n - k]] for k in range(L)] for n in train_syms])
@@ -232,7 +358,7 @@ def combine(samples, sync, chan, tables, cfg):
         _dfe_pass(rls, list(xs.T), c_rev, pf_left, known, left_steps, mod, delay, trace)
 
     # RECOMBINATION
-    w = rls.w
+    w = rls.weights()
     x_all = symbol_streams(z, sync.mid_start, tables, burst_symbols(tables))
     zbuf = w.conj() @ x_all
     c = w.conj() @ h
@@ -241,4 +367,5 @@ def combine(samples, sync, chan, tables, cfg):
     trace["min_gamma"] = rls.min_gamma
     trace["min_diag"] = rls.min_diag
     trace["updates"] = rls.updates
+    trace["errors"] = list(rls.errors)
     return CombResult(z=zbuf, c=c, sigma2=sigma2, stream=ref_stream, weights=w.copy(), h_ref=h_ref, trace=trace)
