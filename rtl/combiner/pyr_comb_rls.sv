@@ -26,10 +26,10 @@ module pyr_comb_rls
   localparam int unsigned ColW = $clog2(CombSize);
   localparam logic [ColW-1:0] FirstCol = ColW'(CombSize - 1);
   localparam int unsigned XW = ChW;
-  localparam int unsigned LW = 24;  // factor, lead vector and gain, Q6.18
-  localparam int unsigned LF = 18;
-  localparam int unsigned BW = 24;  // b = x^H L, Q8.16
-  localparam int unsigned BF = 16;
+  localparam int unsigned LW = 20;  // factor, lead vector and gain, Q6.14
+  localparam int unsigned LF = 14;
+  localparam int unsigned BW = 18;  // b = x^H L, Q8.10
+  localparam int unsigned BF = 10;
   localparam int unsigned HW = 34;  // prefix sums of |b|^2, unsigned Q18.16
   localparam int unsigned HF = 16;
   localparam int unsigned TW = 34;  // prefix sums of conj(b) L, Q16.18
@@ -40,11 +40,11 @@ module pyr_comb_rls
   localparam int unsigned CW = 18;  // rotation factors, Q2.16
   localparam int unsigned CF = 16;
   localparam int unsigned IlamW = 17;  // lambda^-1/2, Q1.16
-  localparam int unsigned WIW = 28;  // weights inside, Q4.24
-  localparam int unsigned WIF = 24;
-  localparam int unsigned EW = 24;  // normalized error, Q6.18
-  localparam int unsigned EF = 18;
-  localparam int unsigned EFullW = 50;  // raw error, 24 fraction bits
+  localparam int unsigned WIW = 22;  // weights inside, Q4.18
+  localparam int unsigned WIF = 18;
+  localparam int unsigned EW = 18;  // normalized error, Q6.12
+  localparam int unsigned EF = 12;
+  localparam int unsigned EFullW = XW + WIW + 6;  // raw error, WIF fraction bits
   localparam int unsigned LastStage = 21;
 
   // A column is written back in stage WriteStage, and the launch of the next update
@@ -54,7 +54,12 @@ module pyr_comb_rls
   localparam int unsigned WriteStage = 17;
   localparam int unsigned MinGap = WriteStage;
   localparam int unsigned ErrorStart = LastStage + M - MinGap + 1;  // w^H x, cycles after accept
-  localparam int unsigned ErrorStages = ErrorStart + 5;
+  localparam int unsigned ErrorStages = ErrorStart + 6;
+
+  // The factor starts at 16 y on the diagonal, y in Q0.17.
+  localparam int unsigned InitShift = LF + 4 - YW;
+  // beta = b 2^(8-k) in Q2.16 is b shifted up by BetaUp and down by k - 7.
+  localparam int unsigned BetaUp = CF + 1 - BF;
 
   localparam logic [UW-1:0] SigmaOne = UW'(1) << 15;  // 1.0 in Q3.15
   localparam logic [KW-1:0] KOne = KW'(8);  // exponent of H = 1.0
@@ -225,7 +230,7 @@ module pyr_comb_rls
     end
   end
 
-  // WEIGHTS, Q4.24
+  // WEIGHTS, Q4.18
   logic signed [WIW-1:0] w_re_q  [M];
   logic signed [WIW-1:0] w_im_q  [M];
 
@@ -246,7 +251,7 @@ module pyr_comb_rls
 
         always_ff @(posedge clk) begin
           if (init_capture_power) begin
-            entry_re_q <= (row == col) ? LW'({rsqrt_y, 5'b0}) : '0;
+            entry_re_q <= (row == col) ? LW'({rsqrt_y, InitShift'(0)}) : '0;
             entry_im_q <= '0;
           end else if (tag_q[WriteStage].valid && tag_q[WriteStage].col == ColW'(col)) begin
             entry_re_q <= new_re[row];
@@ -306,33 +311,33 @@ module pyr_comb_rls
 
   for (genvar row = 0; row < M; row++) begin : g_xl
     pyr_comb_rls_mul #(
-        .A_W  (XW),
-        .B_W  (WIW),
+        .A_W  (WIW),
+        .B_W  (XW),
         .TERMS(2)
     ) u_re (
         .clk     (clk),
         .rst_n   (rst_n),
         .in_valid(tag_q[1].valid || accept_q[ErrorStart]),
-        .in_a    ({x_q[row].q, x_q[row].i}),
-        .in_b    ({col_im_s1[row], col_re_s1[row]}),
+        .in_a    ({col_im_s1[row], col_re_s1[row]}),
+        .in_b    ({x_q[row].q, x_q[row].i}),
         .out_p   (xl_re_q[row])
     );
 
     pyr_comb_rls_mul #(
-        .A_W   (XW),
-        .B_W   (WIW),
+        .A_W   (WIW),
+        .B_W   (XW),
         .TERMS (2),
         .NEGATE(2'b10)
     ) u_im (
         .clk     (clk),
         .rst_n   (rst_n),
         .in_valid(tag_q[1].valid || accept_q[ErrorStart]),
-        .in_a    ({x_q[row].q, x_q[row].i}),
-        .in_b    ({col_re_s1[row], col_im_s1[row]}),
+        .in_a    ({col_re_s1[row], col_im_s1[row]}),
+        .in_b    ({x_q[row].q, x_q[row].i}),
         .out_p   (xl_im_q[row])
     );
 
-    // A factor entry is at most 24 bits, so its products fit the narrower sum.
+    // A factor entry is narrower than a weight, so its products fit the narrower sum.
     assign xl_re_s3[row] = XLW'(xl_re_q[row]);
     assign xl_im_s3[row] = XLW'(xl_im_q[row]);
   end
@@ -361,12 +366,12 @@ module pyr_comb_rls
     end
   end
 
-  // S6 b_j = 2^-E sum, rounded to Q8.16, AND SHARED OPERANDS
+  // S6 b_j = 2^-E sum, rounded to Q8.10, AND SHARED OPERANDS
   // The conj(b_j) L_j products of stage 6 and the rotation's s_j l_j+1 products of
   // stage 15 run on one set of multipliers. A column spends one cycle in each, so an
   // update uses them in cycles 6 to 13 and 15 to 22 after its accept, and the next
   // update, at least 17 cycles later, from cycle 23 on.
-  logic signed [BW-1:0] share_a_re_q;  // b_j in stage 6, s_j in stage 15
+  logic signed [BW-1:0] share_a_re_q;  // b_j in stage 6, s_j in stage 15, both 18 bits
   logic signed [BW-1:0] share_a_im_q;
   logic signed [LW-1:0] share_b_re_q[M];  // L_j in stage 6, l_j+1 in stage 15
   logic signed [LW-1:0] share_b_im_q[M];
@@ -408,50 +413,50 @@ module pyr_comb_rls
 
   for (genvar row = 0; row < M; row++) begin : g_bl
     pyr_comb_rls_mul #(
-        .A_W(BW),
-        .B_W(LW)
+        .A_W(LW),
+        .B_W(BW)
     ) u_rr (
         .clk     (clk),
         .rst_n   (rst_n),
         .in_valid(tag_q[6].valid || tag_q[15].valid),
-        .in_a    (share_a_re_q),
-        .in_b    (share_b_re_q[row]),
+        .in_a    (share_b_re_q[row]),
+        .in_b    (share_a_re_q),
         .out_p   (share_rr[row])
     );
 
     pyr_comb_rls_mul #(
-        .A_W(BW),
-        .B_W(LW)
+        .A_W(LW),
+        .B_W(BW)
     ) u_ii (
         .clk     (clk),
         .rst_n   (rst_n),
         .in_valid(tag_q[6].valid || tag_q[15].valid),
-        .in_a    (share_a_im_q),
-        .in_b    (share_b_im_q[row]),
+        .in_a    (share_b_im_q[row]),
+        .in_b    (share_a_im_q),
         .out_p   (share_ii[row])
     );
 
     pyr_comb_rls_mul #(
-        .A_W(BW),
-        .B_W(LW)
+        .A_W(LW),
+        .B_W(BW)
     ) u_ri (
         .clk     (clk),
         .rst_n   (rst_n),
         .in_valid(tag_q[6].valid || tag_q[15].valid),
-        .in_a    (share_a_re_q),
-        .in_b    (share_b_im_q[row]),
+        .in_a    (share_b_im_q[row]),
+        .in_b    (share_a_re_q),
         .out_p   (share_ri[row])
     );
 
     pyr_comb_rls_mul #(
-        .A_W(BW),
-        .B_W(LW)
+        .A_W(LW),
+        .B_W(BW)
     ) u_ir (
         .clk     (clk),
         .rst_n   (rst_n),
         .in_valid(tag_q[6].valid || tag_q[15].valid),
-        .in_a    (share_a_im_q),
-        .in_b    (share_b_re_q[row]),
+        .in_a    (share_b_re_q[row]),
+        .in_b    (share_a_im_q),
         .out_p   (share_ir[row])
     );
   end
@@ -570,8 +575,8 @@ module pyr_comb_rls
   always_ff @(posedge clk) begin
     if (tag_q[11].valid) begin
       ut_s12      <= UW'(({17'b0, u_s11} * {18'b0, ilam_q} + 35'(1 << 16)) >> 17);
-      beta_re_s12 <= UW'(sat(round_shift(64'(b_re_d[11]) <<< 1, 32'(k_s11) - 7), UW));
-      beta_im_s12 <= UW'(sat(round_shift(64'(b_im_d[11]) <<< 1, 32'(k_s11) - 7), UW));
+      beta_re_s12 <= UW'(sat(round_shift(64'(b_re_d[11]) <<< BetaUp, 32'(k_s11) - 7), UW));
+      beta_im_s12 <= UW'(sat(round_shift(64'(b_im_d[11]) <<< BetaUp, 32'(k_s11) - 7), UW));
     end
   end
 
@@ -732,8 +737,8 @@ module pyr_comb_rls
         share_b_im_q[row] <= fac_im[row][tag_q[5].col];
       end
     end else if (tag_q[14].valid) begin
-      share_a_re_q <= BW'(s_re_s14);
-      share_a_im_q <= BW'(s_im_s14);
+      share_a_re_q <= s_re_s14;
+      share_a_im_q <= s_im_s14;
       for (int unsigned row = 0; row < M; row++) begin
         share_b_re_q[row] <= first_col[14] ? '0 : lead_re[row];
         share_b_im_q[row] <= first_col[14] ? '0 : lead_im[row];
@@ -756,26 +761,26 @@ module pyr_comb_rls
 
   for (genvar row = 0; row < M; row++) begin : g_rot
     pyr_comb_rls_mul #(
-        .A_W(CW),
-        .B_W(LW)
+        .A_W(LW),
+        .B_W(CW)
     ) u_cl_re (
         .clk     (clk),
         .rst_n   (rst_n),
         .in_valid(tag_q[15].valid),
-        .in_a    (c_s15),
-        .in_b    (col_c_re_s15[row]),
+        .in_a    (col_c_re_s15[row]),
+        .in_b    (c_s15),
         .out_p   (cl_re_s17[row])
     );
 
     pyr_comb_rls_mul #(
-        .A_W(CW),
-        .B_W(LW)
+        .A_W(LW),
+        .B_W(CW)
     ) u_cl_im (
         .clk     (clk),
         .rst_n   (rst_n),
         .in_valid(tag_q[15].valid),
-        .in_a    (c_s15),
-        .in_b    (col_c_im_s15[row]),
+        .in_a    (col_c_im_s15[row]),
+        .in_b    (c_s15),
         .out_p   (cl_im_s17[row])
     );
   end
@@ -828,6 +833,10 @@ module pyr_comb_rls
 
   logic signed [   WXW+3:0] epair_re_q [M/2];
   logic signed [   WXW+3:0] epair_im_q [M/2];
+  logic signed [   WXW+3:0] equad_re_q [M/4];
+  logic signed [   WXW+3:0] equad_im_q [M/4];
+  logic signed [    XW-1:0] ed_re_q;
+  logic signed [    XW-1:0] ed_im_q;
   logic signed [   WXW+3:0] esum_re_q;
   logic signed [   WXW+3:0] esum_im_q;
   logic signed [EFullW-1:0] efull_re_q;
@@ -846,15 +855,25 @@ module pyr_comb_rls
         epair_im_q[pair] <= -((WXW + 4)'(xl_im_q[2*pair]) + (WXW + 4)'(xl_im_q[2*pair+1]));
       end
     end
+    // The error is needed only by the weight step, so its sum takes a stage more than the
+    // column sum of the loop.
     if (accept_q[ErrorStart+3]) begin
-      esum_re_q <= epair_re_q[0] + epair_re_q[1] + epair_re_q[2] + epair_re_q[3];
-      esum_im_q <= epair_im_q[0] + epair_im_q[1] + epair_im_q[2] + epair_im_q[3];
+      for (int unsigned quad = 0; quad < M / 4; quad++) begin
+        equad_re_q[quad] <= epair_re_q[2*quad] + epair_re_q[2*quad+1];
+        equad_im_q[quad] <= epair_im_q[2*quad] + epair_im_q[2*quad+1];
+      end
+      ed_re_q <= d_re_q;
+      ed_im_q <= d_im_q;
     end
     if (accept_q[ErrorStart+4]) begin
-      efull_re_q <= (EFullW'(d_re_q) <<< WIF) - EFullW'(esum_re_q);
-      efull_im_q <= (EFullW'(d_im_q) <<< WIF) - EFullW'(esum_im_q);
+      esum_re_q <= equad_re_q[0] + equad_re_q[1];
+      esum_im_q <= equad_im_q[0] + equad_im_q[1];
     end
     if (accept_q[ErrorStart+5]) begin
+      efull_re_q <= (EFullW'(ed_re_q) <<< WIF) - EFullW'(esum_re_q);
+      efull_im_q <= (EFullW'(ed_im_q) <<< WIF) - EFullW'(esum_im_q);
+    end
+    if (accept_q[ErrorStart+6]) begin
       en_re_q   <= EW'(sat(round_shift(64'(efull_re_q), 32'(exp_q) + WIF - EF), EW));
       en_im_q   <= EW'(sat(round_shift(64'(efull_im_q), 32'(exp_q) + WIF - EF), EW));
       eout_re_q <= XW'(sat(round_shift(64'(efull_re_q), WIF), XW));

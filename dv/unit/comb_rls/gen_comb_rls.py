@@ -3,6 +3,8 @@
 Every burst is an init (lambda, power) and a sequence of updates (x, d). The
 expected weights and a priori errors come from the reference model's
 double-precision InverseQrRls, run on exactly the integers the testbench drives.
+Each update also carries how far the model's fixed-point recursion, in the
+documented word formats, has moved from double precision so far in the burst.
 """
 
 import argparse
@@ -110,10 +112,14 @@ def to_ints(xs, ds, rms):
 def expected(xs, ds, lam_code, power):
     lam = 1.0 if lam_code == 0 else lam_code / 65536.0
     rls = combiner.InverseQrRls(SIZE, lam, P.ReceiverConfig().rls_delta * power)
+    fixed = combiner.FixedQrRls(SIZE, lam, power)
     out = []
+    drift = 0.0
     for x, d in zip(xs, ds):
         err = rls.update(x, d)
-        out.append((rls.w.copy(), err))
+        fixed.update(x, d)
+        drift = max(drift, float(np.max(np.abs(fixed.weights() - rls.w))))
+        out.append((rls.w.copy(), err, drift))
     return out
 
 
@@ -167,11 +173,11 @@ def write_case(path, bursts):
         power = train_power(xs, train)
         exp = expected(xs, ds, lam_code, power)
         lines.append(f"B {lam_code} {power} {len(xs)} {event} {at}")
-        for x, d, (w, e) in zip(xs, ds, exp):
+        for x, d, (w, e, drift) in zip(xs, ds, exp):
             xv = " ".join(f"{int(v.real)} {int(v.imag)}" for v in x)
             lines.append(f"U {xv} {int(d.real)} {int(d.imag)}")
             wv = " ".join(f"{v.real:.12e} {v.imag:.12e}" for v in w)
-            lines.append(f"W {wv} {e.real:.12e} {e.imag:.12e}")
+            lines.append(f"W {wv} {e.real:.12e} {e.imag:.12e} {drift:.12e}")
         total += len(xs)
     lines.append("E")
     path.write_text("\n".join(lines) + "\n")

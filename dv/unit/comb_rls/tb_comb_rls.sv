@@ -7,6 +7,8 @@ module tb_comb_rls;
   localparam real WTolAbs = 4.0 * WeightLsb;
   localparam real WTolRel = 2.0e-3;
   localparam real ETolAbs = 1.0;
+  // The fixed-point model's own distance from double precision, which the RTL may reach twice
+  localparam real WTolDrift = 2.0;
   localparam int unsigned MaxCycles = 2_000_000;
 
   logic clk = 1'b0;
@@ -54,6 +56,7 @@ module tb_comb_rls;
     real e_re;
     real e_im;
     real e_tol;
+    real drift;
     longint accepted;
     int burst;
     int step;
@@ -136,7 +139,7 @@ module tb_comb_rls;
           w_max = (exp.w_re[k] ** 2 + exp.w_im[k] ** 2 > w_max ** 2) ?
               $sqrt(exp.w_re[k] ** 2 + exp.w_im[k] ** 2) : w_max;
         end
-        w_tol = WTolAbs + WTolRel * w_max;
+        w_tol = WTolAbs + WTolRel * w_max + WTolDrift * exp.drift;
         for (int k = 0; k < M; k++) begin
           real dre;
           real dim;
@@ -264,6 +267,7 @@ module tb_comb_rls;
   real model_w_im[MaxUpdates][M];
   real model_e_re[MaxUpdates];
   real model_e_im[MaxUpdates];
+  real model_drift[MaxUpdates];
   int burst_lambda[MaxBursts];
   longint burst_power[MaxBursts];
   int burst_first[MaxBursts];
@@ -300,7 +304,8 @@ module tb_comb_rls;
         for (int k = 0; k < M; k++) begin
           void'($fscanf(fd, " %f %f", model_w_re[num_updates][k], model_w_im[num_updates][k]));
         end
-        void'($fscanf(fd, " %f %f", model_e_re[num_updates], model_e_im[num_updates]));
+        void'($fscanf(fd, " %f %f %f", model_e_re[num_updates], model_e_im[num_updates],
+                      model_drift[num_updates]));
         num_updates++;
       end else begin
         $fatal(1, "bad record %s", tag);
@@ -326,11 +331,13 @@ module tb_comb_rls;
     for (int b = 0; b < num_bursts; b++) begin
       longint last_accept;
       real w_prev_max;
+      real w_prev_drift;
       bursts++;
       // The first burst starts in the first cycle out of reset.
       do_init(burst_lambda[b], burst_power[b]);
       last_accept = -1;
       w_prev_max  = 0.0;
+      w_prev_drift = 0.0;
       for (int n = 0; n < burst_count[b]; n++) begin
         expect_t exp;
         int index;
@@ -351,7 +358,9 @@ module tb_comb_rls;
         x_abs = 0.0;
         for (int k = 0; k < M; k++)
         x_abs += $sqrt(real'(x_i[index][k]) ** 2 + real'(x_q[index][k]) ** 2);
-        exp.e_tol  = ETolAbs + x_abs * (WTolAbs + WTolRel * w_prev_max);
+        exp.drift  = model_drift[index];
+        exp.e_tol  = ETolAbs + x_abs * (WTolAbs + WTolRel * w_prev_max + WTolDrift * w_prev_drift);
+        w_prev_drift = exp.drift;
         w_prev_max = 0.0;
         for (int k = 0; k < M; k++) begin
           if ($sqrt(exp.w_re[k] ** 2 + exp.w_im[k] ** 2) > w_prev_max) begin
