@@ -210,7 +210,8 @@ module pyr_comb_rls
   logic        [Sigma2W-1:0] power_q;
   logic        [       16:0] lambda_q;  // Q1.16, at most 1.0
   logic        [  IlamW-1:0] ilam_q;
-  logic        [     KW-1:0] exp_q;  // block exponent E, x / 2^E has unit power
+  logic        [       KW:0] b_shift_q;  // E + LF - BF, E the block exponent of the burst
+  logic        [       KW:0] e_shift_q;  // E + WIF - EF
   comb_vec_t                 x_q;
   logic signed [     XW-1:0] d_re_q;
   logic signed [     XW-1:0] d_im_q;
@@ -730,8 +731,8 @@ module pyr_comb_rls
   // SHARED OPERAND LOAD
   always_ff @(posedge clk) begin
     if (tag_q[5].valid) begin
-      share_a_re_q <= BW'(sat(round_shift(64'(sum_re_s5), 32'(exp_q) + LF - BF), BW));
-      share_a_im_q <= BW'(sat(round_shift(64'(sum_im_s5), 32'(exp_q) + LF - BF), BW));
+      share_a_re_q <= BW'(sat(round_shift(64'(sum_re_s5), 32'(b_shift_q)), BW));
+      share_a_im_q <= BW'(sat(round_shift(64'(sum_im_s5), 32'(b_shift_q)), BW));
       for (int unsigned row = 0; row < M; row++) begin
         share_b_re_q[row] <= fac_re[row][tag_q[5].col];
         share_b_im_q[row] <= fac_im[row][tag_q[5].col];
@@ -874,8 +875,8 @@ module pyr_comb_rls
       efull_im_q <= (EFullW'(ed_im_q) <<< WIF) - EFullW'(esum_im_q);
     end
     if (accept_q[ErrorStart+6]) begin
-      en_re_q   <= EW'(sat(round_shift(64'(efull_re_q), 32'(exp_q) + WIF - EF), EW));
-      en_im_q   <= EW'(sat(round_shift(64'(efull_im_q), 32'(exp_q) + WIF - EF), EW));
+      en_re_q   <= EW'(sat(round_shift(64'(efull_re_q), 32'(e_shift_q)), EW));
+      en_im_q   <= EW'(sat(round_shift(64'(efull_im_q), 32'(e_shift_q)), EW));
       eout_re_q <= XW'(sat(round_shift(64'(efull_re_q), WIF), XW));
       eout_im_q <= XW'(sat(round_shift(64'(efull_im_q), WIF), XW));
     end
@@ -1001,7 +1002,8 @@ module pyr_comb_rls
   // diagonal. lambda = X 2^-16 gives lambda^-1/2 = y 2^(8-k) with k = 7 or 8.
   always_ff @(posedge clk) begin
     if (init_capture_power) begin
-      exp_q <= rsqrt_k;
+      b_shift_q <= (KW + 1)'(rsqrt_k) + (KW + 1)'(LF - BF);
+      e_shift_q <= (KW + 1)'(rsqrt_k) + (KW + 1)'(WIF - EF);
     end
     if (init_capture_lambda) begin
       if (rsqrt_k == KW'(8)) begin
