@@ -75,7 +75,8 @@ module pyr_comb_slicer
   logic signed [YW-1:0] y_t1_q;
   logic signed [FbW-1:0] fb_t1_i;
   logic signed [FbW-1:0] fb_t1_q;
-  logic [5:0] shift_t1;
+  logic [5:0] shift_less_t1;
+  logic shift_none_t1;
 
   function automatic logic signed [FbW-1:0] round_q16(input logic signed [DotW-1:0] value);
     logic signed [DotW:0] sum;
@@ -85,11 +86,12 @@ module pyr_comb_slicer
 
   always_ff @(posedge clk) begin
     if (valid_pipe[0]) begin
-      y_t1_i   <= YW'(y_lo_t0.i) + YW'(y_hi_t0.i);
-      y_t1_q   <= YW'(y_lo_t0.q) + YW'(y_hi_t0.q);
-      fb_t1_i  <= round_q16(fb_t0.i);
-      fb_t1_q  <= round_q16(fb_t0.q);
-      shift_t1 <= shift_t0;
+      y_t1_i <= YW'(y_lo_t0.i) + YW'(y_hi_t0.i);
+      y_t1_q <= YW'(y_lo_t0.q) + YW'(y_hi_t0.q);
+      fb_t1_i <= round_q16(fb_t0.i);
+      fb_t1_q <= round_q16(fb_t0.q);
+      shift_less_t1 <= shift_t0 - 6'd1;
+      shift_none_t1 <= (shift_t0 == '0);
     end
   end
 
@@ -99,18 +101,20 @@ module pyr_comb_slicer
   logic signed [FbW-1:0] fb_t2_i;
   logic signed [FbW-1:0] fb_t2_q;
 
-  function automatic logic signed [YW-1:0] round_shift(input logic signed [YW-1:0] value,
-                                                       input logic [5:0] shift);
-    logic signed [YW:0] sum;
-    if (shift == '0) return value;
-    sum = (YW + 1)'(value) + ((YW + 1)'(1) <<< (shift - 1'b1));
-    return YW'(sum >>> shift);
+  // Rounding by s shifts by s - 1 first and then adds one and halves, which gives
+  // the same result and keeps the add of a shifted constant off the shifter's input.
+  function automatic logic signed [YW-1:0] round_shift(
+      input logic signed [YW-1:0] value, input logic [5:0] shift_less, input logic shift_none);
+    logic signed [YW:0] part;
+    if (shift_none) return value;
+    part = ((YW + 1)'(value) >>> shift_less) + (YW + 1)'(1);
+    return YW'(part >>> 1);
   endfunction
 
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
-      y_t2_i  <= round_shift(y_t1_i, shift_t1);
-      y_t2_q  <= round_shift(y_t1_q, shift_t1);
+      y_t2_i  <= round_shift(y_t1_i, shift_less_t1, shift_none_t1);
+      y_t2_q  <= round_shift(y_t1_q, shift_less_t1, shift_none_t1);
       fb_t2_i <= fb_t1_i;
       fb_t2_q <= fb_t1_q;
     end
