@@ -104,17 +104,17 @@ An earlier version of this measurement counted every tap of the desired signal (
      - 0.43 ± 0.04
      - 0.28 ± 0.01
    * - RTL, 48 bursts (``make test-combiner_two_wave``, seed 5201)
-     - 0.21
+     - 0.22
      - 0.23
      - 0.38
-     - 0.21
+     - 0.22
    * - model, same 48 bursts, every tap counted as signal
-     - 0.28
-     - 0.52
-     - 0.52
+     - 0.29
      - 0.45
+     - 0.50
+     - 0.41
 
-The RTL follows the model to 0.01 dB in every cell of the test. In exploratory runs of the model we also tried retraining toward the combined channel fitted to the training output, h_ref as the reference of the decision-directed halves, and error-free decisions. None lowered the loss beyond its interval, except that error-free decisions helped 8PSK at 10 dB, the one cell where decision errors matter.
+The RTL, with the word lengths of `Fixed point against floating point`_, follows the double-precision model to 0.01 dB in every cell of the test. In exploratory runs of the model we also tried retraining toward the combined channel fitted to the training output, h_ref as the reference of the decision-directed halves, and error-free decisions. None lowered the loss beyond its interval, except that error-free decisions helped 8PSK at 10 dB, the one cell where decision errors matter.
 
 SNR sweep
 ~~~~~~~~~
@@ -272,7 +272,179 @@ No weights reach 10 log10 4 = 6.02 dB, because the null at −40° also takes pa
 Fixed point against floating point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make test-comb_rls_twowave`` runs the recursion on the update sequences of the model's two-wave bursts and prints the a priori error power of RTL and model by window of updates. The difference column is the power of the RTL's error minus the model's, which is the rounding of the 16-bit error output.
+The word lengths follow from the SINR target. Of the 0.5 dB allowed against the Wiener solution, estimation from the burst takes up to 0.38 dB in double precision (8PSK at 10 dB) and 0.24 dB at 20 dB. We give fixed point 0.1 dB at SNR 20 dB, which is 2.3 % more noise and interference at the output, and split it over the words of the stage:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 12 40
+
+   * - word
+     - format
+     - share
+     - reason for the width
+   * - input vector x, reference d
+     - ``ch_iq_t``
+     - none
+     - x is set by the loader (three fraction bits on the 12-bit samples), and the Wiener reference counts its rounding as noise. d is rounded like z.
+   * - factor, lead vector
+     - Q6.14
+     - 0.8 %
+     - recursion document, Error budget
+   * - gain, H, root, c, s
+     - Q6.14, Q18.16, Q0.17, Q2.16
+     - 0.4 %
+     - recursion document, Error budget
+   * - error
+     - Q6.12 of x / 2\ :sup:`E`
+     - 0.2 %
+     - recursion document, Error budget
+   * - weights
+     - Q4.18 inside, Q4.16 at the port
+     - 0.4 %
+     - recursion document, Error budget
+   * - recombination z, taps c
+     - ``ch_iq_t``
+     - 0.5 %
+     - z is rounded by 16 bits from the Q.16 product sums. The 1/6 LSB² of that rounding stays within the share for an output noise of 33 LSB² or more, and the AGC target puts the output noise about 30 dB above that at SNR 20 dB.
+
+The words of the recursion, with the dynamic range of each at λ's lower limit, with a dead element and with a saturated input, are derived in the recursion's document. The reference channel's formats are in the reference unit's document. They are older than this budget, and its accuracy (0.056 % of \|h\ :sub:`ref`\ \| at worst) is far inside it.
+
+We checked the budget with the model's fixed-point recursion, which applies the documented formats (recursion document, Error budget). ``dv/unit/comb_rls/fixed_figures.py 64 5301`` and ``fixed_figures.py 32 5302 0xFD71`` run each two-wave burst twice from the same generator state, once in double precision and once in fixed point, and pair the losses.
+
+.. list-table:: Mean loss against the Wiener solution, double / fixed point, and the fixed-point excess, dB
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - λ
+     - GMSK 10 dB
+     - GMSK 20 dB
+     - GMSK 30 dB
+     - 8PSK 10 dB
+     - 8PSK 20 dB
+     - 8PSK 30 dB
+   * - 1, 64 bursts
+     - 0.236 / 0.236
+     - 0.224 / 0.224
+     - 0.186 / 0.186
+     - 0.370 / 0.370
+     - 0.220 / 0.220
+     - 0.205 / 0.205
+   * - excess, worst burst
+     - 0.000, 0.001
+     - 0.000, 0.002
+     - 0.000, 0.005
+     - 0.000, 0.019
+     - 0.000, 0.002
+     - 0.000, 0.005
+   * - 0xFD71, 32 bursts
+     - 0.273 / 0.273
+     - 0.249 / 0.249
+     - 0.241 / 0.241
+     - 0.362 / 0.362
+     - 0.284 / 0.284
+     - 0.270 / 0.270
+   * - excess, worst burst
+     - 0.000, 0.001
+     - 0.000, 0.002
+     - 0.000, 0.005
+     - 0.000, 0.002
+     - 0.000, 0.002
+     - 0.000, 0.005
+
+The excess is below 0.001 dB in the mean of every cell, with 95 % intervals of at most 0.001 dB, and 0.019 dB on the worst burst. That is a fifth of the budget on the worst single burst and less than a hundredth of it on average, so the margin is left for the cases the two-wave bursts do not reach (saturated inputs, levels far from the AGC target, λ below the reset value).
+
+The mean a priori error power of the recursion by window of updates, over the same 64 bursts a cell at λ = 1, shows the same convergence in both arithmetics:
+
+.. list-table:: A priori error power, dB re 1 LSB², double / fixed point
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - cell
+     - 1 to 4
+     - 5 to 10
+     - 11 to 20
+     - 21 to 40
+     - 41 to 80
+     - 81 on
+   * - GMSK 10 dB
+     - 66.95 / 66.95
+     - 58.08 / 58.08
+     - 54.69 / 54.69
+     - 55.41 / 55.41
+     - 54.99 / 54.99
+     - 54.84 / 54.84
+   * - GMSK 20 dB
+     - 66.45 / 66.45
+     - 52.03 / 52.03
+     - 45.96 / 45.96
+     - 47.11 / 47.11
+     - 46.35 / 46.35
+     - 45.99 / 45.99
+   * - GMSK 30 dB
+     - 66.42 / 66.42
+     - 49.07 / 49.07
+     - 42.94 / 42.94
+     - 43.10 / 43.10
+     - 42.80 / 42.80
+     - 42.31 / 42.31
+   * - 8PSK 10 dB
+     - 66.86 / 66.86
+     - 58.23 / 58.23
+     - 54.37 / 54.37
+     - 56.17 / 56.10
+     - 56.00 / 55.99
+     - 55.22 / 55.23
+   * - 8PSK 20 dB
+     - 66.53 / 66.53
+     - 50.46 / 50.46
+     - 47.13 / 47.13
+     - 47.50 / 47.50
+     - 46.79 / 46.79
+     - 46.75 / 46.75
+   * - 8PSK 30 dB
+     - 66.22 / 66.22
+     - 50.31 / 50.31
+     - 43.44 / 43.44
+     - 44.41 / 44.41
+     - 43.69 / 43.69
+     - 43.70 / 43.70
+
+The beam pattern of the final weights (mean over the 64 GMSK bursts at 20 dB, as under Beam pattern) differs by at most 0.01 dB at any angle, including the null at the interferer's −40°:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 12 12
+
+   * - θ
+     - −90°
+     - −45°
+     - −40°
+     - −35°
+     - 0°
+     - 30°
+     - 60°
+   * - double, dB
+     - −16.47
+     - −25.31
+     - −42.53
+     - −20.98
+     - 0.00
+     - −17.70
+     - −12.25
+   * - fixed point, dB
+     - −16.47
+     - −25.31
+     - −42.53
+     - −20.98
+     - 0.00
+     - −17.69
+     - −12.26
+
+At λ = 0xE000 (0.875, 16 bursts, ``fixed_figures.py 16 5303 0xE000``) the excess stays at below 0.005 dB in the mean of every cell except 8PSK at 10 dB, where decision errors move single bursts either way (−0.12 ± 0.23 dB). Near λ's lower limit (0x4100, 16 bursts, seed 5304) the combiner loses 13 to 28 dB in double precision already, because it forgets the training within a few updates, and fixed point changes that by −7.7 to +2.3 dB a cell and by up to 24 dB on single bursts. Directions that such a λ leaves unexcited saturate the factor within a few updates. The register accepts these values, but they are of no use for a burst of 142 updates.
+
+The RTL's loss equals the double-precision model's to 0.01 dB in every cell of ``make test-combiner_two_wave`` (first table of this section), as the fixed-point model predicts.
+
+``make test-comb_rls_twowave`` runs the recursion on the update sequences of the model's two-wave bursts and prints the a priori error power of RTL and double-precision model by window of updates. The difference column is the power of the RTL's error minus the model's. At 1,500 LSB rms it stays at the rounding of the 16-bit error output. At 11,000 LSB rms it rises to a few LSB², still 48 dB or more below the error itself.
 
 .. list-table:: A priori error power, dB re 1 LSB², RTL / model / difference
    :header-rows: 1
@@ -284,30 +456,30 @@ Fixed point against floating point
      - SNR 10 dB, λ = 1, second burst
    * - 1 to 4
      - 59.15 / 59.15 / −9.1
-     - 77.36 / 77.36 / −5.3
+     - 77.36 / 77.36 / 3.4
      - 57.20 / 57.20 / −7.8
    * - 5 to 10
-     - 45.03 / 45.04 / −6.2
-     - 59.71 / 59.71 / −6.5
-     - 45.67 / 45.66 / −10.2
+     - 45.05 / 45.04 / −3.8
+     - 59.72 / 59.71 / 6.1
+     - 45.64 / 45.66 / −6.7
    * - 11 to 20
-     - 47.14 / 47.14 / −9.4
-     - 50.79 / 50.79 / −7.9
-     - 44.12 / 44.12 / −6.4
+     - 47.14 / 47.14 / −6.2
+     - 50.79 / 50.79 / 0.2
+     - 44.12 / 44.12 / −5.6
    * - 21 to 40
-     - 45.05 / 45.05 / −7.1
-     - 56.75 / 56.75 / −7.8
-     - 45.99 / 45.99 / −9.1
+     - 45.05 / 45.05 / −6.7
+     - 56.75 / 56.75 / −1.5
+     - 45.99 / 45.99 / −7.8
    * - 41 to 80
-     - 46.06 / 46.06 / −8.2
-     - 54.33 / 54.33 / −7.5
-     - 46.96 / 46.96 / −8.0
+     - 46.06 / 46.06 / −7.0
+     - 54.33 / 54.33 / −2.9
+     - 46.95 / 46.96 / −5.1
    * - 81 on
-     - 45.90 / 45.90 / −7.4
-     - 54.62 / 54.62 / −7.3
-     - 45.31 / 45.31 / −7.3
+     - 45.90 / 45.90 / −6.5
+     - 54.62 / 54.62 / −1.9
+     - 45.31 / 45.31 / −6.5
 
-The fixed point follows the double-precision recursion to within the output's own rounding over the whole burst. The error power stops falling once the training ends (update 21 for L = 7), because the decision-directed updates bring the noise of the data symbols, any decision errors and, at λ = 0.99, the forgetting. At 24 LSB rms (the smallest level the test drives) the error power is near 1 LSB² and the output rounding makes up most of it.
+The error power stops falling once the training ends (update 21 for L = 7), because the decision-directed updates bring the noise of the data symbols, any decision errors and, at λ = 0.99, the forgetting. At 24 LSB rms (the smallest level the test drives) the error power is near 1 LSB² and the output rounding makes up most of it.
 
 Number formats
 --------------
@@ -359,6 +531,18 @@ We measured the stage in ``make test-comb_stage`` with the prefilter always free
 With L = 7 the recursion takes 142 updates at 17 cycles, 2,414 cycles, and the solve 1,120. The rest of the period, about 280 cycles, is the restart of the left half, the taps and residual of the trained weights, and the done latency after the training and at the end. The training has 27 − L updates, so shorter channels take about 17 cycles more per tap removed.
 
 A job that enters an empty stage is offered after its reference (393 cycles for L = 7), the recursion and the recombination of 180 entries (about 260 cycles), which is more than the budget of 4,000 cycles. The reference cannot start before the transfer, which brings the channel result, and the recombination needs the final weights.
+
+Solver and job banks
+--------------------
+
+The stage keeps its own ``pyr_dfe_solver``. Sharing the prefilter's would need the two solves to fall into different cycles of every stage period, and in a stream they overlap:
+
+- The prefilter takes job n − 1 when its recombination ends, about 260 cycles after job n starts its recursion, and starts its solve two cycles later. The solve takes 1,120 cycles, so it runs until about cycle 1,380 of the period.
+- The combiner's own solve for job n starts after the init, the 27 − L training updates at 17 cycles and the taps and residual of the trained weights, about cycle 390 for L = 7 and 460 for L = 3, and runs until about 1,510 to 1,580.
+
+One of the two would have to wait about 1,000 cycles a period. The combiner has 108 cycles to spare in a stream (3,892 of 4,000) and 16 on a first job (4,484 of 4,500), so it cannot wait. The prefilter could (1,770 cycles per burst plus the wait is still within 4,000), but only if it never starts a solve that the combiner's next solve would meet. Whether a job reaches the combiner within the next 1,120 cycles is not known when the prefilter starts, and a prefilter solve that is already running when a job arrives at an empty combiner would delay that job's solve by up to about 600 cycles, against the 16 it has to spare. A shared solver would therefore need a way to suspend a solve, which ``pyr_dfe_solver`` does not have.
+
+Both banks of the job's channel result (3,264 bits each: taps, noise, covariance, SNR, C/I and frequency) stay in flops. The reference unit loads the taps and the covariance into its work store in the cycle of its transfer, which for a first job into an empty stage is the cycle the job arrives. A RAM of 256-bit words would need 12 reads before the reference could start, and the first job has 16 cycles left of its 4,500. The taps and the covariance also arrive in one transfer cycle, so the banks would need a staging copy in flops or a transfer held for about 13 cycles. We leave the banks as they are until the reference unit can start from the loader's transfer directly and read later jobs from the RAM.
 
 Verification
 ------------
