@@ -278,7 +278,14 @@ module pyr_comb_ref
         A_ZERO:  lane_a[lane] = '0;
         default: lane_a[lane] = raw;
       endcase
-      lane_b[lane] = issue_ctl[lane].self_b ? to_b(widen(lane_a[lane]), 7'sd2) : bcast_value;
+      // A self product is issued only with the modes A_X and A_RAW4 (checker), so its b is
+      // taken from the raw entry and stays off the path through the normalizing shift.
+      if (issue_ctl[lane].self_b) begin
+        lane_b[lane] = (issue_ctl[lane].amode == A_RAW4) ?
+            to_b(widen(normalize(raw, -7'sd2)), 7'sd2) : to_b(widen(raw), 7'sd2);
+      end else begin
+        lane_b[lane] = bcast_value;
+      end
     end
   end
 

@@ -141,6 +141,23 @@ module pyr_comb_ref_chk
     end
   end
 
+  // SELF PRODUCTS
+  logic self_mode_bad;
+
+  always_comb begin
+    self_mode_bad = 1'b0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (issue_ctl[lane].valid && issue_ctl[lane].self_b
+          && !(issue_ctl[lane].amode inside {A_X, A_RAW4})) begin
+        self_mode_bad = 1'b1;
+      end
+    end
+  end
+
+  a_self_mode :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) !self_mode_bad)
+  else $error("pyr_comb_ref: self product with a mode other than A_X or A_RAW4");
+
   a_no_read_hazard :
   assert property (@(posedge clk) disable iff (!rst_n || clear) !read_hazard)
   else $error("pyr_comb_ref: work entry read before its pending write");
