@@ -31,8 +31,10 @@ Missed targets and weaknesses
 - **MON1 detection at the top level.** 99.15 % of 2,106 bursts on carriers without a neighbour bin are right (95 % bounds 98.74 to 99.45 %), so the 99.5 % target is missed (``make top-rates``). The model has the same figure on the same bursts, and every miss is a GMSK burst at one antenna, so this is the sync unit's one-antenna limit. Beside an equal-power neighbour 92.73 % of 729 are right. A narrower prototype of the same length (120 kHz) raised that to 98.41 % in the model but raised the clear carriers' 8PSK BER at 10 dB from 1.23 % to 1.42 %, so the reference prototype was kept.
 - **Record checks of the rates runs.** ``make top-rates-mon4`` fails one check of 61,213: carrier 27, frame 31, slot 0, an 8PSK burst at 6.5 dB SNR with 10 training errors and EVM −5.9 dB where the model has 0 and −9.75 dB. The loaded samples have not been compared. ``make top-rates`` failed one check of 81,100 (carrier 16, frame 22, slot 7, gain 20 where the model had 25) and ``make ber-top`` two gains of the same kind. The model counted clips over the bank frames at the slot's own gain instead of over the measured samples, so a clip in a slot's tail stepped the next slot down. The block followed the scheduler document. The model is fixed, and neither run has been repeated since.
 - **Same-midamble interferer closer than 7 symbols.** It is never flagged ambiguous. It shows only in the training errors and the EVM.
-- **Combiner area.** The combiner alone is 492,857 cells at 360 MHz (``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f``), 1.6 times the 300,000 cells aimed at. Multiplier sharing and narrower multiplier pieces took it from 584,387. The breakdown, the steps tried and the steps left are in the synthesis notes.
-- **Combiner word widths.** The widths have not been derived from the model's error budget, and the combiner's DFE solver is not shared with the prefilter's.
+- **Combiner area.** The combiner alone is 443,841 cells at 360 MHz (``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f``), 1.48 times the 300,000 cells aimed at. Narrowing the recursion's words to the error budget took it from 498,767. The next step is the reference unit's work store, behind 108-to-1 read multiplexers, to which synthesis attributes about half of the combiner's word-level gates. The breakdown and the steps left are in the synthesis notes.
+- **Combiner solver and job banks.** The combiner keeps its own DFE solver and both banks of the channel result in flops. The two solves overlap by about 1,000 cycles in every stage period, and a RAM for the banks would delay the reference of a first job, which has 16 of its 4,500 cycles to spare (combiner document, Solver and job banks).
+- **MON4 timing in the combiner's reference unit.** ``make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f`` misses the clock by 221 ps, from a lane address of the reference unit through its 108-to-1 work store read and the normalizing shift into the lane's a operand. The combiner alone meets it with 73 ps to spare, and MON4 met it with 48 ps before the recursion's words were narrowed. Registering the read would cost cycles that a first job into an empty stage does not have (synthesis notes, Open items).
+- **Combiner recursion near λ's lower limit.** At λ = 0x4100 the combiner loses 13 to 28 dB against the Wiener solution in double precision, and the fixed-point recursion moves that by −7.7 to +2.3 dB a cell, because unexcited directions saturate the factor within a few updates. The budget holds at λ = 1, 0xFD71 and 0xE000.
 - **Combiner with a strong interferer.** No combiner test has a co-channel interferer 10 dB or more above the desired signal, because sync locks onto the stronger burst in the generator.
 - **Combiner at low SNR.** The two-wave SINR loss rises to 1.1 to 1.5 dB for 8PSK at 0 to 5 dB SNR, from decision errors in the decision-directed halves. The target applies at 10 and 20 dB.
 - **Equalizer cycles on lopsided layouts.** A layout whose longer half has 97 to 122 data symbols takes up to 3,504 cycles (``equalizer_lopsided``), above the 3,000-cycle target. The target is met for a longer half of at most 96 symbols, which includes the normal burst.
@@ -45,7 +47,7 @@ Missed targets and weaknesses
 - **Reference model, loops.** Sync and the channel estimator run in the units' integers at the top level, but the CORDIC is specified only by its error bound. The model's frequency estimate can therefore differ within it, and a carrier is compared field by field only until that happens (52 of 271 records in ``top_random``). A bit-level CORDIC specification would let the model follow the loops.
 - **AGC step without a clip in the model.** The model's gain step for a slot without a clip is computed in floating-point dB and rounded, not by the integer level and ``floor((err · 2041 + 2^15) / 2^16)`` of the scheduler document, so it can differ by one code in rare cases. No top-level test runs long enough to check a gain after a clipped slot (``top_agc`` runs 1.6 frames).
 - **MON4 records against the integer model.** The MON4 generator still runs sync and the channel estimator in double precision, so MON4 records are checked by tolerance only. With the integer back end switched on in a copy of the tree, ``mon4_directed``, ``mon4_rings``, ``mon4_reset`` and ``mon4_interferer`` passed, but ``mon4_ber`` failed on one record whose carrier was still in step: ``freq_error`` −5,205,042 against the model's −5,320,413, a difference of 115,371 words against the CORDIC bound of 93,336. Whether the bound of one CORDIC holds for the refined estimate, or the block departs, has not been found, so the switch was not made.
-- **Reference model, back end.** The selector, combiner, prefilter, equalizer and demapper are double precision in the top-level model, so EVM, training errors and soft values keep their tolerances. The combiner has no integer mode. The prefilter, equalizer and demapper benches have bit-accurate models that have not been chained at the top level.
+- **Reference model, back end.** The selector, combiner, prefilter, equalizer and demapper are double precision in the top-level model, so EVM, training errors and soft values keep their tolerances. The combiner model has a fixed-point recursion, which the top level does not use. The prefilter, equalizer and demapper benches have bit-accurate models that have not been chained at the top level.
 - **Minimum phase of the shortened channel.** The 16-tap feedforward filter leaves a root of b outside the unit circle in 7 % of channels at 20 dB and 30 % at 30 dB, in double precision as in fixed point. Energy in the first two taps still rises from 0.39 to 0.75 or more.
 - **Frequency estimate range.** The estimate is refined three times and is unbiased within ±5 kHz. Beyond that the first estimate is too far off (at 12 kHz its sign was right on only 22 to 38 % of bursts). At 3 dB SNR the refinements raise its spread 1.15 to 1.5 times.
 - **C/I and same-midamble interferers.** An interferer with the same midamble within the tap span is fitted into the taps and is not seen by C/I in either build (MON1 reads 27.7 dB at SNR 30 dB and a true C/I of 0 dB). MON4 C/I reads about 7 dB above SNR with no interferer. MON1 C/I is C/(I+N) and equals the SNR.

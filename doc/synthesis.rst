@@ -14,17 +14,18 @@ We judge timing by the verdict that synthesis gives on its estimate of the layou
 Present figures
 ---------------
 
-Each column is one ``make synth`` run. "Before" is the tree before the reset change described below, "after" the tree with it and with the registered demapper clear. For MON4 the last column adds the gain shift of the combiner's recursion summed a stage earlier (see below), which is the present RTL.
+Each column is one ``make synth`` run. "Before" is the tree before the reset change described below, "after" the tree with it and with the registered demapper clear. For MON4 the column "gain shift" adds the gain shift of the combiner's recursion summed a stage earlier (see below), and the last column the combiner's words narrowed to its error budget (`Word lengths from the error budget`_), which is the present RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 17 17 17 17 16
+   :widths: 14 14 14 14 14 15 15
 
    * - figure
      - MON1 before
      - MON1 after
      - MON4 before
      - MON4 after
+     - MON4 gain shift
      - MON4 present
    * - cells
      - 649,965
@@ -32,19 +33,23 @@ Each column is one ``make synth`` run. "Before" is the tree before the reset cha
      - 1,204,361
      - 1,198,254
      - 1,203,493
+     - 1,141,241
    * - registers
      - 149,588
      - 149,613
      - 216,426
      - 216,427
      - 216,428
+     - 211,636
    * - area, µm²
      - 162,620
      - 162,485
      - 360,990
      - 360,549
      - 361,210
+     - 352,986
    * - memory macros
+     - 237
      - 237
      - 237
      - 237
@@ -56,16 +61,19 @@ Each column is one ``make synth`` run. "Before" is the tree before the reset cha
      - met with 53 ps to spare
      - missed by 195 ps
      - met with 48 ps to spare
+     - missed by 221 ps
    * - latest path
      - loader, ``g_derot[0].u_derotator.sample_q_s1`` to ``q_sin_s2``
      - channel estimator, ``job_taps_q`` to ``u_seq.base_q``
      - combiner, ``u_dot.half_i_s3`` to ``u_dot.out_sum``
      - combiner, ``u_rls.k_s18`` to ``u_rls.gain_re_s19``
      - combiner, ``u_rls.g_ge[1].u_ri.out_p`` to ``u_rls.w_im_q``
+     - combiner reference, ``u_ref.u_seq.issue_ctl`` to ``g_lane[0].u_lane.u_mult.a_re_s1``
    * - latest path from ``rst_n``
      - 259 ps, to ``u_channelizer.u_history`` read data
      - none listed
      - 211 ps, to ``s_axis_ant3_tready``
+     - none listed
      - none listed
      - none listed
 
@@ -261,7 +269,7 @@ Open items
 
 - The thirteen history banks of the channelizer (64 x 32 each) stay in flops in MON1, about 26,600 registers and a tenth of the gates. Moving them into macros would need a wrapper limit below 4,096 bits.
 - The channelizer's 64-bit input count is reached from the antenna ``tvalid`` ports through the input handshake (50 ps to spare in the MON1 "after" run).
-- MON4 misses the clock by 195 ps on the combiner's RLS gain step (see `Present figures`_).
+- MON4 misses the clock by 221 ps in the combiner's reference unit, from a lane address through the work store read and the normalizing shift into the lane's a operand (see `Present figures`_). The tree before the change to the reference unit's self products missed by 123 ps on the same read into a b operand, and the tree before the narrowed words met with 48 ps. Registering the work store read would take the shift off the path, but it lengthens the unit's 393 cycles, and a first job into an empty stage has 16 cycles to spare.
 - ``doc/known_issues.rst`` still lists many small macros as an issue, and ``doc/units/prefilter.rst`` still gives 12 register files of 32x46 for the burst buffer.
 - The 128x64 register file does not route clean in any floorplan we tried, because of the supply rails of its LEF view (see ``doc/layout.rst``). The wrapper no longer takes that shape, and the present builds hold none.
 
@@ -366,10 +374,85 @@ The recursion was 56 % of the combiner, and its multipliers 44 %. Three sets of 
 - Whole products in the first stage of every recursion multiplier, with only the sum of the two terms in the second. This gave 479,839 cells and 62,560 registers but missed the clock by 53 ps, so it was not kept. Its 24 x 24 products end in 48-bit carry chains with about 30 ps to spare by the estimate.
 - The same synthesis without keeping the polarity of registers gave 503,333 cells against 503,595, so the inverters (about a fifth of all cells) are not caused by that rule.
 
-The larger steps left are these:
+Word lengths from the error budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The recursion's words now follow the error budget of the combiner and recursion documents: the factor, lead vector and gain are 20 bits (Q6.14), b and the normalized error 18 bits, and the weights 22 bits inside. Every product but r T now fits one piece, with the wider operand first, which takes the piece products from 268 to 154. The error's column sum takes one more stage off the loop, and the shifts of b and of the error are summed at init. Two paths outside the recursion were fixed on the way, with the same results. One run missed the clock by 7 ps in the slicer's rounding shift (``u_seq.u_slicer.shift_t1`` to ``y_t2_i``), which now shifts by one less and then adds one and halves. A MON4 run then missed by 123 ps from a lane address of the reference unit through its work store read and normalizing shift into the lane's b operand, and the b of a self product is now rounded from the raw entry (reference unit document). The columns below are ``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f SYNTH_DIR=build/synth_comb`` on the tree before and after the change, and the same target with ``SYNTH_TOP=pyr_comb_rls`` for the recursion alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - before
+     - after
+   * - combiner, cells
+     - 498,767
+     - 443,841
+   * - combiner, registers
+     - 65,234
+     - 60,442
+   * - combiner, area, µm² (with 40 register files of 64x64)
+     - 79,207
+     - 71,597
+   * - combiner, verdict at 2,778 ps
+     - met with 9 ps to spare
+     - met with 73 ps to spare
+   * - combiner, latest path
+     - ``u_rls.g_xl[0].u_im`` piece product to its sum
+     - ``u_rls.share_a_im_q`` to a conj(b) L product
+   * - recursion alone, cells
+     - 231,756
+     - 173,559
+   * - recursion alone, registers
+     - 23,105
+     - 18,313
+   * - recursion alone, area, µm²
+     - 32,295
+     - 24,366
+   * - recursion alone, verdict
+     - missed by 4 ps
+     - met with 49 ps to spare
+
+The "before" run of this tree gives 1.2 % more cells than the two-piece column above (492,857), within the spread that synthesis shows between runs. The flat runs name only the registers by module, so we give the registers of each module from the netlist and the cells of the recursion from its own run. The rest of the combiner, its cells less those of the recursion's own run, stayed at about 270,000 cells (267,011 before, 270,282 after).
+
+.. list-table:: Registers by module in the flat combiner run
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - module
+     - before
+     - after
+   * - recursion ``u_rls``
+     - 23,038
+     - 18,245
+   * - prefilter solver ``u_solver``
+     - 16,013
+     - 16,013
+   * - reference ``u_ref``
+     - 9,201
+     - 9,201
+   * - stage logic (job banks, arbiter, operand selection)
+     - 7,227
+     - 7,227
+   * - recursion side ``u_seq`` with its slicer
+     - 4,591
+     - 4,591
+   * - dot product engine ``u_dot``
+     - 3,133
+     - 3,133
+   * - recombination side ``u_recomb``
+     - 1,788
+     - 1,788
+   * - input power ``u_power``
+     - 251
+     - 251
+
+The combiner is still 1.48 times the 300,000 cells we aim at. The steps left, largest first:
+
+- The reference unit's work store (108 entries of 36 bits) is read through 108-to-1 multiplexers in front of its lane registers. While it builds the combiner, synthesis reports about half of its word-level gates in that array. Its reads follow a fixed program, so the store can move into RAM wrappers once the program spreads the five reads of a cycle (four lanes and the broadcast) over separate banks. This is the next step.
+- The recursion's words can narrow further within the budget. With an 18-bit factor, 16-bit b and error and the weights kept at Q4.16 inside, the model's mean loss moved by at most 0.001 dB a cell and 0.010 dB on the worst burst (16 bursts a cell, λ = 1), which would take about 10 % of the recursion's multiplier bits. The recursion test's tolerance and the combiner's tests against the double-precision model would then need the same drift term as ``comb_rls``.
+- The two banks of the job's channel result stay in flops, and the combiner keeps its own DFE solver. The combiner document (Solver and job banks) gives the cycle counts that keep both.
+- The weight step k conj(e) runs once per update and shares no multipliers. Three products instead of four per weight would need k_re + k_im, one more add in the stage that rounds the gain, which has no time for it, or one more cycle in the decision-directed loop, which has none either.
 - The reference unit runs in the first 393 cycles after a transfer. In a stream of jobs the previous job is then in its recursion, and its recombination and the recursion side keep the dot product engine busy, so neither has idle multipliers to lend. Only the first job into an empty stage finds them free.
-- The weight step k conj(e) (32 products of 24 x 24 bits) runs once per update but sits in the cycle where the next update's conj(b) L products start, so it shares nothing yet. Three products instead of four per weight would need k_re + k_im, one more add in the stage that rounds the gain, which has no time for it, or one more cycle in the decision-directed loop, which has none either.
-- Narrower words for b, the factor and the error, derived from the model's error budget, would shrink most products. This changes results against the model and needs the budget written first.
-- The stage logic keeps both banks of the job's channel result (about 3,300 bits each) in flops behind three read ports.
-- The prefilter's solver is its own unit and was not changed. It solves both halves at once in two lanes in 1,120 cycles, while the combiner needs the left half's filter only after the right half. One lane solving the halves in turn would take out a lane if the left solve fits in the right half's pass (about 1,100 cycles), but the solver's interface would change.
+- The combiner's copy of the prefilter's solver solves both halves at once in two lanes in 1,120 cycles, while the combiner needs the left half's filter only after the right half. One lane solving the halves in turn would take out a lane if the left solve fits in the right half's pass (about 1,100 cycles), but the solver's interface would change.

@@ -201,10 +201,10 @@ The testbench ``tb_comb_ref`` drives jobs with random gaps (the first in the fir
    * - ``comb_ref_cycles``
      - 20 back-to-back jobs with the output always ready, every job within 400 cycles
 
-Every test checks the taps above L, the stream, the held output while stalled and one job at a time. The checker ``pyr_comb_ref_chk`` asserts the handshakes, that no job runs longer than 450 cycles, that taps above L are zero, and that no term reads a work entry that an earlier term has still to write. We checked that the hazard assertion and the testbench both fail when the chained start is made three cycles early.
+Every test checks the taps above L, the stream, the held output while stalled and one job at a time. The checker ``pyr_comb_ref_chk`` asserts the handshakes, that no job runs longer than 450 cycles, that taps above L are zero, that no term reads a work entry that an earlier term has still to write, and that a self product (b the rounded a) is issued only with the modes A_X and A_RAW4. We checked that the hazard assertion and the testbench both fail when the chained start is made three cycles early.
 
 Not covered:
 
 - ``NumAnt`` = 1. The unit always works on eight streams, which is the MON4 build.
 - Results on indefinite covariances, where the model has none.
-- Timing. The unit has not been through synthesis yet. The work store reads are 108-to-1 multiplexers in front of the multiplier input registers, and the rounding shifter sits between the accumulator and the result register.
+- Timing of the unit alone. It is synthesized inside the combiner and MON4 only (synthesis notes). The work store reads are 108-to-1 multiplexers in front of the multiplier input registers, and the rounding shifter sits between the accumulator and the result register. In one MON4 run the latest path ran from a lane's address through the work store read and the normalizing shift into the lane's b operand of a self product. The b of a self product is now rounded from the raw entry, which gives the same value because self products use only the modes A_X and A_RAW4.
