@@ -542,7 +542,7 @@ The stage keeps its own ``pyr_dfe_solver``. Sharing the prefilter's would need t
 
 One of the two would have to wait about 1,000 cycles a period. The combiner has 108 cycles to spare in a stream (3,892 of 4,000) and 16 on a first job (4,484 of 4,500), so it cannot wait. The prefilter could (1,770 cycles per burst plus the wait is still within 4,000), but only if it never starts a solve that the combiner's next solve would meet. Whether a job reaches the combiner within the next 1,120 cycles is not known when the prefilter starts, and a prefilter solve that is already running when a job arrives at an empty combiner would delay that job's solve by up to about 600 cycles, against the 16 it has to spare. A shared solver would therefore need a way to suspend a solve, which ``pyr_dfe_solver`` does not have.
 
-Both banks of the job's channel result (3,264 bits each: taps, noise, covariance, SNR, C/I and frequency) stay in flops. The reference unit loads the taps and the covariance into its work store in the cycle of its transfer, which for a first job into an empty stage is the cycle the job arrives. A RAM of 256-bit words would need 12 reads before the reference could start, and the first job has 16 cycles left of its 4,500. The taps and the covariance also arrive in one transfer cycle, so the banks would need a staging copy in flops or a transfer held for about 13 cycles. We leave the banks as they are until the reference unit can start from the loader's transfer directly and read later jobs from the RAM.
+Both banks of the job's channel result (3,264 bits each: taps, noise, covariance, SNR, C/I and frequency) stay in flops. The reference unit loads the taps and the covariance into its work store in the cycle of its transfer, which for a first job into an empty stage is the cycle after the job arrives. The taps and the covariance fill 12 words of a 256-bit RAM. They arrive in one transfer cycle, so writing them takes 12 cycles behind a staging copy in flops or a transfer held that long, and reading them back into the work store takes 12 more. That is about 24 cycles before the reference could start, and a first job has 16 left of its 4,500. We leave the banks as they are until the reference unit can start from the loader's transfer directly and read later jobs from the RAM.
 
 Verification
 ------------
