@@ -152,7 +152,7 @@ No burst crosses a 4 KB boundary.
 Antenna inputs
 ~~~~~~~~~~~~~~
 
-The antenna inputs share one handshake. A sample is taken from every antenna in the cycle in which every ``tvalid`` is high and ``tready`` is high, so the accepted counts of the antennas never differ. ``tready`` is the same signal on every antenna and does not depend on ``tvalid``. The block accepts 12.8 MS/s per antenna with ``tready`` held high after reset. Each accepted sample increments the 64-bit input sample count used for timestamps, starting from 0 after ``rst_n`` and after a soft reset.
+The antenna inputs share one handshake. A sample is taken from every antenna in the cycle in which every ``tvalid`` is high and ``tready`` is high, so the accepted counts of the antennas never differ. ``tready`` is the same signal on every antenna and does not depend on ``tvalid``. An antenna whose ``tvalid`` stays low therefore holds all four inputs, and a long hold is an input stall (`Input stalls`_). The block accepts 12.8 MS/s per antenna with ``tready`` held high after reset. Each accepted sample increments the 64-bit input sample count used for timestamps, starting from 0 after ``rst_n`` and after a soft reset.
 
 Register bus
 ~~~~~~~~~~~~
@@ -202,11 +202,11 @@ Global registers
    * - 0x00C
      - ``STATUS``
      - RO
-     - [0] bank 0 idle, [1] bank 1 idle, [2] soft reset in progress, [3] active bank
+     - [0] bank 0 idle, [1] bank 1 idle, [2] soft reset in progress, [3] active bank, [4] ``STALLED``, the input is stalled (see `Input stalls`_)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
-     - [0] ``DROP``, [1] ``LATE``, [2] ``CLIP``, [3] ``SUPPRESS``, [4] ``RING_FULL``, [5] ``DMA_ERROR``, [6] ``RECORD``
+     - [0] ``DROP``, [1] ``LATE``, [2] ``CLIP``, [3] ``SUPPRESS``, [4] ``RING_FULL``, [5] ``DMA_ERROR``, [6] ``RECORD``, [7] ``STALL``
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -226,11 +226,15 @@ Global registers
    * - 0x024
      - ``SUPPRESS_COUNT``
      - RC
-     - windows suppressed by a commit that moved the frame, and windows closed without a record because their carrier was disabled and went idle
+     - due windows not captured because a commit moved the frame, or because a change of ``WINDOW`` or ``GUARD`` moved their opening point
    * - 0x028
      - ``RECORD_COUNT``
      - RC
      - records handed to the output
+   * - 0x02C
+     - ``STALL_COUNT``
+     - RC
+     - input stalls detected
    * - 0x040
      - ``AGC``
      - RW
@@ -264,7 +268,7 @@ RC counters saturate at 0xFFFF_FFFF and are cleared by a write of any value. A r
 
 ``SOFT_RESET`` starts the soft reset when written with 1 and reads 1 until the datapath has drained and cleared. Writing 0 has no effect. ``ENABLE`` low stops new windows from opening. Windows already open finish and their jobs run to the end.
 
-The fields of ``AGC``, ``SYNC``, ``TIMING_LOOP``, ``COMBINER`` and ``SOFT`` take effect as written. ``WINDOW`` and ``GUARD`` are sampled per window when the window opens, and must only be changed while ``ENABLE`` is low. A window length above 188 is stored as 188. The window must open before the guard strobe that precedes it, so ``WINDOW[4:0]`` must be at least 3 when ``GUARD`` is 616.
+The fields of ``AGC``, ``SYNC``, ``TIMING_LOOP``, ``COMBINER`` and ``SOFT`` take effect as written. ``WINDOW`` and ``GUARD`` take effect as written too, and an open window finishes on the values it latched when it opened. A window length above 188 is stored as 188. The window must open before the guard strobe that precedes it, so ``WINDOW[4:0]`` must be at least 3 when ``GUARD`` is 616. ``WINDOW`` and ``GUARD`` should be changed with ``ENABLE`` low, as described under `Window geometry changes`_.
 
 Ring registers (MON4)
 ~~~~~~~~~~~~~~~~~~~~~
@@ -441,7 +445,7 @@ A record is a 64-byte header followed by one byte per soft bit, padded with zero
    * - 11
      - 1
      - flags
-     - [0] no burst, [1] ambiguous, [2] clipped, [3] settings changed, [4] loops updated, [5] low quality
+     - [0] no burst, [1] ambiguous, [2] clipped, [3] settings changed, [4] loops updated, [5] low quality, [6] stall, the window spans an input stall (see `Input stalls`_)
    * - 12
      - 1
      - gain
@@ -549,6 +553,40 @@ The following rules settle the cases where these meet.
 - W never leads its burst's AWVALID, but does not wait for AWREADY. BREADY is high whenever the block is out of reset.
 - Head, sequence number, overrun count and the stop flag of every ring survive the soft reset. A record counts as started once its first body burst has been issued. A record taken but not started is discarded without being counted, and its slot is used by the next record.
 
+Carrier enable and disable
+--------------------------
+
+The frame model of every carrier runs from the release of ``rst_n`` or of the soft reset, whether the carrier is enabled or not. A disabled carrier's frame phase advances with the input exactly as an enabled carrier's does, and its frame number and ``FRAME_NOW`` keep counting. Enable and disable are commits like any other and are taken at the decision for the next frame (`Where requests meet`_).
+
+- **Disable.** Every window that opened before the decision finishes and yields its record, the window of the last slot of the old frame included. With the defaults that window closes about 20 symbols into the first disabled frame. No window of a disabled frame opens, and nothing is counted for the disable.
+- **Enable.** From slot 0 of the first enabled frame, the windows open at the input samples and with the frame numbers they would have had if the carrier had never been disabled, unless the same commit moves the frame or loads a frame number. The first record after the enable carries the settings-changed flag, and ``sequence`` continues from the last record before the disable.
+- **Length of a disable.** The active set changes only at a decision, so a carrier whose disable is taken at the decision before frame F and whose enable is taken at the decision before frame F + k captures no window of frames F to F + k − 1, with k at least 1. A disable that software undoes by rewriting the shadow set before the commit is taken never takes effect, although the commit is taken and the next record carries the settings-changed flag.
+
+Input stalls
+------------
+
+The block watches the carrier words that its front end makes from the input. A stall is a run of 2,048 consecutive cycles in which no carrier word reaches the slot scheduler, after at least one word since the release of the last reset. Every carrier gets a word from every filter-bank frame (32 input samples), so a stall is a gap in the input samples. At the ports this means:
+
+- A gap of 2,200 cycles or more between two accepted samples is always a stall.
+- A gap of up to 1,000 cycles is never a stall when the samples before and after it arrive at the nominal rate. Gaps in between can go either way.
+- Gaps before the 32nd sample after a reset are never stalls, and from a soft reset request until the first word after that soft reset no stall is detected.
+- The four inputs share one handshake, so an antenna that stops (its ``tvalid`` low) stops every antenna. A stall on one antenna is therefore a stall of all four, and it is detected, counted and flagged for every carrier in the same way.
+
+When a stall is detected, ``STALL_COUNT`` increments and ``STALL`` is raised in ``IRQ_STATUS``. ``STATUS.STALLED`` reads 1 from then until the first carrier word after the stall, which comes about one filter-bank frame after the input resumes. A stall that does not end is counted once.
+
+No sample is lost in a stall and no window is closed by it. Windows open at the stall stay open and take their next samples when the input resumes, so they hold samples from both sides of the gap. The first word of each carrier after the stall is the first output of its resampler whose newest input is the filter-bank frame that holds the first sample accepted after the gap (for input sample n that is bank frame floor(n / 32)). The record of every window that holds that word as a sample other than its first (window sample 1 to length − 1) carries flag 6, stall. A window that starts with that word holds no sample from before the stall and is not flagged. Frame positions are counted in words, so the frame phase of every carrier stays in step with the input samples across a stall.
+
+Window geometry changes
+-----------------------
+
+A write to ``WINDOW`` or ``GUARD`` moves the decision point, the window opening points and the guard strobe points of every carrier at once. Each carrier still makes exactly one commit decision per frame, and each window opening and each guard strobe happens at most once per slot.
+
+- A point that the change moves from ahead of a carrier's present position to behind it happens late, at that carrier's next word. A late decision and a late strobe have their usual effect.
+- A window whose opening comes late is not captured. If it is due at that word (``ENABLE`` high, the carrier enabled and the slot in its mask), it is counted in ``SUPPRESS_COUNT`` and raises ``SUPPRESS``. Otherwise nothing is counted.
+- A point that the change moves from behind a carrier's present position to ahead of it does not happen again in that frame.
+
+Every carrier has a word at least every 1,000 cycles at the nominal rate. Software that writes ``WINDOW`` or ``GUARD`` with ``ENABLE`` low, and keeps ``ENABLE`` low for 2,048 cycles after the write, therefore loses no window to the change and sees nothing counted, however short the whole disable is.
+
 Resets
 ------
 
@@ -569,7 +607,7 @@ Resets
 Where requests meet
 -------------------
 
-- **Commit at the frame boundary.** The commit is decided once, when the slot 0 window of the next frame opens (or, for a slot 0 that is masked, at the time it would open). A ``COMMIT`` written after that point waits for the next frame. A disabled carrier sends no samples to the scheduler, so its commit is taken between 2,049 and 4,096 cycles after its last sample. A window still open on a disabled carrier at that point (with the defaults, always the window of the last slot before the disable) is closed without a record, counted in ``SUPPRESS_COUNT`` and raises ``SUPPRESS``. Its table bank is released. The window of the last slot of the old frame keeps the old set, and the front-end settings switch at the guard strobe before the boundary.
+- **Commit at the frame boundary.** The commit is decided once per frame, when the slot 0 window of the next frame opens (or, for a slot 0 that is masked, at the time it would open). A ``COMMIT`` written after that point waits for the next frame. The commits of disabled and enabled carriers are decided alike. The window of the last slot of the old frame keeps the old set, and the front-end settings switch at the guard strobe before the boundary.
 - **Bank switch with jobs in flight.** Windows opened before the switch keep the old bank until their records are done. The old bank stays in use, and a write to it returns SLVERR, until the last of those records is done.
 - **Write and read of one field in the same cycle.** The read returns the value before the write.
 - **Hardware set and software clear of one status bit in the same cycle.** The bit stays set.

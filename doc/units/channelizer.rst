@@ -9,7 +9,7 @@ The channelizer splits each antenna stream into 64 bins of 200 kHz with a 2x ove
           32 samples    drained when idle     + prototype   one bin a cycle   bit reversal,      per carrier
                                                                            carrier scan
 
-Every 32 accepted samples make a frame (400 k frames/s, 900 cycles). When a frame is complete, the filter runs one branch a cycle for each antenna in turn (NumAnt x 64 cycles), and the FFT turns each antenna's 64 branch outputs into 64 bins. After the last antenna the reorder buffer holds the frame, and a scan of the 35 carriers emits one word for every enabled carrier, in carrier order, with all antennas in the word.
+Every 32 accepted samples make a frame (400 k frames/s, 900 cycles). When a frame is complete, the filter runs one branch a cycle for each antenna in turn (NumAnt x 64 cycles), and the FFT turns each antenna's 64 branch outputs into 64 bins. After the last antenna the reorder buffer holds the frame, and a scan of the 35 carriers emits one word for every carrier, enabled or not, in carrier order, with all antennas in the word.
 
 Ports
 -----
@@ -144,12 +144,12 @@ Twiddle e (0 to 45, with W16 entries at 4e) holds ``round(2^14 cos(2 pi e / 64))
 Bins, reorder and strobes
 -------------------------
 
-The FFT output of antenna a is written to its own ``pyr_ram_1r1w`` of 2 x 64 words of 48 bits (one fakeregfile_128x64 macro) at ``{buffer, bin}``. The two halves are a ping-pong, so the next frame can be written while the last is read. When the last antenna's bin 63 position is written, the frame is ready, and a scan visits carriers 0 to 34, one a cycle. For every carrier that is enabled it reads the carrier's bin from all antennas at once.
+The FFT output of antenna a is written to its own ``pyr_ram_1r1w`` of 2 x 64 words of 48 bits (one fakeregfile_128x64 macro) at ``{buffer, bin}``. The two halves are a ping-pong, so the next frame can be written while the last is read. When the last antenna's bin 63 position is written, the frame is ready, and a scan visits carriers 0 to 34, one a cycle, and reads each carrier's bin from all antennas at once.
 
 Each carrier keeps a latched bin, a registered copy of its ``enable`` and its gain.
 
-- The enable copy is the setting of the cycle before. A carrier gets a word in a frame if its enable copy is set when the scan reaches it.
-- While the enable copy is low, the latched bin follows ``bin`` of the settings, so a carrier that is enabled starts on the bin written with the enable.
+- Every carrier gets a word in every frame. A disabled carrier's words keep its frame model in the scheduler running, so that its windows after an enable sit where they would have been without the disable, and so that the windows it opened before the disable receive all their samples.
+- The enable copy is the setting of the cycle before. While it is low, the latched bin follows ``bin`` of the settings, so a carrier that is enabled starts on the bin written with the enable.
 - A strobe for the carrier with ``boundary`` set loads the bin from the settings. A change of ``bin`` alone does not move an enabled carrier.
 - A strobe for the carrier loads its gain. The frame and slot fields of the strobe are not used.
 - ``regs_dp_clear`` loads every bin from the settings and sets every gain to 0. ``rst_n`` sets the gains and bins to 0 and the enable copies to low, so the bins follow the settings from the first cycle.

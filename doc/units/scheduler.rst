@@ -73,18 +73,18 @@ Ports
      - out
      - 1, 1
      - a window opened on this table bank
-   * - ``sched_regs_bank_release``, ``_bank``
-     - out
-     - 1, 1
-     - a window closed without a job returns its hold on this table bank
    * - ``sched_regs_frame_now``
      - out
      - [35][25]
      - ``{frame, slot}`` of each carrier's last word
-   * - ``sched_regs_drop``, ``sched_regs_suppress``, ``sched_regs_clip``
+   * - ``sched_regs_drop``, ``sched_regs_suppress``, ``sched_regs_clip``, ``sched_regs_stall``
      - out
      - 1 each
      - event pulses for the counters
+   * - ``sched_regs_stalled``
+     - out
+     - 1
+     - the input is stalled, for ``STATUS``
    * - ``sched_chan_strobe_valid``, ``sched_chan_strobe``
      - out
      - ``guard_strobe_t``
@@ -148,14 +148,20 @@ The points are derived from the global fields. ``GUARD`` is clamped to 24 to 624
 
 At the defaults (pre 20, GUARD 616) the window of slot 0 opens at 4920, which is also D, and the strobes for slot 0 come at 4967, 4975 and 4987. With a window that opens less than 9 symbols before the slot, D is the channelizer strobe instead, so that the front end always switches settings at the strobe after the decision.
 
-Each carrier keeps three fields: ``decided`` (the next frame's commit has been decided), ``next_slot`` (the slot whose window opens next) and ``frame_next`` (the number of the frame that starts at the next point 0). For a word at position p:
+Each event is taken at the first word at or after its point, so that a change of ``WINDOW`` or ``GUARD`` that moves a point past a carrier's position delays the event instead of losing it. A word is in the zone of a point of slot s when its position, advanced by the point's lead (``4 WINDOW.pre`` for the opening, the strobe leads above), lies in ``[625 s - 1, 625 s + 623]`` modulo 5000, so the zone of slot 0 is 4999 and 0 to 623. It is in the decision zone when ``D <= p <= 4998``. Words advance 2 quarter symbols at a time, so without a geometry change the first word in a zone is the word that covers its point, and a zone is entered late only after a change that moved the point behind the carrier's position.
 
-1. The commit decision is made as described under `Commits`_. If a commit is taken, the rest of the word uses the new offset and settings.
+Each carrier keeps three fields: ``decided`` (the commit for the frame that starts at the next point 0 has been decided), ``next_slot`` (the slot whose window opens next) and ``frame_next`` (the number of the frame that starts at the next point 0). For a word at position p:
+
+1. If ``decided`` is clear and the word is in the decision zone, the commit decision is made as described under `Commits`_. Before its first decision after a reset, a carrier decides only on the word that covers D. If a commit is taken, the rest of the word uses the new offset and settings.
 2. ``frame_now`` is ``frame_next`` if the word covers point 0, else ``frame_next - 1`` (22 bits, wrapping). An event for slot 0 on a word before point 0 carries ``frame_next``, every other event ``frame_now``.
-3. If the word covers the opening point of ``next_slot``, and that slot is not 0 or the frame is decided, the window event happens. ``next_slot`` advances, and after slot 0 ``decided`` clears. The event opens a window if it is due: ``ENABLE`` high, no drain, the carrier enabled and the slot in ``slot_mask`` of the settings in force, and a window length above 0.
-4. A word covering point 0 increments ``frame_next``.
+3. If the word is in the opening zone of ``next_slot``, and that slot is not 0 or the frame is decided, the window event happens and ``next_slot`` advances. The event opens a window if the word covers the opening point and the window is due: ``ENABLE`` high, no drain, the carrier enabled and the slot in ``slot_mask`` of the settings in force, and a window length above 0. A late event (the word is in the zone but does not cover the point) opens nothing, and counts as suppressed if the window is due.
+4. A word covering point 0 increments ``frame_next`` and clears ``decided``.
+
+D lies between 4375 and 4975 for every setting, so the decision zone never reaches point 0, and because ``decided`` clears only at point 0 a carrier makes exactly one decision per frame. A geometry change can move D or an opening point behind a carrier after its event, and the event is then not repeated, because ``decided`` is still set and ``next_slot`` has moved on.
 
 After ``rst_n`` every field is 0. After ``regs_dp_clear`` the phase, ``decided`` and ``next_slot`` are 0 and ``frame_next`` is ``frame_number`` of the active set, so the first frame that starts after a soft reset carries the committed number. Before its first decision a carrier opens no window.
+
+The channelizer sends a word for every carrier in every bank frame, enabled or not (see the channelizer's page). Every carrier's phase therefore counts from the same word after a reset, and the frame model of a disabled carrier keeps running: it decides, sends strobes and numbers its frames, and only its windows are not due.
 
 Commits
 ~~~~~~~
@@ -166,16 +172,16 @@ A commit that moves the frame earlier by d quarter symbols (0 < d < 2,500, taken
 
 The register block copies the shadow set and clears ``COMMIT`` at the clock edge that samples the take, which is 6 cycles after the word. Words of the same carrier that are up to 5 cycles behind in the pipeline were placed with the old offset, so they take their positions and settings from the shadow set instead. This is the one forwarding path of the unit.
 
-A carrier that is disabled and has sent no word for a whole tick period of 2,048 cycles is idle. The tick is the last cycle of each period of a free-running 11-bit counter, which reads 0 in the first cycle after ``rst_n`` is released or ``regs_dp_clear`` ends, and a carrier is idle at a tick in cycle t if none of its words entered the unit in cycles t − 2048 to t − 1, so 2,049 to 4,096 cycles after its last word. The channelizer sends no words for a disabled carrier, so a commit for an idle carrier cannot wait for D. It is taken in the cycle after ``COMMIT`` is seen (later if a word's take holds that cycle), and the carrier then waits for its next D. Its phase is kept. The channelizer sends words again a front-end latency after the take, long before that D, so the slot 0 window opened there is complete. The windows still open when a carrier becomes idle are handled as described under `Windows of a disabled carrier`_.
+A commit that disables or enables a carrier is decided like any other. The carrier's words never stop, so the window of slot 7 of the old frame, opened before the disabling decision, receives all its samples and yields its job, and the windows after an enabling decision sit where they would have been had the carrier never been disabled.
 
-Settings written to the shadow set while ``COMMIT`` is pending must not change the offset, because the take uses the offset read 4 cycles before it. ``WINDOW`` and ``GUARD`` must only change while ``ENABLE`` is low, as the interface requires.
+Settings written to the shadow set while ``COMMIT`` is pending must not change the offset, because the take uses the offset read 4 cycles before it.
 
 Guard strobes
 -------------
 
 Each word covering a strobe point sends a ``guard_strobe_t`` on that strobe's port. The strobe carries the carrier, the frame and slot that start after it, ``boundary`` for slot 0, and the gain ``agc_enable ? table[c][s] : agc_fixed_gain``. The NCO and the resampler ignore the gain.
 
-Each carrier keeps, per strobe kind, the slot of the next strobe it expects. From its first decision on (after a reset, a soft reset or an idle take, strobes follow the points freely until then) a word sends a strobe of a kind only for the expected slot, and the expected slot then advances. A decision sets the expected slot of every kind to 0. So a frame move never repeats a strobe:
+Each carrier keeps, per strobe kind, the slot of the next strobe it expects. Until its first decision after a reset, a word sends a strobe when it covers a strobe point. From that decision on, a word sends a strobe of a kind only for the expected slot, as soon as it is in that slot's zone, and the expected slot then advances. A strobe whose point a geometry change moved behind the carrier is thus sent late, on the next word. A decision sets the expected slot of every kind to 0. So a frame move never repeats a strobe:
 
 - A move to a later frame takes the words back over points already passed. Their strobes are not sent again, and the next strobes are those of slot 0 of the new frame.
 - A move to an earlier frame skips points. At the decision, the strobes still owed for slot ``next_slot - 1`` (the slot whose window event came last, up to 3 strobes) are sent with the take word, carrying the old frame number. This keeps the gain and NCO word of an open window of that slot in step with what the front end applies. Strobes of later slots of the old frame are not sent. Their windows are skipped and counted as suppressed.
@@ -219,26 +225,20 @@ A region is free, open or busy. Opening takes a free region, the word that opens
      - not captured, ``sched_regs_drop``, no job
    * - open (after a commit that moved the frame)
      - not captured, ``sched_regs_suppress``, the open window finishes
+   * - any, at a late event (after a geometry change)
+     - not captured, ``sched_regs_suppress``
 
-Drop and bank acquire leave 7 cycles after the opening word. Suppressions leave one pulse a cycle through a counter, since an early commit can suppress several windows with one word.
+Drop and bank acquire leave 7 cycles after the opening word. Suppressions leave one pulse a cycle through a counter, since an early commit can suppress several windows with one word. The counter holds 255 pulses and none is lost.
 
-Windows of a disabled carrier
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Input stalls
+~~~~~~~~~~~~
 
-A commit that disables a carrier is taken at D, and the take word applies the new settings to everything it does, so the slot 0 window of the first disabled frame is not due and does not open. The window of the last slot of the old frame opened before D and needs words up to ``625 · 7 − 4 WINDOW.pre + 2 length`` (5047 at the defaults). The channelizer follows the enable of the active set, so the carrier's words stop about one channelizer lead (24 quarter symbols) after D, and that window cannot finish.
+A stall is a run of 2,048 cycles without a word of any carrier. A gap counter counts the cycles since the last word entered S1 and stops at 2,048. It is armed by the first word after ``rst_n`` or ``regs_dp_clear`` and disarmed while ``regs_dp_drain`` or ``regs_dp_clear`` is high, so the start-up and the soft reset are never stalls. With a word in S1 in cycle t and none in cycles t + 1 to t + 2048, the armed counter detects the stall in cycle t + 2048:
 
-At the tick that finds a disabled carrier idle, every window still open on it is closed without a job:
+- ``sched_regs_stall`` pulses in cycle t + 2049, for ``STALL_COUNT`` and the ``STALL`` interrupt,
+- ``sched_regs_stalled`` is high from cycle t + 2049 until the cycle after the next word enters S1.
 
-- the region becomes free 2 cycles after the tick,
-- the window counts as suppressed (``sched_regs_suppress``, ``SUPPRESS_COUNT`` and the ``SUPPRESS`` interrupt),
-- its hold on the table bank it latched is returned on ``sched_regs_bank_release`` with that bank,
-- no descriptor is made and the gain table is not updated for the slot.
-
-Every captured burst thus still yields exactly one record, and a window never holds samples from both sides of a gap. A window finishes normally, with its record, if and only if its last sample comes on or before the carrier's last word. A disabled carrier that still sends words is never idle, so its windows finish. An enabled carrier that goes silent (the antenna input stopped) keeps its windows open until its words return, and those windows then span the gap.
-
-Each closed region sets a pending bit and keeps a copy of its bank, apart from the region state, so a region that opens again at once cannot change the bank returned. The pending regions leave one a cycle, buffer A first and then in carrier order, and each sends one bank release and adds one to the suppression count. A tick can close at most 70 windows, so the bank releases leave in cycles t + 3 to t + 72 after a tick in cycle t. The suppression pulses share the one-pulse-a-cycle counter with the suppressions of commits and can be later by as many pulses as those add. The counter holds 255 pulses and none is lost. The register block counts each bank's holds as hold + acquire − scheduler release − demapper release, so all three can meet in one cycle.
-
-``rst_n`` and ``regs_dp_clear`` drop the pending closes, and both reset the register block's hold counts. The soft reset stops the inputs and clears the front end together with the scheduler, so no word crosses it.
+That next word sets a pending bit for every carrier other than its own. A word that finds its carrier's bit set, or the word that ends the stall, is the carrier's first word after the stall, and it clears the bit. When that word is written to an open region as a sample other than sample 0, the region's stall flag is set. The flag is cleared when the region captures a window and is read into the descriptor's ``stall`` field at dispatch, while the region is busy and cannot open again. A window that starts with the first word after a stall, or that closed before it, is not flagged. ``regs_dp_clear`` clears the pending bits and the flags.
 
 Measurement and AGC
 -------------------
@@ -282,6 +282,8 @@ Closed windows enter a queue of region numbers in close order, and two windows c
      - ``TABLE_BANK`` at the opening and that bank's ``NUM_TAPS``
    * - ``settings_changed``
      - first captured window of the carrier after a commit
+   * - ``stall``
+     - the window holds the first word of its carrier after a stall at a sample other than sample 0
 
 Burst memory
 ------------
@@ -303,6 +305,8 @@ Latency and cycle counts
      - t + 6
    * - strobes, ``sched_regs_drop``, ``sched_regs_bank_acquire``, a lone ``sched_regs_suppress``
      - t + 7
+   * - ``sched_regs_stall`` after the last word entered S1 in cycle t + 1
+     - t + 2050
    * - burst memory write of the word, timestamp sample
      - t + 8
    * - finalization of a closed window
@@ -322,12 +326,12 @@ Resets
 Checkers
 --------
 
-The bound checkers assert the job and read handshakes, the fixed read latency, the round-robin bound, one access per single-port buffer and cycle, the queue bound, legal region state changes, that windows open in slot order and never twice for one (frame, slot), at most one strobe point per word and timing, that no strobe kind repeats a (frame, slot) and strobes of one cycle name one carrier, that commits are taken only when pending, and that an idle close frees its region and never meets a word of its carrier. ``pyr_scheduler_chk`` keeps its own view of every region (free, capturing, queued, handed to the back end) and counts a write to a region that is not capturing, a release of a region that is not handed out, or a read of such a region. Every captured region is thus released exactly once, never while free and never written while busy. The same rule is also stated against the design's region state in the one-expression form that SymbiYosys takes, for example ``assert property (@(posedge clk) !rst_n || !sync_sched_release_valid || (win_region_state[buffer][carrier] == REGION_BUSY))``. With ``+sched_chk_expect_faults`` the checker counts these faults without an error, for the test that provokes them.
+The bound checkers assert the job and read handshakes, the fixed read latency, the round-robin bound, one access per single-port buffer and cycle, the queue bound, legal region state changes, that windows open in slot order and never twice for one (frame, slot), at most one strobe point per word and timing, that no strobe kind repeats a (frame, slot) and strobes of one cycle name one carrier, that commits are taken only when pending, that a carrier decides at most once between two words covering point 0, and that a region's stall flag is set only while it is open. ``pyr_scheduler_chk`` keeps its own view of every region (free, capturing, queued, handed to the back end) and counts a write to a region that is not capturing, a release of a region that is not handed out, or a read of such a region. Every captured region is thus released exactly once, never while free and never written while busy. The same rule is also stated against the design's region state in the one-expression form that SymbiYosys takes, for example ``assert property (@(posedge clk) !rst_n || !sync_sched_release_valid || (win_region_state[buffer][carrier] == REGION_BUSY))``. With ``+sched_chk_expect_faults`` the checker counts these faults without an error, for the test that provokes them.
 
 Verification
 ------------
 
-The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words, register writes, holds and resets, and models the register block (a take copies the shadow set at its edge) and the back end: sync, estimator and loader stages that take jobs with random ready, read the windows through their own clients with random gaps, and return tokens from sync (no-burst jobs) or the loader. ``gen_sched.py`` builds each case with the transaction model ``sched_model.py``, written from this page, and writes the expected take, strobe, drop, acquire and FRAME_NOW of every word, every job descriptor and the event counts, the bank releases of idle closes included. The model cannot tell in which tick period an idle close falls, so a case never lets a disabled carrier with an open window stand between 2,040 and 4,104 cycles after its last word at a commit, a reset or its end. The testbench checks each of them at its stated latency, compares every sample read back with the word written, and checks each read response's cycle. It drives an input count and an NCO word in force that change every cycle, so the cycle in which each window samples them is checked too. Words come faster than in the system (4.75 times with 35 carriers, more with fewer), and the testbench's back end releases fast enough for that, so the release budget is met in scaled time.
+The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words, register writes, holds and resets, and models the register block (a take copies the shadow set at its edge) and the back end: sync, estimator and loader stages that take jobs with random ready, read the windows through their own clients with random gaps, and return tokens from sync (no-burst jobs) or the loader. ``gen_sched.py`` builds each case with the transaction model ``sched_model.py``, written from this page, and writes the expected take, strobe, drop, acquire and FRAME_NOW of every word, every job descriptor with its stall flag, the stall pulses and the event counts. The stimulus is stamped in cycles, so the model follows the gap counter exactly. The testbench checks each of them at its stated latency, compares every sample read back with the word written, and checks each read response's cycle. It drives an input count and an NCO word in force that change every cycle, so the cycle in which each window samples them is checked too. Words come faster than in the system (4.75 times with 35 carriers, more with fewer), and the testbench's back end releases fast enough for that, so the release budget is met in scaled time.
 
 .. list-table::
    :header-rows: 1
@@ -342,7 +346,7 @@ The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words,
    * - ``scheduler_backlog``
      - As aligned, then every release held for most of a frame: the 175 windows due on held regions drop exactly, the rest are captured, and capture resumes after the release.
    * - ``scheduler_commit``
-     - Eight carriers under traffic: offset moves of +100, -100, +700 (slot 0 window 350 words later) and -700 (decided early, one skipped window and one window on a still-open region suppressed), ring, NCO and mask changes, disable with the carrier's words stopped and a later enable taken at once, a frame number load, a commit written between the slot 0 window and the boundary strobe (taken a frame later), and ten random moves of ±100 with random settings.
+     - Eight carriers under traffic: offset moves of +100, -100, +700 (slot 0 window 350 words later) and -700 (decided early, one skipped window and one window on a still-open region suppressed), ring, NCO and mask changes, a disable and a later enable, both taken at D, a frame number load, a commit written between the slot 0 window and the boundary strobe (taken a frame later), and ten random moves of ±100 with random settings.
    * - ``scheduler_agc``
      - Four carriers with empty, saturated and fixed levels per slot, one slot alternating between frames, clipped words inside and outside the measured span, AGC step and target changes, AGC disabled with a fixed gain, and a fixed gain changed between a window's opening and its strobe.
    * - ``scheduler_mon1``
@@ -352,10 +356,12 @@ The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words,
    * - ``scheduler_release_fault``
      - A job released twice, a job released by both ports in one cycle, a free region released and read: the checker counts exactly 3 release faults and 1 read fault.
    * - ``scheduler_disable``
-     - Seven carriers with traffic on every slot. Carriers disabled with the window of slot 7 open, some stopping at the take (the window is closed at the idle tick, without a job, and counted) and some sending words up to their slot 2 strobe (the window finishes). A disable combined with an early move decided in slot 3 with its window open, two carriers disabled together, holds returned on both table banks, and three disable and enable cycles on one carrier. Each enable is taken at once after the carrier is idle. The generator checks with the model that no job holds words more than 1,500 cycles apart, and the testbench counts the bank releases per bank.
-   * - ``scheduler_idle``
-     - Idle closes with the tick modelled exactly. Eleven regions on buffer A closed at one tick, with carrier 20 re-enabled at that tick and reopening its region on table bank 1 nine cycles later while its bank 0 release still waits. A soft reset 8 cycles after a tick that closed 10 regions, so that 5 releases leave and 5 are dropped.
+     - Seven carriers with traffic on every slot, whose words never stop. Carriers disabled with the window of slot 7 open, which finishes with its job, and enabled again after one frame (the enable written as soon as the disable is taken) and after three frames, with every window after the enable at the position it has in a run without the disable. A disable combined with an early move decided in slot 3 with its window open, two carriers disabled together, and three disable and enable cycles on one carrier. Nothing is counted as suppressed.
+   * - ``scheduler_geometry``
+     - ``ENABLE`` low for 120 to 1,500 cycles around changes of ``WINDOW.pre`` (31 to 7 and back, 20 to 0) and ``GUARD`` (616 to 24 and back) that move D, the opening points and the strobe points past carriers in both directions, a change with a pending commit, and one change with ``ENABLE`` high. One decision per frame, no repeated window or strobe, and only the late windows that were due counted as suppressed.
+   * - ``scheduler_stall``
+     - Gaps of 2,048 cycles (no stall) and 2,049 cycles (a stall) without words, stalls of 3,000 to 40,000 cycles in mid-window on all carriers, a stall whose first word after it is the last sample of one window and sample 0 of the next, a long start-up delay and a soft reset during a stall (neither counted), and a second stall before every carrier has had a word after the first. Every stall pulse, the stalled level and every descriptor's stall flag are checked.
    * - ``scheduler_moves``
      - Seven carriers with traffic on every slot and frame numbers starting 2 to 4 below the wrap. 33 moves of 1 to 2,500 quarter symbols in both directions (among them 560 to 625 earlier, decided while the window of slot 7 is open and before some of its strobes), then a short pre-window (7 symbols) with early moves of 615 to 622 that leave owed strobes on a take word which also carries the slot 0 channelizer strobe. The generator checks with the model that no (frame, slot) is captured twice or out of order, that every skipped one is counted, and that strobes of a kind never repeat or go back.
 
-Run ``make test-scheduler_<name>``. Each test takes about one minute, most of it the build. We have not tested: carrier numbers above 34 on the stream (they are dropped at the input), ``WINDOW`` or ``GUARD`` changed while ``ENABLE`` is high, the shadow offset rewritten while ``COMMIT`` is pending, offsets from 5000 to 8191, or the real word rate. Four-state simulation and formal runs of the checkers have not been made for this unit alone.
+Run ``make test-scheduler_<name>``. Each test takes about one minute, most of it the build. We have not tested: carrier numbers above 34 on the stream (they are dropped at the input), the shadow offset rewritten while ``COMMIT`` is pending, offsets from 5000 to 8191, or the real word rate. Four-state simulation and formal runs of the checkers have not been made for this unit alone.
