@@ -556,7 +556,7 @@ The following rules settle the cases where these meet.
 Carrier enable and disable
 --------------------------
 
-The frame model of every carrier runs from the release of ``rst_n`` or of the soft reset, whether the carrier is enabled or not. A disabled carrier's frame phase advances with the input exactly as an enabled carrier's does, and its frame number and ``FRAME_NOW`` keep counting. Enable and disable are commits like any other and are taken at the decision for the next frame (`Where requests meet`_).
+The frame model of every carrier runs from the release of ``rst_n`` or of the soft reset, whether the carrier is enabled or not. A disabled carrier's frame phase advances with the input exactly as an enabled carrier's does, and its frame number and ``FRAME_NOW`` keep counting. Enable and disable are commits like any other and are taken at the decision for the next frame (`Where requests meet`_). Before the input starts, a carrier's enable is taken at once, and its frame model starts with the first sample.
 
 - **Disable.** Every window that opened before the decision finishes and yields its record, the window of the last slot of the old frame included. With the defaults that window closes about 20 symbols into the first disabled frame. No window of a disabled frame opens, and nothing is counted for the disable.
 - **Enable.** From slot 0 of the first enabled frame, the windows open at the input samples and with the frame numbers they would have had if the carrier had never been disabled, unless the same commit moves the frame or loads a frame number. The first record after the enable carries the settings-changed flag, and ``sequence`` continues from the last record before the disable.
@@ -607,7 +607,7 @@ Resets
 Where requests meet
 -------------------
 
-- **Commit at the frame boundary.** The commit is decided once per frame, when the slot 0 window of the next frame opens (or, for a slot 0 that is masked, at the time it would open). A ``COMMIT`` written after that point waits for the next frame. The commits of disabled and enabled carriers are decided alike. The window of the last slot of the old frame keeps the old set, and the front-end settings switch at the guard strobe before the boundary.
+- **Commit at the frame boundary.** The commit is decided once per frame, when the slot 0 window of the next frame opens (or, for a slot 0 that is masked, at the time it would open). A ``COMMIT`` written after that point waits for the next frame. The commits of disabled and enabled carriers are decided alike, with one exception. While no carrier words are made (before the input starts, and in a stall), a commit of a disabled carrier is taken without a decision, within a few cycles of the write once the carrier has had no word for 2,049 to 4,096 cycles, and at once after either reset. The window of the last slot of the old frame keeps the old set, and the front-end settings switch at the guard strobe before the boundary.
 - **Bank switch with jobs in flight.** Windows opened before the switch keep the old bank until their records are done. The old bank stays in use, and a write to it returns SLVERR, until the last of those records is done.
 - **Write and read of one field in the same cycle.** The read returns the value before the write.
 - **Hardware set and software clear of one status bit in the same cycle.** The bit stays set.

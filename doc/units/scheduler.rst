@@ -174,6 +174,8 @@ The register block copies the shadow set and clears ``COMMIT`` at the clock edge
 
 A commit that disables or enables a carrier is decided like any other. The carrier's words never stop, so the window of slot 7 of the old frame, opened before the disabling decision, receives all its samples and yields its job, and the windows after an enabling decision sit where they would have been had the carrier never been disabled.
 
+Words stop only before the input starts and in a stall, and then a disabled carrier has no D to wait for. A carrier that is disabled and has sent no word for a whole tick period of 2,048 cycles is idle. The tick is the last cycle of each period of a free-running 11-bit counter, which reads 0 in the first cycle after ``rst_n`` is released or ``regs_dp_clear`` ends, and a carrier is idle at a tick in cycle t if none of its words entered the unit in cycles t − 2048 to t − 1, so 2,049 to 4,096 cycles after its last word. Every carrier is idle after either reset. A commit for an idle carrier is taken in the cycle after ``COMMIT`` is seen (later if a word's take holds that cycle), one carrier a cycle, and the carrier then waits for its next D. Its phase is kept. Windows are never closed for want of words, so an idle carrier's open windows wait for its words like any other's.
+
 Settings written to the shadow set while ``COMMIT`` is pending must not change the offset, because the take uses the offset read 4 cycles before it.
 
 Guard strobes

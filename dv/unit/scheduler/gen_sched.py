@@ -40,12 +40,12 @@ def pack_word(cycle, c, clipped, data, ev):
 
 
 class Case:
-    def __init__(self, name, seed, num_ant=4, quiet=30000, exact_ticks=False):
+    def __init__(self, name, seed, num_ant=4, quiet=30000):
         self.name = name
         self.quiet = quiet  # cycles from the last window close to a hold, reset or clear
         self.rng = np.random.default_rng(seed)
         self.num_ant = num_ant
-        self.model = M.SchedulerModel(num_ant, exact_ticks, RELEASE_CYCLE)
+        self.model = M.SchedulerModel(num_ant, RELEASE_CYCLE)
         self.cycle = START_CYCLE
         self.words = []
         self.events = []
@@ -57,13 +57,6 @@ class Case:
         self.noburst = lambda w: (w["carrier"] * 7 + w["frame"] * 3 + w["slot"]) % 3 == 0
         self.fault_jobs = {}
         self.follow_takes = False
-        # With gating, a carrier sends no words while disabled, as the channelizer does: its
-        # words stop after its channelizer strobe for slot 2 of the first disabled frame, or at
-        # the take itself for a carrier in stop_at_take (a front end that stops early).
-        self.gate_disabled = False
-        self.stop_at_take = set()
-        self.stopping = set()
-        self.silent = set()
         self.strobe_order = False  # check that strobes of a kind never repeat or go back
         self.last_strobe = {}
 
@@ -95,8 +88,6 @@ class Case:
         self.events.append((self.cycle, f"COMMIT {c}"))
         if self.model.commit(c, self.cycle):
             self.events.append((self.cycle, f"ITAKE {c}"))
-            self.silent.discard(c)
-            self.stopping.discard(c)
         self.cycle += PAD
 
     def set_hold(self, on):
@@ -110,34 +101,37 @@ class Case:
             self.held = []
 
     def set_drain(self, on):
-        self.model.drain = int(on)
-        self._event(f"DRAIN {int(on)}")
+        self.cycle += PAD
+        self.model.set_drain(on, self.cycle)
+        self.events.append((self.cycle, f"DRAIN {int(on)}"))
+        self.cycle += PAD
+
+    def pause(self, distance, c=None):
+        """No word for a while. With a carrier given, its word comes exactly this many cycles
+        after the last word, and otherwise the next word comes at least that late."""
+        self.cycle += distance - 2
+        if c is not None:
+            self.word(c, 1)
 
     def clear(self):
         assert self.cycle - self.last_close > self.quiet, "clear too close to a window close"
         self.cycle += PAD
-        self.model.settle_all(self.cycle)
-        self.model.flush_releases(self.cycle)
+        self.model.finish(self.cycle - 1)
         self.events.append((self.cycle, "CLEARHI"))
         self.events.append((self.cycle + 2, "CLEARLO"))
         self.cycle += 2
         self.model.clear(self.cycle)
         self.held = []
-        self.silent = set()
-        self.stopping = set()
 
     def reset(self, length=5):
         assert self.cycle - self.last_close > self.quiet, "reset too close to a window close"
         self.cycle += PAD
-        self.model.settle_all(self.cycle)
-        self.model.flush_releases(self.cycle)
+        self.model.finish(self.cycle - 1)
         self.events.append((self.cycle, "RSTLO"))
         self.events.append((self.cycle + length, "RSTHI"))
         self.cycle += length
         self.model.hw_reset(self.cycle)
         self.held = []
-        self.silent = set()
-        self.stopping = set()
 
     # WORDS
     def _samples(self, c):
@@ -178,15 +172,6 @@ class Case:
                                 - last[0]) % (M.FRAME_MOD * M.SLOTS)
                         assert 0 < step < 4 * M.SLOTS, \
                             f"carrier {c} strobe kind {kind}: {last} followed by {strobe}"
-        if self.gate_disabled and not self.model.active[c].enable:
-            if ev["take"] and c in self.stop_at_take:
-                self.silent.add(c)
-            elif ev["take"]:
-                self.stopping.add(c)
-            elif c in self.stopping and ev["strobes"][M.CHAN] is not None \
-                    and ev["strobes"][M.CHAN][0] == 2:
-                self.stopping.discard(c)
-                self.silent.add(c)
         # Words that follow a take closely were placed with the old offset in the pipeline.
         if ev["take"] and self.follow_takes:
             self.word(c, int(self.rng.integers(0, 5)))
@@ -196,10 +181,8 @@ class Case:
         sometimes sends its next word in the following cycle."""
         for _ in range(count):
             for c in carriers:
-                if c in self.silent:
-                    continue
                 self.word(c, int(self.rng.integers(gap[0], gap[1] + 1)))
-                if self.rng.random() < double and c not in self.silent:
+                if self.rng.random() < double:
                     self.word(c, 0)
 
     def position(self, c):
@@ -218,10 +201,7 @@ class Case:
 
     # OUTPUT
     def write(self, outdir):
-        self.model.settle_all(self.cycle + 2)
-        self.model.flush_releases(1 << 62)
-        for cycle, c in self.model.tick_takes:
-            self.events.append((cycle, f"ITAKE {c}"))
+        self.model.finish(self.cycle + 1)
         os.makedirs(outdir, exist_ok=True)
         with open(os.path.join(outdir, "stim.hex"), "w") as f:
             for v in self.words:
@@ -237,12 +217,15 @@ class Case:
                     w["carrier"], w["buffer"], w["frame"], w["slot"], w["length"], w["nominal"],
                     w["half"], w["guard_open"], w["guard_close"], w["timestamp"], w["gain"],
                     w["clip_count"], w["power"], w["nco"], w["bank"], w["taps"], w["ring"],
-                    w["changed"], w["first"], int(self.noburst(w)), mode)) + "\n")
+                    w["changed"], w["first"], int(self.noburst(w)), mode, w["stall"])) + "\n")
         counts = self.model.counts
         with open(os.path.join(outdir, "counts.txt"), "w") as f:
             f.write(f"{len(self.words)} {len(self.events)} {len(self.model.jobs)} {counts['drop']} "
                     f"{counts['suppress']} {counts['clip']} {counts['acquire']} {counts['take']} "
-                    f"{counts['closed0']} {counts['closed1']}\n")
+                    f"{counts['stall']} {len(self.model.stalled_spans)}\n")
+        with open(os.path.join(outdir, "stalls.txt"), "w") as f:
+            for pulse, (first, last) in zip(self.model.stall_pulses, self.model.stalled_spans):
+                f.write(f"{pulse} {first} {last}\n")
         print(f"{self.name}: {len(self.words)} words, {len(self.events)} events, "
               f"{len(self.model.jobs)} jobs, counts {counts}")
 
@@ -314,8 +297,6 @@ def case_backlog(outdir):
 def case_commit(outdir):
     case = Case("commit", 41)
     case.follow_takes = True
-    case.gate_disabled = True
-    case.stop_at_take = {3}
     carriers = list(range(8))
     offsets = [0, 130, 1000, 1771, 2600, 3333, 4400, 4999]
     start(case, carriers, offsets)
@@ -345,10 +326,8 @@ def case_commit(outdir):
     dec = (M.FRAME - M.derive(case.model.g).decision_lead) % M.FRAME
     at(6, dec + 20)
     case.commit(6, nco=0x0BADF00D, ring=1)
-    assert 3 in case.silent
     at(0, 2500)
-    case.commit(3, enable=1, fn=777, fload=1)  # taken at once, the carrier being idle
-    assert 3 not in case.silent
+    case.commit(3, enable=1, fn=777, fload=1)
     at(0, 1000)
     case.commit(0, offset=0)  # earlier by 100
     at(1, 4000)
@@ -441,65 +420,72 @@ def case_moves(outdir):
     case.write(outdir)
 
 
-def no_gaps(case, limit=1500):
-    """No job holds words of its carrier that are further apart than limit cycles."""
-    cycles = {}
-    for v in case.words:
-        c = (v >> 218) & 0x3F
-        cycles.setdefault(c, []).append(v >> 224)
-    position = {}
+def word_index(case):
+    """Index of each word among the words of its carrier."""
     count = {}
+    index = {}
     for n, v in enumerate(case.words):
         c = (v >> 218) & 0x3F
-        position[n] = count.get(c, 0)
-        count[c] = position[n] + 1
-    for w in case.model.jobs:
-        c = w["carrier"]
-        first = position[w["first"]]
-        span = cycles[c][first:first + w["length"]]
-        assert len(span) == w["length"], f"job {w['frame']}/{w['slot']} of {c} past the words"
-        gap = max(b - a for a, b in zip(span, span[1:]))
-        assert gap < limit, f"carrier {c} job ({w['frame']}, {w['slot']}) spans {gap} cycles"
+        index[n] = count.get(c, 0)
+        count[c] = index[n] + 1
+    return index
+
+
+def steady_phase(case, carriers, first_job=0):
+    """Consecutive jobs of a carrier lie as many quarter symbols apart in its words as their
+    (frame, slot) distance says, whatever was disabled between them."""
+    index = word_index(case)
+    for c in carriers:
+        jobs = [w for w in case.model.jobs[first_job:] if w["carrier"] == c]
+        for w0, w1 in zip(jobs, jobs[1:]):
+            slots = ((w1["frame"] - w0["frame"]) % M.FRAME_MOD) * M.SLOTS + w1["slot"] - w0["slot"]
+            qsym = 2 * (index[w1["first"]] - index[w0["first"]]) + w1["half"] - w0["half"]
+            assert qsym == slots * M.SLOT, \
+                f"carrier {c}: ({w0['frame']}, {w0['slot']}) to ({w1['frame']}, {w1['slot']}) " \
+                f"is {qsym} quarter symbols"
 
 
 def case_disable(outdir):
     case = Case("disable", 101)
-    case.gate_disabled = True
     carriers = [1, 6, 10, 15, 22, 29, 33]
     start(case, carriers, [0, 900, 1800, 2700, 3600, 4500, 333])
-    live = lambda: [c for c in carriers if c not in case.silent]
     rs = lambda n: case.rounds(carriers, n, gap=(1, 4), double=0.05)
     rs(int(1.2 * WORDS_PER_FRAME))
+    for c in carriers:
+        case.set_shadow(c, fload=0)
 
     def at(c, pos):
         case.run_to(carriers, c, pos, gap=(1, 4), double=0.05)
 
-    def idle(c):
-        """Run the others until carrier c has been silent long enough to be idle."""
-        assert c in case.silent
-        last = case.model.last_word[c]
-        while case.cycle - last <= M.IDLE_AFTER:
-            case.rounds(live(), 1, gap=(1, 4), double=0.05)
+    def until_taken(c):
+        while case.model.pending[c]:
+            case.rounds(carriers, 1, gap=(1, 4), double=0.05)
 
-    # Carrier 1 stops at the take with the window of slot 7 open: the window is closed at the
-    # idle tick, without a job. Carrier 6 keeps its words to the slot 2 strobe, so its window
-    # finishes.
-    case.stop_at_take = {1, 15, 29}
+    def jobs_of(c):
+        return [(w["frame"], w["slot"]) for w in case.model.jobs if w["carrier"] == c]
+
+    # Carrier 1 is disabled for one frame: the enable is written as soon as the disable is taken.
+    # Carrier 6 is disabled for three frames. The window of slot 7 open at each disable finishes
+    # with its job.
     at(1, 3 * M.SLOT + 100)
     case.commit(1, enable=0)
     at(6, 4 * M.SLOT + 200)
     case.commit(6, enable=0)
-    rs(int(0.4 * WORDS_PER_FRAME))
-    idle(1)
+    until_taken(1)
+    assert case.model.regions[1][1].state == M.OPEN, "carrier 1: slot 7 window not open"
+    last = case.model.carriers[1].frame_next
     case.commit(1, enable=1)
-    rs(int(0.6 * WORDS_PER_FRAME))
-    idle(6)
+    until_taken(6)
+    rs(int(3.0 * WORDS_PER_FRAME))
     case.commit(6, enable=1)
-    rs(int(1.0 * WORDS_PER_FRAME))
+    rs(int(1.3 * WORDS_PER_FRAME))
+    assert (last - 1, 7) in jobs_of(1), "carrier 1: last window before the disable lost"
+    assert (last, 0) not in jobs_of(1) and (last + 1, 0) in jobs_of(1), jobs_of(1)
 
-    # The other table bank, so that closed windows return holds on both banks
+    # The other table bank
     case.set_global(table_bank=1)
     rs(int(0.3 * WORDS_PER_FRAME))
+    assert case.model.counts["suppress"] == 0, case.model.counts
 
     # Two carriers disabled together, one of them with an early move that is decided in slot 3
     # with its window open
@@ -507,25 +493,24 @@ def case_disable(outdir):
     case.commit(15, enable=0, offset=(case.model.shadow[15].offset - 1900) % M.FRAME)
     case.commit(22, enable=0)
     rs(int(1.1 * WORDS_PER_FRAME))
-    idle(15)
+    skipped = case.model.counts["suppress"]
+    assert skipped > 0
     case.commit(15, enable=1)
-    idle(22)
     case.commit(22, enable=1, mask=0x7E)
-    rs(int(1.0 * WORDS_PER_FRAME))
+    rs(int(1.2 * WORDS_PER_FRAME))
 
-    # Disable, re-enable and disable again, a frame after each enable, on a carrier that stops
-    # at the take, while the others keep their traffic
+    # Disable and enable three times on one carrier, a frame or less apart
     for _ in range(3):
         at(29, int(case.rng.integers(100, 4000)))
         case.commit(29, enable=0)
-        rs(int(0.6 * WORDS_PER_FRAME))
-        idle(29)
+        until_taken(29)
+        rs(int(case.rng.integers(50, 2000)))
         case.commit(29, enable=1)
-        rs(int(case.rng.integers(3000, 3600)))
+        until_taken(29)
+        rs(int(case.rng.integers(2600, 3600)))
     rs(int(0.5 * WORDS_PER_FRAME))
-    no_gaps(case)
-    assert case.model.counts["closed0"] > 0 and case.model.counts["closed1"] > 0, \
-        case.model.counts
+    steady_phase(case, [1, 6, 10, 22, 29, 33])
+    assert case.model.counts["suppress"] == skipped, case.model.counts
     case.write(outdir)
 
 
@@ -619,116 +604,142 @@ def case_release_fault(outdir):
     case.write(outdir)
 
 
-def closing_tick(case, carriers):
-    """The tick that closes the open windows of the silent, disabled carriers; every one of them
-    must be closed by the same tick."""
-    model = case.model
-    ticks = set()
+def event_log(case, carriers):
+    """Every window event of a carrier follows the one before by exactly one slot."""
     for c in carriers:
-        first = model.last_word[c] + M.IDLE_GAP
-        wait = max(0, -(-(first - model.next_tick) // M.TICK_PERIOD))
-        ticks.add(model.next_tick + wait * M.TICK_PERIOD)
-    assert len(ticks) == 1, f"carriers {carriers} close at ticks {sorted(ticks)}"
-    return ticks.pop()
+        log = [x for x in case.model.event_log if x[0] == c]
+        for (_, f0, s0, _), (_, f1, s1, _) in zip(log, log[1:]):
+            assert (f1, s1) == ((f0 + (s0 == 7)) % M.FRAME_MOD, (s0 + 1) % 8), \
+                f"carrier {c}: window event ({f0}, {s0}) followed by ({f1}, {s1})"
+        frames = [f for (_, f, s, _) in log if s == 0]
+        assert len(frames) == len(set(frames)), f"carrier {c}: slot 0 twice in a frame"
 
 
-def disable_in_slot_4(case, carriers, others):
-    """Disable each carrier with an early move of 2000 quarter symbols, decided at position 2920
-    while its slot 4 window (buffer A) is open, and stop its words at the take."""
-    sending = carriers + others
-    case.run_to(sending, carriers[0], 1900, gap=(1, 4), double=0.05)
-    for c in carriers:
-        case.commit(c, enable=0, offset=(case.model.shadow[c].offset - 2000) % M.FRAME)
-    case.stop_at_take |= set(carriers)
+def case_geometry(outdir):
+    """WINDOW and GUARD changed with ENABLE low for a short time, so that points move past
+    carriers in both directions."""
+    case = Case("geometry", 121)
+    carriers = [0, 4, 9, 16, 23, 28, 34]
+    offsets = [0, 713, 1427, 2141, 2855, 3569, 4283]
+    start(case, carriers, offsets)
+    rs = lambda n: case.rounds(carriers, n, gap=(1, 4), double=0.05)
+    rs(int(1.2 * WORDS_PER_FRAME))
+    case.strobe_order = True
 
-    def run(trial):
-        for _ in range(1000):
-            if set(carriers) <= trial.silent:
-                return
-            trial.rounds(sending, 1, gap=(1, 4), double=0.05)
-        raise RuntimeError("no take")
+    def change(low, **fields):
+        case.set_global(enable=0)
+        case.set_global(**fields)
+        distance = case.cycle + low
+        while case.cycle < distance:
+            case.rounds(carriers, 1, gap=(1, 4), double=0.05)
+        case.set_global(enable=1)
 
-    # A trial run finds the last words. If a tick boundary falls among them, a pause before the
-    # takes moves them all past it.
-    trial = copy.deepcopy(case)
-    run(trial)
-    earliest = min(trial.model.last_word[c] for c in carriers) + M.IDLE_GAP
-    latest = max(trial.model.last_word[c] for c in carriers) + M.IDLE_GAP
-    boundary = trial.model.next_tick
-    while boundary < earliest:
-        boundary += M.TICK_PERIOD
-    if boundary < latest:
-        case.cycle += boundary - earliest + 50
-    run(case)
-    for c in carriers:
-        assert case.model.regions[0][c].state == M.OPEN, f"carrier {c}: no window open on A"
-        assert case.model.regions[1][c].state != M.OPEN, f"carrier {c}: window open on B"
+    # Carrier 0 between the slot 0 opening of the new pre-window and its decision point, the
+    # case that once decided twice in a frame, and back again, so that the decision and the
+    # slot 0 opening come late.
+    change(2000, win_pre=31)
+    rs(int(1.0 * WORDS_PER_FRAME))
+    case.run_to(carriers, 0, 4900)
+    change(120, win_pre=7)
+    rs(int(0.6 * WORDS_PER_FRAME))
+    case.run_to(carriers, 0, 4900)
+    change(150, win_pre=31)
+    rs(int(1.1 * WORDS_PER_FRAME))
+    # Guard strobes and the decision moved by a whole slot and back
+    case.run_to(carriers, 9, 2 * M.SLOT + 300)
+    change(400, guard=24)
+    rs(int(0.8 * WORDS_PER_FRAME))
+    case.run_to(carriers, 16, 4600)
+    change(1500, guard=616, win_pre=20)
+    rs(int(0.8 * WORDS_PER_FRAME))
+    # A pending commit across a change, and a window opening at point 0
+    case.run_to(carriers, 23, 4000)
+    case.commit(23, nco=0x600DF00D, fload=0)
+    change(200, win_pre=0)
+    rs(int(1.1 * WORDS_PER_FRAME))
+    base = case.model.counts["suppress"]
+    assert base == 0, case.model.counts
+    # With ENABLE high, the late openings that are due count as suppressed.
+    case.run_to(carriers, 28, 3 * M.SLOT - 10)
+    case.set_global(win_pre=20)
+    rs(int(1.1 * WORDS_PER_FRAME))
+    late = sum(1 for x in case.model.event_log if x[3] == "late")
+    assert late >= 1 and case.model.counts["suppress"] == late, (late, case.model.counts)
+    event_log(case, carriers)
+    case.write(outdir)
 
 
-def case_idle(outdir):
-    """Idle closes: a region reopened while its bank release waits behind ten others, and a soft
-    reset that cuts off the releases still pending."""
-    case = Case("idle", 111, quiet=8000, exact_ticks=True)
-    case.gate_disabled = True
-    first_group = list(range(10))
-    reopen = 20
-    second_group = list(range(10, 20))
-    others = [25, 30]
-    carriers = first_group + second_group + [reopen] + others
-    start(case, carriers, [0] * len(carriers), fn_base=10)
-    live = lambda: [c for c in carriers if c not in case.silent]
-    case.rounds(carriers, int(1.2 * WORDS_PER_FRAME), gap=(1, 4), double=0.05)
+def case_stall(outdir):
+    """Stalls of every carrier's words: detection at 2,049 cycles, windows across the gap, the
+    first word after a stall closing one window and opening another."""
+    case = Case("stall", 111, quiet=8000)
+    # The positions of carriers 2 and 3 are 500 quarter symbols ahead of carrier 1's, so that
+    # when carrier 1's next word closes its slot 2 window, carrier 3's opens slot 4.
+    carriers = [1, 2, 3, 12, 20, 34]
+    offsets = [700, 200, 200, 1111, 2500, 3900]
+    # A long start-up delay is no stall.
+    start(case, carriers, offsets)
+    case.pause(9000)
+    # Every carrier sends one word a round, so that their positions keep their distances.
+    rs = lambda n: case.rounds(carriers, n, gap=(1, 4), double=0.0)
+    rs(int(1.3 * WORDS_PER_FRAME))
+    assert case.model.counts["stall"] == 0
 
-    # Ten carriers below the reopened one are disabled with it, so that its release is the
-    # eleventh to leave after the tick.
-    disable_in_slot_4(case, first_group + [reopen], second_group + others)
-    tick = closing_tick(case, first_group + [reopen])
+    # Gaps of 2,048 and 2,049 cycles between words
+    case.pause(2048, 1)
+    rs(40)
+    assert case.model.counts["stall"] == 0
+    case.pause(2049, 1)
+    rs(40)
+    assert case.model.counts["stall"] == 1
 
-    # The reopened carrier is enabled again before the tick, with an offset that puts its next
-    # word on the decision point, and the windows that open from now take table bank 1.
-    case.rounds(live(), 10, gap=(1, 4), double=0.05)
-    assert case.cycle < tick - 400
-    case.set_global(table_bank=1)
+    # Stalls in mid-window
+    case.run_to(carriers, 12, 3 * M.SLOT + 200, double=0.0)
+    case.pause(3000)
+    rs(int(0.4 * WORDS_PER_FRAME))
+    case.run_to(carriers, 20, 5 * M.SLOT + 300, double=0.0)
+    case.pause(40000)
+    rs(int(0.7 * WORDS_PER_FRAME))
+
+    # Carrier 1's first word after the stall is the last sample of its slot 2 window, and
+    # carrier 3's the first sample of its slot 4 window.
     dv = M.derive(case.model.g)
-    decision = (M.FRAME - dv.decision_lead) % M.FRAME
-    phase = case.model.carriers[reopen].phase
-    case.commit(reopen, enable=1, offset=(phase - decision) % M.FRAME, mask=0xFF, fn=500,
-                fload=1)
-    assert case.model.pending[reopen]
-    while case.cycle + 200 < tick:
-        case.rounds(live(), 1, gap=(1, 4), double=0.0)
-    assert case.cycle <= tick + 2
-    case.cycle = tick + 2
-    case.model.advance(tick)
-    assert [c for _, c in case.model.tick_takes] == [reopen]
-    release = [cycle for cycle, bank in case.model.releases]
-    assert len(release) == len(first_group) + 1
-    assert all(bank == 0 for _, bank in case.model.releases)
-    assert release[-1] > tick + 2 + M.EVENT_LATENCY, "release leaves before the region reopens"
-    case.silent.discard(reopen)
-    case.word(reopen, 0)
-    assert case.model.regions[0][reopen].state == M.OPEN
-    assert case.model.regions[0][reopen].window["bank"] == 1
-    case.rounds(live(), int(1.1 * WORDS_PER_FRAME), gap=(1, 4), double=0.05)
+    length = dv.geometry[0][0]
+    close = (2 * M.SLOT - dv.pre4 + 2 * (length - 1)) % M.FRAME
+    for _ in range(3 * WORDS_PER_FRAME):
+        if case.position(1) == close:
+            break
+        case.rounds(carriers, 1, gap=(1, 4), double=0.0)
+    assert case.position(1) == close
+    while case.position(3) != (4 * M.SLOT - dv.pre4) % M.FRAME:
+        case.word(3, 1)
+    first_job = len(case.model.jobs)
+    case.pause(5000)
+    rs(int(0.5 * WORDS_PER_FRAME))
+    flagged = {(w["carrier"], w["slot"]): w["stall"] for w in case.model.jobs[first_job:]}
+    assert flagged[(1, 2)] == 1 and flagged[(3, 4)] == 0 and flagged[(3, 3)] == 1, flagged
 
-    # Soft reset with idle closes pending. The others stop early, so that every job is done
-    # before the clear, and the second group's slot 3 is masked, so that its last window to
-    # close normally is that of slot 2.
-    for c in second_group:
-        case.commit(c, mask=0xF7)
-    case.rounds(live(), int(1.0 * WORDS_PER_FRAME), gap=(1, 4), double=0.05)
-    case.run_to(live(), second_group[0], 1200, gap=(1, 4), double=0.05)
-    case.silent |= {reopen, *others}
-    disable_in_slot_4(case, second_group, [])
-    tick = closing_tick(case, second_group)
+    # A second stall before every carrier has had its word after the first
+    case.pause(2500)
+    case.rounds([12, 20], 3, gap=(1, 4), double=0.0)
+    case.pause(2500)
+    rs(int(1.0 * WORDS_PER_FRAME))
+
+    # A soft reset during a stall, and a long gap in the drain and after the clear: one stall.
+    count = case.model.counts["stall"]
+    case.set_global(enable=0)
+    rs(400)
+    case.pause(2600)
     case.set_drain(True)
-    assert case.cycle <= tick + 8 - PAD
-    case.cycle = tick + 8 - PAD
+    rs(20)
+    case.pause(6000)
     case.clear()
-    counted = case.model.counts["closed1"]
-    assert counted == 5, f"{counted} releases before the clear, 5 intended"
+    case.pause(7000)
     case.set_drain(False)
-    case.rounds([reopen] + others, int(1.2 * WORDS_PER_FRAME), gap=(1, 4), double=0.05)
+    start(case, carriers, offsets)
+    rs(int(1.2 * WORDS_PER_FRAME))
+    assert case.model.counts["stall"] == count + 1, case.model.counts
+    assert sum(w["stall"] for w in case.model.jobs) >= 8
     case.write(outdir)
 
 
@@ -743,7 +754,8 @@ CASES = {
     "release_fault": case_release_fault,
     "moves": case_moves,
     "disable": case_disable,
-    "idle": case_idle,
+    "geometry": case_geometry,
+    "stall": case_stall,
 }
 
 

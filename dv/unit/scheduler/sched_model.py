@@ -18,17 +18,15 @@ IQ_MAX = 2047
 FREE, OPEN, BUSY = 0, 1, 2
 CHAN, NCO, RESAMP = 0, 1, 2
 
-# A carrier without words for longer than this is idle; with words this recently it is not.
+# A disabled carrier without words for longer than this is idle; with words this recently it
+# is not. Cases avoid commits in between, where the tick decides.
 IDLE_AFTER = 4096 + 8
 BUSY_WITHIN = 2048 - 8
 
-# With exact ticks: the tick counter reads 0 in the first cycle after rst_n or the clear and the
-# tick is the cycle in which it reads 2047. A carrier is idle at a tick in cycle t if its last
-# word came in cycle t - 2049 or earlier. The windows closed at that tick release their banks
-# one a cycle from t + 3, buffer A first and then in carrier order.
-TICK_PERIOD = 2048
-IDLE_GAP = TICK_PERIOD + 1
-RELEASE_DELAY = 3
+# A stall is detected when no word has entered S1 for this many cycles. With the last word on
+# the port in cycle L and none after it, the pulse leaves in cycle L + STALL_PULSE.
+STALL_CYCLES = 2048
+STALL_PULSE = STALL_CYCLES + 2
 
 # Cycles from a word on the stream port to each effect
 TAKE_LATENCY = 6
@@ -175,82 +173,81 @@ class Carrier:
         self.strobe_next = [0, 0, 0]
 
 
+def zone_slot(position, lead):
+    """Slot whose zone the word lies in for a point of the given lead."""
+    return word_slot((position + lead) % FRAME)
+
+
 class SchedulerModel:
-    def __init__(self, num_ant=4, exact_ticks=False, start=0):
+    def __init__(self, num_ant=4, start=0):
         self.num_ant = num_ant
         self.power_shift = 8 if num_ant == 1 else 6
-        self.exact_ticks = exact_ticks
-        self.releases = []  # (cycle, bank) of idle-close releases not yet counted
-        self.tick_takes = []  # (cycle, carrier) of commits taken at a tick
-        self.counts = dict(drop=0, suppress=0, clip=0, acquire=0, take=0, closed0=0,
-                           closed1=0)
+        self.counts = dict(drop=0, suppress=0, clip=0, acquire=0, take=0, stall=0)
+        self.stall_pulses = []  # cycles of sched_regs_stall
+        self.stalled_spans = []  # [first, last] cycles of sched_regs_stalled, last None if open
+        self.event_log = []  # (carrier, frame, slot, kind) of every window event
         self.hw_reset(start)
         self.jobs = []  # in close order
 
     # RESETS
-    # start is the first cycle after the reset or the clear, from which the ticks count.
     def hw_reset(self, start=0):
         self.g = GlobalCfg()
         self.shadow = [Settings() for _ in range(NUM_CARRIERS)]
         self.active = [Settings() for _ in range(NUM_CARRIERS)]
         self.pending = [False] * NUM_CARRIERS
         self.drain = 0
-        self._clear_datapath(start)
+        self._clear_datapath()
         for c in self.carriers:
             c.frame_next = 0
 
     def clear(self, start=0):
-        self._clear_datapath(start)
+        self._clear_datapath()
         for c, st in enumerate(self.carriers):
             st.frame_next = self.active[c].fn
 
-    def _clear_datapath(self, start):
-        self.next_tick = start + TICK_PERIOD - 1
-        self.last_word = [None] * NUM_CARRIERS
+    def _clear_datapath(self):
         self.carriers = [Carrier() for _ in range(NUM_CARRIERS)]
         self.regions = [[Region() for _ in range(NUM_CARRIERS)] for _ in range(2)]
         self.gain_table = [[0] * SLOTS for _ in range(NUM_CARRIERS)]
+        self.last_word = [None] * NUM_CARRIERS
+        self.last_any = None  # port cycle of the last word
+        self.armed = False
+        self.stalled = False
+        self.after_stall = set()  # carriers whose next word is their first after a stall
 
-    # EXACT TICKS
-    def flush_releases(self, end):
-        """Count the idle-close releases that leave before cycle end and drop the rest, which
-        a reset or clear starting in cycle end cuts off."""
-        for cycle, bank in self.releases:
-            if cycle < end:
-                self.counts["suppress"] += 1
-                self.counts["closed1" if bank else "closed0"] += 1
-        self.releases = []
+    def _end_stalled(self, last):
+        if self.stalled_spans and self.stalled_spans[-1][1] is None:
+            self.stalled_spans[-1][1] = last
 
-    def _idle_at(self, c, tick):
-        last = self.last_word[c]
-        return last is None or last <= tick - IDLE_GAP
+    def set_drain(self, on, cycle):
+        """The drain is high from this cycle on, and no stall is detected while it is."""
+        if on:
+            self._detect(cycle - 1)
+            self.armed = False
+        self.drain = int(on)
 
-    def advance(self, cycle):
-        """Run every tick up to and including cycle."""
-        while self.next_tick <= cycle:
-            t = self.next_tick
-            self.next_tick += TICK_PERIOD
-            closes = []
-            for b in range(2):
-                for c in range(NUM_CARRIERS):
-                    r = self.regions[b][c]
-                    if r.state == OPEN and not self.active[c].enable and self._idle_at(c, t):
-                        r.state = FREE
-                        closes.append(r.window["bank"])
-            leave = t + RELEASE_DELAY
-            if self.releases:
-                leave = max(leave, self.releases[-1][0] + 1)
-            for n, bank in enumerate(closes):
-                self.releases.append((leave + n, bank))
-            # Pending commits of disabled carriers found idle are taken one a cycle from t + 1.
-            queued = 0
-            for c in range(NUM_CARRIERS):
-                if self.pending[c] and not self.active[c].enable and self._idle_at(c, t):
-                    self._take_idle(c)
-                    self.tick_takes.append((t + queued, c))
-                    queued += 1
+    def finish(self, end):
+        """Account for a stall pulse up to cycle end with no word after it, and end the stalled
+        level at end, before a reset, a clear or the end of the case."""
+        self._detect(end - 1)
+        self._end_stalled(end)
 
-    def _take_idle(self, c):
+    def _detect(self, cycle):
+        """Detect a stall that begins before a word in this port cycle."""
+        if self.armed and not self.stalled and self.last_any is not None \
+                and cycle - self.last_any > STALL_CYCLES:
+            pulse = self.last_any + STALL_PULSE
+            self.stalled = True
+            self.counts["stall"] += 1
+            self.stall_pulses.append(pulse)
+            self.stalled_spans.append([pulse, None])
+
+    # REGISTER SIDE
+    def commit(self, c, cycle):
+        """Request a commit; returns True if it is taken at once (disabled, idle carrier)."""
+        self.pending[c] = True
+        if self.active[c].enable or not self._idle(c, cycle):
+            return False
         shd = self.shadow[c]
         st = self.carriers[c]
         self.active[c] = copy.copy(shd)
@@ -262,49 +259,9 @@ class SchedulerModel:
             st.frame_next = shd.fn
         st.changed = True
         self.counts["take"] += 1
-
-    # REGISTER SIDE
-    def settle(self, c, cycle):
-        """Close, without a job, the open windows of a disabled carrier that is idle by now."""
-        if self.exact_ticks:
-            self.advance(cycle)
-            return
-        if self.active[c].enable:
-            return
-        open_regions = [r for r in (self.regions[0][c], self.regions[1][c]) if r.state == OPEN]
-        last = self.last_word[c]
-        if not open_regions or last is None:
-            return
-        if cycle - last <= IDLE_AFTER:
-            if cycle - last >= BUSY_WITHIN:
-                raise ValueError(f"carrier {c}: idle close undecided {cycle - last} cycles "
-                                 "after its last word")
-            return
-        for r in open_regions:
-            r.state = FREE
-            self.counts["suppress"] += 1
-            self.counts["closed1" if r.window["bank"] else "closed0"] += 1
-
-    def settle_all(self, cycle):
-        for c in range(NUM_CARRIERS):
-            self.settle(c, cycle)
-
-    def commit(self, c, cycle):
-        """Request a commit; returns True if it is taken at once (disabled, idle carrier)."""
-        if self.exact_ticks:
-            # The request is seen in its own cycle, so only ticks before it count.
-            self.advance(cycle - 1)
-        else:
-            self.settle(c, cycle)
-        self.pending[c] = True
-        if self.active[c].enable or not self._idle(c, cycle):
-            return False
-        self._take_idle(c)
         return True
 
     def _idle(self, c, cycle):
-        if self.exact_ticks:
-            return self._idle_at(c, self.next_tick - TICK_PERIOD)
         last = self.last_word[c]
         if last is None or cycle - last > IDLE_AFTER:
             return True
@@ -326,8 +283,23 @@ class SchedulerModel:
         ev = dict(take=False, strobes=None, strobe_gain=None, drop=False, acquire=None,
                   closes=[])
 
-        self.settle(c, cycle)
+        # Stall detection and the first word of each carrier after a stall
+        self._detect(cycle)
+        after_stall = False
+        if self.stalled:
+            after_stall = True
+            self.stalled = False
+            self._end_stalled(cycle + 1)
+            self.after_stall = set(range(NUM_CARRIERS)) - {c}
+        elif c in self.after_stall:
+            after_stall = True
+            self.after_stall.discard(c)
+        self.last_any = cycle
         self.last_word[c] = cycle
+        if not self.drain:
+            self.armed = True
+        ev["after_stall"] = after_stall
+
         phase = st.phase
         st.phase = (phase + 2) % FRAME
         act = self.active[c]
@@ -341,8 +313,12 @@ class SchedulerModel:
         decision_point = (FRAME - dv.decision_lead) % FRAME
         pend = self.pending[c]
 
-        # Commit decision
-        normal = (not st.decided) and covers(decision_point, pos_a)[0]
+        # Commit decision, at the first word in the decision zone once the carrier has decided
+        # since its reset, and only on the word covering D before that
+        base = pos_a
+        in_zone = decision_point <= base <= FRAME - 2
+        normal = (not st.decided) and (covers(decision_point, base)[0]
+                                       or (st.strobe_sync and in_zone))
         early = pend and ahead and (not st.decided) and covers(decision_point, pos_s)[0]
         decide = normal or early
         take = early or (normal and pend and not ahead)
@@ -369,14 +345,22 @@ class SchedulerModel:
         if decide and st.next_slot != 0 and allowed and old.enable:
             skipped = sum(1 for s in range(st.next_slot, SLOTS) if (old.mask >> s) & 1)
 
-        # Window opening
+        # Window event at the first word in the opening zone of next_slot. It opens a window
+        # only on the word that covers the opening point.
         hit, half = covers((SLOT * slot_after - dv.pre4) % FRAME, position)
         half = half if hit else 0
-        opening = hit and (slot_after != 0 or decided_after)
+        event = zone_slot(position, dv.pre4) == slot_after and (slot_after != 0 or decided_after)
+        opening = event and hit
         open_frame = frame_base if (slot_after == 0 and not wrap) else frame_now
         geometry = dv.geometry[half]
-        due = opening and allowed and settings.enable and ((settings.mask >> slot_after) & 1) \
+        due_now = allowed and settings.enable and ((settings.mask >> slot_after) & 1) \
             and geometry[0] != 0
+        due = opening and due_now
+        if event and not hit and due_now:
+            skipped += 1
+        if event:
+            kind = ("open" if due else "not due") if hit else ("late" if due_now else "late, not due")
+            self.event_log.append((c, open_frame, slot_after, kind))
 
         # Strobes: in slot order per kind once the carrier has decided. An early decision sends
         # the strobes still owed for the slot of the last window event and skips later ones.
@@ -387,11 +371,14 @@ class SchedulerModel:
         sent = [None, None, None]
         for kind, lead in ((CHAN, dv.lead_chan), (NCO, dv.lead_nco), (RESAMP, dv.lead_resamp)):
             for s in range(SLOTS):
-                if covers((SLOT * s - lead) % FRAME, position)[0]:
-                    if not sync_after or s == next_after[kind]:
-                        frame = frame_base if (s == 0 and not wrap) else frame_now
-                        strobes[kind] = (s, frame)
-                        sent[kind] = s
+                if sync_after:
+                    hit_s = s == next_after[kind] and zone_slot(position, lead) == s
+                else:
+                    hit_s = covers((SLOT * s - lead) % FRAME, position)[0]
+                if hit_s:
+                    frame = frame_base if (s == 0 and not wrap) else frame_now
+                    strobes[kind] = (s, frame)
+                    sent[kind] = s
             if strobes[kind] is None and decide and st.strobe_sync \
                     and st.strobe_next[kind] == last_slot:
                 strobes[kind] = (last_slot, (st.frame_next - 1) % FRAME_MOD)
@@ -406,8 +393,8 @@ class SchedulerModel:
                           for k in range(3)]
 
         # Carrier state
-        st.decided = False if (opening and slot_after == 0) else decided_after
-        st.next_slot = (slot_after + 1) % SLOTS if opening else slot_after
+        st.decided = False if wrap else decided_after
+        st.next_slot = (slot_after + 1) % SLOTS if event else slot_after
         st.frame_next = (frame_base + 1) % FRAME_MOD if wrap else frame_base
         st.frame_now = (frame_now, word_slot(position))
 
@@ -421,6 +408,8 @@ class SchedulerModel:
             if states[b] == OPEN:
                 w = r.window
                 index = r.index
+                if after_stall:
+                    w["stall"] = 1
                 if w["guard_open"] <= index < w["guard_close"]:
                     w["acc"] += power
                     w["clips"] += clipped
@@ -442,7 +431,7 @@ class SchedulerModel:
                         bank=g.table_bank, taps=g.taps1 if g.table_bank else g.taps0,
                         ring=settings.ring, changed=int(st.changed or take), gain=gain,
                         acc=power if measure else 0, clips=clipped if measure else 0,
-                        first=entry)
+                        first=entry, stall=0)
                     r.state = OPEN
                     r.index = 1
                     ev["acquire"] = g.table_bank

@@ -39,12 +39,12 @@ module tb_scheduler #(
   logic [CarrierW-1:0] sched_regs_commit_carrier;
   logic sched_regs_bank_acquire;
   logic sched_regs_bank_acquire_bank;
-  logic sched_regs_bank_release;
-  logic sched_regs_bank_release_bank;
   logic [NumCarriers-1:0][FrameW+SlotW-1:0] sched_regs_frame_now;
   logic sched_regs_drop;
   logic sched_regs_clip;
   logic sched_regs_suppress;
+  logic sched_regs_stall;
+  logic sched_regs_stalled;
   logic chan_strobe_valid;
   guard_strobe_t chan_strobe;
   logic nco_strobe_valid;
@@ -94,12 +94,12 @@ module tb_scheduler #(
       .sched_regs_commit_carrier   (sched_regs_commit_carrier),
       .sched_regs_bank_acquire     (sched_regs_bank_acquire),
       .sched_regs_bank_acquire_bank(sched_regs_bank_acquire_bank),
-      .sched_regs_bank_release     (sched_regs_bank_release),
-      .sched_regs_bank_release_bank(sched_regs_bank_release_bank),
       .sched_regs_frame_now        (sched_regs_frame_now),
       .sched_regs_drop             (sched_regs_drop),
       .sched_regs_clip             (sched_regs_clip),
       .sched_regs_suppress         (sched_regs_suppress),
+      .sched_regs_stall            (sched_regs_stall),
+      .sched_regs_stalled          (sched_regs_stalled),
       .sched_chan_strobe_valid     (chan_strobe_valid),
       .sched_chan_strobe           (chan_strobe),
       .sched_nco_strobe_valid      (nco_strobe_valid),
@@ -153,7 +153,8 @@ module tb_scheduler #(
   int num_events;
   int expect_drops;
   int expect_suppress;
-  int expect_closed[2];
+  int expect_stalls;
+  int num_spans;
   int expect_clips;
   int expect_acquires;
   int expect_takes;
@@ -189,6 +190,7 @@ module tb_scheduler #(
     int     first;
     int     noburst;
     int     fault;
+    int     stall;
   } job_t;
 
   job_t jobs[MaxJobs];
@@ -201,6 +203,11 @@ module tb_scheduler #(
   } idle_take_t;
 
   idle_take_t idle_takes[$];
+
+  // Stall pulses and the cycles in which the stalled level is high
+  longint stall_pulse[$];
+  longint stalled_first[$];
+  longint stalled_last[$];
 
   // Words of each carrier in order, for the expected window samples
   int carrier_words[NumCarriers][$];
@@ -241,8 +248,8 @@ module tb_scheduler #(
         expect_clips,
         expect_acquires,
         expect_takes,
-        expect_closed[0],
-        expect_closed[1]
+        expect_stalls,
+        num_spans
     );
     if (code != 10) $fatal(1, "counts.txt: %0d fields", code);
     $fclose(fd);
@@ -282,7 +289,7 @@ module tb_scheduler #(
     for (int j = 0; j < num_jobs; j++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           jobs[j].carrier,
           jobs[j].buffer,
           jobs[j].frame,
@@ -303,9 +310,24 @@ module tb_scheduler #(
           jobs[j].changed,
           jobs[j].first,
           jobs[j].noburst,
-          jobs[j].fault
+          jobs[j].fault,
+          jobs[j].stall
       );
-      if (code != 21) $fatal(1, "bad jobs.txt line %0d", j);
+      if (code != 22) $fatal(1, "bad jobs.txt line %0d", j);
+    end
+    $fclose(fd);
+
+    fd = $fopen({casedir, "/stalls.txt"}, "r");
+    if (fd == 0) $fatal(1, "no stalls.txt");
+    for (int i = 0; i < num_spans; i++) begin
+      longint pulse;
+      longint first;
+      longint last;
+      code = $fscanf(fd, "%d %d %d", pulse, first, last);
+      if (code != 3) $fatal(1, "bad stalls.txt line %0d", i);
+      stall_pulse.push_back(pulse);
+      stalled_first.push_back(first);
+      stalled_last.push_back(last);
     end
     $fclose(fd);
   endtask
@@ -472,7 +494,7 @@ module tb_scheduler #(
   int clips_seen = 0;
   int acquires_seen = 0;
   int takes_seen = 0;
-  int closed_seen[2] = '{0, 0};
+  int stalls_seen = 0;
 
   // Nothing leaves or is accepted while rst_n is asserted.
   always @(posedge clk) begin
@@ -480,7 +502,8 @@ module tb_scheduler #(
       check(
           !job_valid && !rd_ready[0] && !rd_ready[1] && !rd_ready[2] && !chan_strobe_valid
             && !nco_strobe_valid && !resamp_strobe_valid && !sched_regs_commit_take
-            && !sched_regs_drop && !sched_regs_bank_acquire && !sched_regs_bank_release,
+            && !sched_regs_drop && !sched_regs_bank_acquire && !sched_regs_stall
+            && !sched_regs_stalled,
           "output active in reset");
     end
     if (regs_dp_clear) begin
@@ -517,6 +540,23 @@ module tb_scheduler #(
         end
       end
       if (sched_regs_commit_take) takes_seen++;
+
+      // Stall pulse and level, up to the end of the stimulus
+      if (cyc < end_cycle) begin
+        bit pulse_expected;
+        bit stalled_expected;
+        pulse_expected   = 1'b0;
+        stalled_expected = 1'b0;
+        foreach (stall_pulse[i]) begin
+          if (stall_pulse[i] == cyc) pulse_expected = 1'b1;
+          if ((stalled_first[i] <= cyc) && (cyc <= stalled_last[i])) stalled_expected = 1'b1;
+        end
+        check(sched_regs_stall == pulse_expected, $sformatf(
+              "stall pulse %0d, expected %0d", sched_regs_stall, pulse_expected));
+        check(sched_regs_stalled == stalled_expected, $sformatf(
+              "stalled level %0d, expected %0d", sched_regs_stalled, stalled_expected));
+        stalls_seen += int'(sched_regs_stall);
+      end
 
       // Frame and slot now
       n = word_at(FrameNowLatency);
@@ -574,7 +614,6 @@ module tb_scheduler #(
       end
       drops_seen += int'(sched_regs_drop);
       acquires_seen += int'(sched_regs_bank_acquire);
-      if (sched_regs_bank_release) closed_seen[sched_regs_bank_release_bank]++;
       suppress_seen += int'(sched_regs_suppress);
       clips_seen += int'(sched_regs_clip);
     end
@@ -800,6 +839,7 @@ module tb_scheduler #(
     e.num_taps         = 3'(jobs[j].taps);
     e.ring             = 2'(jobs[j].ring);
     e.settings_changed = 1'(jobs[j].changed);
+    e.stall            = 1'(jobs[j].stall);
     check(job_desc == e, $sformatf("job %0d:\n got      %p\n expected %p", j, job_desc, e));
   endtask
 
@@ -922,14 +962,8 @@ module tb_scheduler #(
           ));
     check(suppress_seen == expect_suppress, $sformatf(
           "%0d suppressed, %0d expected", suppress_seen, expect_suppress));
-    for (int b = 0; b < 2; b++) begin
-      check(closed_seen[b] == expect_closed[b], $sformatf(
-            "%0d bank %0d holds returned by idle closes, %0d expected",
-            closed_seen[b],
-            b,
-            expect_closed[b]
-            ));
-    end
+    check(stalls_seen == expect_stalls, $sformatf(
+          "%0d stalls, %0d expected", stalls_seen, expect_stalls));
     check(clips_seen == expect_clips, $sformatf(
           "%0d clip events, %0d expected", clips_seen, expect_clips));
     check(acquires_seen == expect_acquires, $sformatf(
