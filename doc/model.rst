@@ -185,7 +185,7 @@ The reference is scaled to the strongest raw stream's energy. ``InverseQrRls`` k
 Options
 -------
 
-``toplevel.run`` takes ``integer_bank`` (channelizer, AGC, NCO and resampler in integers) and ``committed``, and ``ReceiverConfig.integer_back_end`` puts sync and the channel estimator in integers wherever they are called. A run starts with a commit unless ``committed`` is False, which stands for a soft reset with no commit after it, and then the first records carry no settings-changed flag. ``ReceiverConfig`` carries the antenna count, ``combiner`` (``rls`` for MON4, ``select`` for MON1), the global register fields in ``glob`` (``GlobalConfig``, at the interface's reset values), and the model's own choices: ``comb_reference``, ``comb_update_delay`` (extra delay beyond 15), ``comb_decision_directed``, ``rls_delta``, ``lag_nominal`` and ``extra_lags``. ``integer_back_end`` is off by default, and the top-level tests switch it on. ``CarrierConfig`` is the active set of one carrier (enable, bin, ring, loop shifts, NCO word, frame offset, slot mask, frame number). ``Tables`` takes midambles, layout, labels, L and an optional loaded pseudo-inverse.
+``toplevel.run`` takes ``integer_bank`` (channelizer, AGC, NCO and resampler in integers), ``committed`` and ``stalls``, and ``ReceiverConfig.integer_back_end`` puts sync and the channel estimator in integers wherever they are called. A run starts with a commit unless ``committed`` is False, which stands for a soft reset with no commit after it, and then the first records carry no settings-changed flag. ``ReceiverConfig`` carries the antenna count, ``combiner`` (``rls`` for MON4, ``select`` for MON1), the global register fields in ``glob`` (``GlobalConfig``, at the interface's reset values), and the model's own choices: ``comb_reference``, ``comb_update_delay`` (extra delay beyond 15), ``comb_decision_directed``, ``rls_delta``, ``lag_nominal`` and ``extra_lags``. ``integer_back_end`` is off by default, and the top-level tests switch it on. ``CarrierConfig`` is the active set of one carrier (enable, bin, ring, loop shifts, NCO word, frame offset, slot mask, frame number). Its ``enable_changes`` lists enable commits after the start as (frame, enable), each effective from slot 0 of that frame. Every carrier's frame model runs from sample 0 whether it is enabled or not, as in the interface document, so such a change selects only which frames' windows are captured, and strobes, loops and the gain table go on through the disabled frames. The first record after each change carries the settings-changed flag. ``stalls`` lists the index of the first input sample accepted after each input stall, and a record is flagged when its window holds the first output of the resampler made from that sample's bank frame at a sample other than its first. ``Tables`` takes midambles, layout, labels, L and an optional loaded pseudo-inverse.
 
 Calling the model
 -----------------

@@ -23,6 +23,7 @@
 #define PYR_STATUS_BANK1_IDLE    (1u << 1)
 #define PYR_STATUS_SOFT_RESET    (1u << 2)
 #define PYR_STATUS_ACTIVE_BANK   (1u << 3)
+#define PYR_STATUS_STALLED       (1u << 4)
 
 #define PYR_IRQ_STATUS           0x0010u /* write one to clear */
 #define PYR_IRQ_ENABLE           0x0014u
@@ -33,6 +34,7 @@
 #define PYR_IRQ_RING_FULL        (1u << 4)
 #define PYR_IRQ_DMA_ERROR        (1u << 5)
 #define PYR_IRQ_RECORD           (1u << 6)
+#define PYR_IRQ_STALL            (1u << 7)
 
 /* Counters saturate and are cleared by a write of any value. */
 #define PYR_DROP_COUNT           0x0018u
@@ -40,6 +42,7 @@
 #define PYR_CLIP_COUNT           0x0020u
 #define PYR_SUPPRESS_COUNT       0x0024u
 #define PYR_RECORD_COUNT         0x0028u
+#define PYR_STALL_COUNT          0x002Cu
 
 #define PYR_AGC                  0x0040u
 #define PYR_AGC_TARGET(x)        ((uint32_t)(x) & 0xFFu)         /* 0.5 dB below full scale */
@@ -154,6 +157,7 @@ struct pyr_record_header {
 #define PYR_FLAG_SETTINGS_CHANGED (1u << 3)
 #define PYR_FLAG_LOOPS_UPDATED   (1u << 4)
 #define PYR_FLAG_LOW_QUALITY     (1u << 5)
+#define PYR_FLAG_STALL           (1u << 6)
 
 /* DMA DESCRIPTOR, FIRST 16 BYTES OF A RING SLOT */
 struct pyr_ring_descriptor {

@@ -110,6 +110,7 @@ class Record:
     settings_changed: bool = False
     loops_updated: bool = False
     low_quality: bool = False
+    stall: bool = False  # the window spans an input stall
     gain: int = 0
     training_errors: int = 0
     clip_count: int = 0
@@ -131,7 +132,7 @@ class Record:
 
     @property
     def flags(self):
-        bits = [self.no_burst, self.ambiguous, self.clipped, self.settings_changed, self.loops_updated, self.low_quality]
+        bits = [self.no_burst, self.ambiguous, self.clipped, self.settings_changed, self.loops_updated, self.low_quality, self.stall]
         return sum(int(v) << i for i, v in enumerate(bits))
 
     @property
@@ -183,7 +184,7 @@ class Record:
         rec.tsc = tscmod & 7
         rec.modulation = "8psk" if tscmod & 0x10 else GMSK
         rec.ring = (tscmod >> 5) & 3
-        names = ["no_burst", "ambiguous", "clipped", "settings_changed", "loops_updated", "low_quality"]
+        names = ["no_burst", "ambiguous", "clipped", "settings_changed", "loops_updated", "low_quality", "stall"]
         for i, n in enumerate(names):
             setattr(rec, n, bool(flags >> i & 1))
         soft = np.frombuffer(data[64 : 64 + count], dtype=np.int8).astype(int)

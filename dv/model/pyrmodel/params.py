@@ -115,6 +115,21 @@ class CarrierConfig:
     frame_offset: int = 0  # quarter symbols
     slot_mask: int = 0xFF
     frame_number: int = 0
+    # Enable commits after the start, as (frame, enable): the value holds from slot 0 of that
+    # frame, counted from the first frame of the run, on. Each is a commit, so the first record
+    # after it carries the settings-changed flag.
+    enable_changes: tuple = ()
+
+    def enabled_in(self, frame):
+        value = self.enable
+        for first, enable in sorted(self.enable_changes):
+            if first <= frame:
+                value = enable
+        return value
+
+    def commit_before(self, frame, since):
+        """A commit was taken at a frame in (since, frame]."""
+        return any(since < first <= frame for first, _ in self.enable_changes)
 
 
 @dataclass

@@ -28,6 +28,7 @@ class JobDesc:
     table_bank: int = 0
     ring: int = 0
     settings_changed: bool = False
+    stall: bool = False
     sequence: int = 0
     guard_open: int = None  # window samples of the slot's guard strobes, None for no gating
     guard_close: int = None
@@ -63,6 +64,7 @@ def process(samples, job, tables, cfg):
         ring=job.ring,
         clipped=job.clip_count > 0,
         settings_changed=job.settings_changed,
+        stall=job.stall,
         gain=job.gain,
         clip_count=job.clip_count,
         sequence=job.sequence,

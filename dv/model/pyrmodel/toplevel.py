@@ -156,8 +156,15 @@ class CarrierChain:
         self.trace["gain"].append((g + 1, gain))
         return tim
 
+    def newest_frame(self, sample):
+        """Bank frame whose word makes this output sample."""
+        return int(np.floor(self.positions[sample])) + 2
+
     # WINDOWS
-    def capture(self, st):
+    def capture(self, st, settings_changed, stall_frames=()):
+        """Window of slot st. A window spans a stall when its first sample comes from a bank
+        frame before the one that holds the first input sample after the stall, and a later
+        sample from that frame or after."""
         samples = self.out[st.first_sample : st.first_sample + st.length].T.copy()
         lo = max(st.guard_open, 0)
         hi = min(st.guard_close, st.length)
@@ -187,7 +194,8 @@ class CarrierChain:
             power_db=power12 - gain * P.GAIN_STEP_DB,
             nco_freq=self._word_of(f0),
             ring=self.ccfg.ring,
-            settings_changed=self.committed and self.sequence == 0,
+            settings_changed=settings_changed,
+            stall=any(self.newest_frame(first) < m <= self.newest_frame(st.last_sample) for m in stall_frames),
             sequence=self.sequence,
             guard_open=st.guard_open,
             guard_close=st.guard_close,
@@ -211,7 +219,7 @@ class CarrierChain:
         return self._setting_at(frame)[1] & carrier.MASK
 
 
-def run(streams, carriers, rcfg=None, tables=None, prototype=None, integer_bank=False, committed=True):
+def run(streams, carriers, rcfg=None, tables=None, prototype=None, integer_bank=False, committed=True, stalls=()):
     """Run the receiver on antenna streams.
 
     streams: complex 16-bit samples, antennas x N (integers as I + jQ).
@@ -220,7 +228,13 @@ def run(streams, carriers, rcfg=None, tables=None, prototype=None, integer_bank=
     bank, AGC, NCO and resampler in the units' integer arithmetic.
     committed: False for a run that starts at a soft reset with no commit after it,
     where the first records carry no settings-changed flag.
+    stalls: input sample index of the first sample accepted after each input stall.
+
+    The frame model of every carrier runs from sample 0 whether it is enabled or not, so
+    a carrier's enable changes (CarrierConfig.enable_changes) only select the frames whose
+    windows are captured. Its strobes, loops and gain table go on through disabled frames.
     """
+    stall_frames = sorted({int(n) // P.FRAME_ADVANCE for n in stalls})
     rcfg = rcfg or P.ReceiverConfig()
     tables = tables or Tables()
     ants = rcfg.antennas
@@ -235,8 +249,9 @@ def run(streams, carriers, rcfg=None, tables=None, prototype=None, integer_bank=
 
     jobs = []
     for c, ccfg in enumerate(carriers):
-        if ccfg is None or not ccfg.enable:
+        if ccfg is None or not (ccfg.enable or any(e for _, e in ccfg.enable_changes)):
             continue
+        last_frame = None  # frame of the last captured window
         chain = CarrierChain(c, frames[:, :, ccfg.bin % P.NUM_BINS], ccfg, rcfg, tables, integer_bank, committed)
         g = 0
         # The first slot whose window starts at or after output sample 0.
@@ -256,8 +271,13 @@ def run(streams, carriers, rcfg=None, tables=None, prototype=None, integer_bank=
 
             # Window of slot g closes after the strobe.
             chain.produce(st.last_sample + 1)
-            if ccfg.slot_mask >> st.slot & 1:
-                samples, desc = chain.capture(st)
+            if ccfg.slot_mask >> st.slot & 1 and ccfg.enabled_in(st.frame):
+                if last_frame is None:
+                    changed = committed or ccfg.commit_before(st.frame, -1)
+                else:
+                    changed = ccfg.commit_before(st.frame, last_frame)
+                last_frame = st.frame
+                samples, desc = chain.capture(st, changed, stall_frames)
                 res = receiver.process(samples, desc, tables, rcfg)
                 # The frequency and the timing of a good burst go to the loops together.
                 # No-burst, ambiguous and low-quality bursts send neither.

@@ -219,8 +219,6 @@ def carrier_words(bins, num_ant, settings, events, num_frames):
                 else:
                     late.append(ev)
         for c in range(NUM_CARRIERS):
-            if not state.enable[c]:
-                continue
             k = state.bin[c]
             sample = []
             clipped = False

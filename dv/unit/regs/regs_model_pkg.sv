@@ -17,6 +17,7 @@ package regs_model_pkg;
   localparam logic [15:0] RegClipCount = 16'h0020;
   localparam logic [15:0] RegSuppressCount = 16'h0024;
   localparam logic [15:0] RegRecordCount = 16'h0028;
+  localparam logic [15:0] RegStallCount = 16'h002C;
   localparam logic [15:0] RegAgc = 16'h0040;
   localparam logic [15:0] RegWindow = 16'h0044;
   localparam logic [15:0] RegGuard = 16'h0048;
@@ -41,10 +42,10 @@ package regs_model_pkg;
   localparam logic [31:0] TimingLoopMask = 32'h0000_FF0F;
   localparam logic [31:0] CombinerMask = 32'h0000_FFFF;
   localparam logic [31:0] SoftMask = 32'h0000_00FF;
-  localparam logic [31:0] IrqMask = 32'h0000_007F;
+  localparam logic [31:0] IrqMask = 32'h0000_00FF;
 
   localparam int unsigned NumConfigRegs = 7;
-  localparam int unsigned NumCounters = 5;
+  localparam int unsigned NumCounters = 6;
 
   // IRQ_STATUS bits and counters
   localparam int unsigned EvDrop = 0;
@@ -54,12 +55,14 @@ package regs_model_pkg;
   localparam int unsigned EvRingFull = 4;
   localparam int unsigned EvDmaError = 5;
   localparam int unsigned EvRecord = 6;
+  localparam int unsigned EvStall = 7;
 
   localparam int unsigned CntDrop = 0;
   localparam int unsigned CntLate = 1;
   localparam int unsigned CntClip = 2;
   localparam int unsigned CntSuppress = 3;
   localparam int unsigned CntRecord = 4;
+  localparam int unsigned CntStall = 5;
 
   // RING REGISTERS
   localparam logic [15:0] RingBase = 16'h0080;
@@ -137,6 +140,7 @@ package regs_model_pkg;
     logic record;
     logic ring_full;
     logic dma_error;
+    logic stall;
   } events_t;
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
@@ -168,8 +172,9 @@ package regs_model_pkg;
     bit table_bank;
     bit soft_busy;
     int unsigned soft_requests;
-    logic [6:0] irq_status;
-    logic [6:0] irq_enable;
+    logic [7:0] irq_status;
+    logic [7:0] irq_enable;
+    bit stalled_in;
     logic [31:0] counter[NumCounters];
     logic [31:0] config_reg[NumConfigRegs];  // AGC to SOFT
 
@@ -301,7 +306,7 @@ package regs_model_pkg;
       target.tap = 0;
       target.sample = 0;
       if (word < 16'h0080) begin
-        if (word <= RegRecordCount || (word >= RegAgc && word <= RegSoft)) begin
+        if (word <= RegStallCount || (word >= RegAgc && word <= RegSoft)) begin
           target.kind   = KindGlobal;
           target.offset = word;
         end
@@ -428,7 +433,7 @@ package regs_model_pkg;
         RegId: return IdValue;
         RegBuild: return {16'h0, 8'(NumCarriers), 2'b00, has_dma, has_combiner, 4'(num_ant)};
         RegCtrl: return {27'h0, table_bank, 2'b00, soft_busy, enable};
-        RegStatus: return {28'h0, table_bank, soft_busy, bank_idle(1), bank_idle(0)};
+        RegStatus: return {27'h0, stalled_in, table_bank, soft_busy, bank_idle(1), bank_idle(0)};
         RegIrqStatus: return 32'(irq_status);
         RegIrqEnable: return 32'(irq_enable);
         RegDropCount: return counter[CntDrop];
@@ -436,6 +441,7 @@ package regs_model_pkg;
         RegClipCount: return counter[CntClip];
         RegSuppressCount: return counter[CntSuppress];
         RegRecordCount: return counter[CntRecord];
+        RegStallCount: return counter[CntStall];
         default: begin
           if (offset >= RegAgc && offset <= RegSoft) return config_reg[(offset-RegAgc)/4];
           return '0;
@@ -530,13 +536,14 @@ package regs_model_pkg;
             end
           end
         end
-        RegIrqStatus: if (strb[0]) irq_status = irq_status & ~data[6:0];
-        RegIrqEnable: irq_enable = 7'(merge(32'(irq_enable), data, strb, IrqMask));
+        RegIrqStatus: if (strb[0]) irq_status = irq_status & ~data[7:0];
+        RegIrqEnable: irq_enable = 8'(merge(32'(irq_enable), data, strb, IrqMask));
         RegDropCount: counter[CntDrop] = '0;
         RegLateCount: counter[CntLate] = '0;
         RegClipCount: counter[CntClip] = '0;
         RegSuppressCount: counter[CntSuppress] = '0;
         RegRecordCount: counter[CntRecord] = '0;
+        RegStallCount: counter[CntStall] = '0;
         RegAgc: config_reg[0] = merge(config_reg[0], data, strb, AgcMask);
         RegWindow: begin
           config_reg[1] = merge(config_reg[1], data, strb, WindowMask);
@@ -628,11 +635,13 @@ package regs_model_pkg;
       if (events.clip) counter[CntClip] = saturating_add(counter[CntClip], 1);
       if (events.suppress) counter[CntSuppress] = saturating_add(counter[CntSuppress], 1);
       if (events.record) counter[CntRecord] = saturating_add(counter[CntRecord], 1);
+      if (events.stall) counter[CntStall] = saturating_add(counter[CntStall], 1);
       irq_status[EvDrop] |= events.drop;
       irq_status[EvLate] |= (late != 0);
       irq_status[EvClip] |= events.clip;
       irq_status[EvSuppress] |= events.suppress;
       irq_status[EvRecord] |= events.record;
+      irq_status[EvStall] |= events.stall;
       if (has_dma) begin
         irq_status[EvRingFull] |= events.ring_full;
         irq_status[EvDmaError] |= events.dma_error;

@@ -69,6 +69,8 @@ module tb_regs #(
   logic sched_regs_drop;
   logic sched_regs_clip;
   logic sched_regs_suppress;
+  logic sched_regs_stall;
+  logic sched_regs_stalled;
   logic nco_regs_late;
   logic resamp_regs_late;
   logic demap_regs_record;
@@ -166,6 +168,8 @@ module tb_regs #(
       .sched_regs_drop             (sched_regs_drop),
       .sched_regs_clip             (sched_regs_clip),
       .sched_regs_suppress         (sched_regs_suppress),
+      .sched_regs_stall            (sched_regs_stall),
+      .sched_regs_stalled          (sched_regs_stalled),
       .nco_regs_late               (nco_regs_late),
       .resamp_regs_late            (resamp_regs_late),
       .demap_regs_record           (demap_regs_record),
@@ -478,7 +482,7 @@ module tb_regs #(
     return ProtoBase + 16'(4 * index);
   endfunction
 
-  localparam logic [15:0] GlobalRegs[18] = '{
+  localparam logic [15:0] GlobalRegs[19] = '{
       RegId,
       RegBuild,
       RegCtrl,
@@ -490,6 +494,7 @@ module tb_regs #(
       RegClipCount,
       RegSuppressCount,
       RegRecordCount,
+      RegStallCount,
       RegAgc,
       RegWindow,
       RegGuard,
@@ -512,7 +517,8 @@ module tb_regs #(
       RegLateCount,
       RegClipCount,
       RegSuppressCount,
-      RegRecordCount
+      RegRecordCount,
+      RegStallCount
   };
   localparam logic [15:0] RingRegs[7] = '{
       RingBaseLo,
@@ -857,6 +863,7 @@ module tb_regs #(
     sched_regs_clip     = events.clip;
     sched_regs_suppress = events.suppress;
     demap_regs_record   = events.record;
+    sched_regs_stall    = events.stall;
     dma_regs_ring_full  = events.ring_full;
     dma_regs_error      = events.dma_error;
     model.pulse(events);
@@ -921,6 +928,8 @@ module tb_regs #(
       model.ring_full_in[r] = dma_regs_ring_full_now[r];
       model.ring_drops_in[r] = dma_regs_ring_drops[r];
     end
+    sched_regs_stalled = 1'($urandom);
+    model.stalled_in = sched_regs_stalled;
   endtask
 
   task automatic inputs_reset();
@@ -937,6 +946,8 @@ module tb_regs #(
     sched_regs_drop = 1'b0;
     sched_regs_clip = 1'b0;
     sched_regs_suppress = 1'b0;
+    sched_regs_stall = 1'b0;
+    sched_regs_stalled = 1'b0;
     nco_regs_late = 1'b0;
     resamp_regs_late = 1'b0;
     demap_regs_record = 1'b0;
@@ -1298,10 +1309,10 @@ module tb_regs #(
     events_t events;
     phase = "irq";
     bus_plain();
-    write_check(RegIrqStatus, 32'h7F, 4'hF);
+    write_check(RegIrqStatus, 32'hFF, 4'hF);
     write_check(RegIrqEnable, 32'h0, 4'hF);
     check_outputs("irq cleared");
-    for (int b = 0; b < 7; b++) begin
+    for (int b = 0; b < 8; b++) begin
       if (!HasDma && (b == EvRingFull || b == EvDmaError)) continue;
       events = '0;
       case (b)
@@ -1311,6 +1322,7 @@ module tb_regs #(
         EvSuppress: events.suppress = 1'b1;
         EvRingFull: events.ring_full = 1'b1;
         EvDmaError: events.dma_error = 1'b1;
+        EvStall: events.stall = 1'b1;
         default: events.record = 1'b1;
       endcase
       drive_events(events);
@@ -1324,9 +1336,9 @@ module tb_regs #(
       check_outputs($sformatf("bit %0d kept by W1C of others", b));
       write_check(RegIrqStatus, 32'h1 << b, 4'hE);
       check_outputs($sformatf("bit %0d kept by strobe without byte 0", b));
-      write_check(RegIrqEnable, 32'h7F & ~(32'h1 << b), 4'hF);
+      write_check(RegIrqEnable, 32'hFF & ~(32'h1 << b), 4'hF);
       check_outputs($sformatf("bit %0d masked", b));
-      write_check(RegIrqEnable, 32'h7F, 4'hF);
+      write_check(RegIrqEnable, 32'hFF, 4'hF);
       write_check(RegIrqStatus, 32'h1 << b, 4'hF);
       read_check(RegIrqStatus);
       check_outputs($sformatf("bit %0d cleared", b));
@@ -1353,7 +1365,7 @@ module tb_regs #(
     check_outputs("record enabled");
     write_check(RegIrqStatus, 32'h1 << EvRecord, 4'hF);
     check_outputs("record cleared, drop not enabled");
-    write_check(RegIrqEnable, 32'h7F, 4'hF);
+    write_check(RegIrqEnable, 32'hFF, 4'hF);
     check_outputs("drop enabled");
     write_check(RegIrqStatus, 32'hFFFF_FFFF, 4'hF);
     read_check(RegIrqStatus);
@@ -1369,7 +1381,7 @@ module tb_regs #(
 
     // Each source on its own, then every cycle for a while.
     for (int n = 1; n <= 3; n++) begin
-      for (int source = 0; source < 6; source++) begin
+      for (int source = 0; source < 7; source++) begin
         events = '0;
         case (source)
           0: events.drop = 1'b1;
@@ -1377,7 +1389,8 @@ module tb_regs #(
           2: events.resamp_late = 1'b1;
           3: events.clip = 1'b1;
           4: events.suppress = 1'b1;
-          default: events.record = 1'b1;
+          5: events.record = 1'b1;
+          default: events.stall = 1'b1;
         endcase
         repeat (n) begin
           drive_events(events);
@@ -1392,6 +1405,7 @@ module tb_regs #(
     events.suppress = 1'b1;
     events.record = 1'b1;
     events.nco_late = 1'b1;
+    events.stall = 1'b1;
     repeat (50) drive_events(events);
     events_idle();
     foreach (CounterRegs[k]) read_check(CounterRegs[k]);
@@ -1413,7 +1427,7 @@ module tb_regs #(
     phase = "counters";
     write_check(RegLateCount, 32'h0, 4'hF);
     read_check(RegLateCount);
-    write_check(RegIrqStatus, 32'h7F, 4'hF);
+    write_check(RegIrqStatus, 32'hFF, 4'hF);
     check_outputs("counters");
   endtask
 
@@ -1485,7 +1499,7 @@ module tb_regs #(
           data[EvClip] == (offset >= 0), $sformatf(
           "IRQ_STATUS.CLIP %b after its clear with an event %0d edges from it", data[EvClip], offset
           ));
-      model.irq_status = data[6:0];
+      model.irq_status = data[7:0];
       model.counter[CntClip] = model.counter[CntClip] + 1;
     end
 
@@ -1947,7 +1961,7 @@ module tb_regs #(
     phase = "rst_n during a write";
     bus_plain();
     write_check(RegAgc, 32'h0055_0A31, 4'hF);
-    write_check(RegIrqEnable, 32'h7F, 4'hF);
+    write_check(RegIrqEnable, 32'hFF, 4'hF);
     write_check(carrier_addr(2, Commit), 32'h1, 4'hF);
     bank_pulse(1'b1, 1, 1'b0, 0);
 
@@ -2151,6 +2165,7 @@ module tb_regs #(
       events.resamp_late = !events.nco_late && $urandom_range(5, 0) == 0;
       events.clip = $urandom_range(3, 0) == 0;
       events.suppress = $urandom_range(5, 0) == 0;
+      events.stall = $urandom_range(7, 0) == 0;
       events.record = $urandom_range(2, 0) == 0;
       events.ring_full = HasDma && $urandom_range(7, 0) == 0;
       events.dma_error = HasDma && $urandom_range(7, 0) == 0;
