@@ -93,7 +93,8 @@ module pyr_chan_reorder
   end
 
   // SCAN
-  // Every frame visits the 35 carriers in order, one a cycle, and reads the enabled ones.
+  // Every frame visits the 35 carriers in order, one a cycle, and reads every one of them.
+  // A disabled carrier's words keep its frame model in the scheduler running.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_active_q  <= 1'b0;
@@ -129,12 +130,17 @@ module pyr_chan_reorder
   assign unused_strobe = {sched_chan_strobe.frame, sched_chan_strobe.slot};
 
   // The enable is taken one cycle late so that a bin written together with it is already
-  // latched. While a carrier is disabled its bin follows the setting.
+  // latched. A disabled carrier's bin follows the setting only from the first boundary strobe
+  // after the disable, because the window of the last slot before it still takes its words.
+  logic [NumCarriers-1:0] follow_q;
+
   for (genvar carrier = 0; carrier < NumCarriers; carrier++) begin : g_carrier
     logic strobe_hit;
+    logic boundary_hit;
 
     assign strobe_hit = sched_chan_strobe_valid &&
         (sched_chan_strobe.carrier == CarrierW'(carrier));
+    assign boundary_hit = strobe_hit && sched_chan_strobe.boundary;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -146,9 +152,18 @@ module pyr_chan_reorder
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        follow_q[carrier] <= 1'b1;
+      end else if (regs_dp_clear || boundary_hit) begin
+        follow_q[carrier] <= !regs_chan_settings[carrier].enable;
+      end else if (enable_q[carrier]) begin
+        follow_q[carrier] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         bin_q[carrier] <= '0;
-      end else if (regs_dp_clear || !enable_q[carrier] ||
-                   (strobe_hit && sched_chan_strobe.boundary)) begin
+      end else if (regs_dp_clear || (follow_q[carrier] && !enable_q[carrier]) || boundary_hit) begin
         bin_q[carrier] <= regs_chan_settings[carrier].bin;
       end
     end
@@ -170,11 +185,8 @@ module pyr_chan_reorder
   logic        [    BufAddrW-1:0] wr_addr;
 
   // The views are padded to 64 carriers, so that no carrier index reads past the end.
-  logic        [CarrierSlots-1:0] enable_view;
-  logic        [        BinW-1:0] bin_view    [CarrierSlots];
+  logic        [        BinW-1:0] bin_view  [CarrierSlots];
   gain_split_t [CarrierSlots-1:0] gain_view;
-
-  assign enable_view = CarrierSlots'(enable_q);
 
   for (genvar carrier = 0; carrier < CarrierSlots; carrier++) begin : g_view
     if (carrier < NumCarriers) begin : g_used
@@ -186,7 +198,7 @@ module pyr_chan_reorder
     end
   end
 
-  assign rd_en   = scan_active_q && enable_view[scan_carrier_q];
+  assign rd_en   = scan_active_q;
   assign rd_addr = {rd_buf_q, bin_view[scan_carrier_q]};
   assign wr_addr = {wr_buf_q, bit_reverse(fft_reorder_pos)};
 

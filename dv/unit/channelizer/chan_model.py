@@ -180,17 +180,23 @@ class CarrierState:
         self.setting_bin = [s[1] for s in settings]
         self.bin = list(self.setting_bin)
         self.gain = [0] * NUM_CARRIERS
+        # A disabled carrier's bin follows its setting from a reset, or from the first
+        # boundary strobe after its disable.
+        self.follow = [not e for e in self.enable]
 
     def set(self, carrier, enable, bin_):
-        if not self.enable[carrier] or not enable:
+        if self.follow[carrier] and not self.enable[carrier]:
             self.bin[carrier] = bin_
         self.enable[carrier] = enable
         self.setting_bin[carrier] = bin_
+        if enable:
+            self.follow[carrier] = False
 
     def strobe(self, carrier, gain, boundary):
         self.gain[carrier] = gain
         if boundary:
             self.bin[carrier] = self.setting_bin[carrier]
+            self.follow[carrier] = not self.enable[carrier]
 
 
 def carrier_words(bins, num_ant, settings, events, num_frames):
