@@ -185,6 +185,7 @@ package pyr_pkg;
     logic [TapsW-1:0]        num_taps;
     logic [RingW-1:0]        ring;
     logic                    settings_changed;  // first window after a commit
+    logic                    stall;  // the window spans an input stall
   } job_desc_t;
 
   // TYPES: STAGE RESULTS
@@ -291,6 +292,7 @@ package pyr_pkg;
   localparam int unsigned FlagSettingsChanged = 3;
   localparam int unsigned FlagLoopUpdated = 4;
   localparam int unsigned FlagLowQuality = 5;
+  localparam int unsigned FlagStall = 6;
   localparam logic [7:0] RecordVersion = 8'h01;
 
   // Record words to the output, 16 bytes each, header first.

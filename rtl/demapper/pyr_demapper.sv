@@ -351,6 +351,7 @@ module pyr_demapper
     header.flags[FlagSettingsChanged] = desc_q.settings_changed;
     header.flags[FlagLoopUpdated] = loops_updated;
     header.flags[FlagLowQuality] = meas_q.low_quality;
+    header.flags[FlagStall] = desc_q.stall;
     header.gain = 8'(desc_q.gain);
     header.training_errors = train_errors;
     header.clip_count = 16'(desc_q.clip_count);

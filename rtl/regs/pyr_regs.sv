@@ -61,6 +61,8 @@ module pyr_regs
     input logic sched_regs_drop,
     input logic sched_regs_clip,
     input logic sched_regs_suppress,
+    input logic sched_regs_stall,
+    input logic sched_regs_stalled,
     input logic nco_regs_late,
     input logic resamp_regs_late,
     input logic demap_regs_record,
@@ -87,7 +89,7 @@ module pyr_regs
   localparam logic [1:0] RespSlverr = 2'b10;
   localparam logic [1:0] RespDecerr = 2'b11;
   localparam logic [31:0] IdValue = 32'h5059_5258;
-  localparam int unsigned IrqBits = 7;
+  localparam int unsigned IrqBits = 8;
   localparam int unsigned ClearCycles = 2;
 
   localparam logic [15:0] AddrId = 16'h0000;
@@ -101,6 +103,7 @@ module pyr_regs
   localparam logic [15:0] AddrClipCount = 16'h0020;
   localparam logic [15:0] AddrSuppressCount = 16'h0024;
   localparam logic [15:0] AddrRecordCount = 16'h0028;
+  localparam logic [15:0] AddrStallCount = 16'h002C;
   localparam logic [15:0] AddrAgc = 16'h0040;
   localparam logic [15:0] AddrWindow = 16'h0044;
   localparam logic [15:0] AddrGuard = 16'h0048;
@@ -190,8 +193,8 @@ module pyr_regs
   always_comb begin
     unique case (wr_word_addr)
       AddrId, AddrBuild, AddrCtrl, AddrStatus, AddrIrqStatus, AddrIrqEnable, AddrDropCount,
-      AddrLateCount, AddrClipCount, AddrSuppressCount, AddrRecordCount, AddrAgc, AddrWindow,
-      AddrGuard, AddrSync, AddrTimingLoop, AddrCombiner, AddrSoft:
+      AddrLateCount, AddrClipCount, AddrSuppressCount, AddrRecordCount, AddrStallCount, AddrAgc,
+      AddrWindow, AddrGuard, AddrSync, AddrTimingLoop, AddrCombiner, AddrSoft:
       global_wr_mapped = 1'b1;
       default: global_wr_mapped = 1'b0;
     endcase
@@ -398,6 +401,7 @@ module pyr_regs
   logic [IrqBits-1:0] irq_clear;
 
   assign irq_set = {
+    sched_regs_stall,
     demap_regs_record,
     dma_regs_error,
     dma_regs_ring_full,
@@ -424,13 +428,14 @@ module pyr_regs
   end
 
   // COUNTERS
-  localparam int unsigned NumCounters = 5;
+  localparam int unsigned NumCounters = 6;
 
   logic [NumCounters-1:0]       count_event;
   logic [NumCounters-1:0][15:0] count_addr;
   logic [NumCounters-1:0][31:0] count_value;
 
   assign count_event = {
+    sched_regs_stall,
     demap_regs_record,
     sched_regs_suppress,
     sched_regs_clip,
@@ -438,7 +443,7 @@ module pyr_regs
     sched_regs_drop
   };
   assign count_addr = {
-    AddrRecordCount, AddrSuppressCount, AddrClipCount, AddrLateCount, AddrDropCount
+    AddrStallCount, AddrRecordCount, AddrSuppressCount, AddrClipCount, AddrLateCount, AddrDropCount
   };
 
   // The late counter can see the NCO and resampler in one cycle; it then counts two.
@@ -602,7 +607,8 @@ module pyr_regs
       AddrId: global_rd_data = IdValue;
       AddrBuild: global_rd_data = {16'd0, 8'(NumCarriers), 2'd0, HasDma, HasCombiner, 4'(NumAnt)};
       AddrCtrl: global_rd_data = {27'd0, ctrl_bank, 2'b00, soft_state != SOFT_IDLE, ctrl_enable};
-      AddrStatus: global_rd_data = {28'd0, ctrl_bank, soft_state != SOFT_IDLE, bank_idle};
+      AddrStatus:
+      global_rd_data = {27'd0, sched_regs_stalled, ctrl_bank, soft_state != SOFT_IDLE, bank_idle};
       AddrIrqStatus: global_rd_data = {{(32 - IrqBits) {1'b0}}, irq_status};
       AddrIrqEnable: global_rd_data = {{(32 - IrqBits) {1'b0}}, irq_enable};
       AddrDropCount: global_rd_data = count_value[0];
@@ -610,6 +616,7 @@ module pyr_regs
       AddrClipCount: global_rd_data = count_value[2];
       AddrSuppressCount: global_rd_data = count_value[3];
       AddrRecordCount: global_rd_data = count_value[4];
+      AddrStallCount: global_rd_data = count_value[5];
       AddrAgc:
       global_rd_data = {
         9'd0,

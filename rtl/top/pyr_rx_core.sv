@@ -102,12 +102,12 @@ module pyr_rx_core
   logic             [   CarrierW-1:0]                   sched_regs_commit_carrier;
   logic                                                 sched_regs_bank_acquire;
   logic                                                 sched_regs_bank_acquire_bank;
-  logic                                                 sched_regs_bank_release;
-  logic                                                 sched_regs_bank_release_bank;
   logic             [NumCarriers-1:0][FrameW+SlotW-1:0] sched_regs_frame_now;
   logic                                                 sched_regs_drop;
   logic                                                 sched_regs_clip;
   logic                                                 sched_regs_suppress;
+  logic                                                 sched_regs_stall;
+  logic                                                 sched_regs_stalled;
   logic                                                 sched_chan_strobe_valid;
   guard_strobe_t                                        sched_chan_strobe;
   logic                                                 sched_nco_strobe_valid;
@@ -259,8 +259,6 @@ module pyr_rx_core
       .regs_est_pinv_rd_data       (regs_est_pinv_rd_data),
       .sched_regs_bank_acquire     (sched_regs_bank_acquire),
       .sched_regs_bank_acquire_bank(sched_regs_bank_acquire_bank),
-      .sched_regs_bank_release     (sched_regs_bank_release),
-      .sched_regs_bank_release_bank(sched_regs_bank_release_bank),
       .demap_regs_bank_release     (demap_regs_bank_release),
       .demap_regs_bank_release_bank(demap_regs_bank_release_bank),
       .regs_chan_proto_wr_en       (regs_chan_proto_wr_en),
@@ -273,6 +271,8 @@ module pyr_rx_core
       .sched_regs_drop             (sched_regs_drop),
       .sched_regs_clip             (sched_regs_clip),
       .sched_regs_suppress         (sched_regs_suppress),
+      .sched_regs_stall            (sched_regs_stall),
+      .sched_regs_stalled          (sched_regs_stalled),
       .nco_regs_late               (nco_regs_late),
       .resamp_regs_late            (resamp_regs_late),
       .demap_regs_record           (demap_regs_record),
@@ -375,12 +375,12 @@ module pyr_rx_core
       .sched_regs_commit_carrier   (sched_regs_commit_carrier),
       .sched_regs_bank_acquire     (sched_regs_bank_acquire),
       .sched_regs_bank_acquire_bank(sched_regs_bank_acquire_bank),
-      .sched_regs_bank_release     (sched_regs_bank_release),
-      .sched_regs_bank_release_bank(sched_regs_bank_release_bank),
       .sched_regs_frame_now        (sched_regs_frame_now),
       .sched_regs_drop             (sched_regs_drop),
       .sched_regs_clip             (sched_regs_clip),
       .sched_regs_suppress         (sched_regs_suppress),
+      .sched_regs_stall            (sched_regs_stall),
+      .sched_regs_stalled          (sched_regs_stalled),
       .sched_chan_strobe_valid     (sched_chan_strobe_valid),
       .sched_chan_strobe           (sched_chan_strobe),
       .sched_nco_strobe_valid      (sched_nco_strobe_valid),
