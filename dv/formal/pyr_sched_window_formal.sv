@@ -15,7 +15,7 @@ module pyr_sched_window_formal
     input logic                         frame_win_take_s6,
     input logic          [CarrierW-1:0] frame_win_take_carrier_s6,
     input logic          [   SkipW-1:0] frame_win_skip_s6,
-    input logic       [NumCarriers-1:0] frame_win_idle_close,
+    input logic                         frame_win_stall_s6,
     input logic                         sync_sched_release_valid,
     input region_t                      sync_sched_release_region,
     input logic                         load_sched_release_valid,
@@ -47,9 +47,7 @@ module pyr_sched_window_formal
   logic                                              sched_regs_suppress;
   logic                                              sched_regs_bank_acquire;
   logic                                              sched_regs_bank_acquire_bank;
-  logic                                              sched_regs_bank_release;
-  logic                                              sched_regs_bank_release_bank;
-  logic            [NumBuffers-1:0][NumCarriers-1:0] win_idle_close;
+  logic            [NumBuffers-1:0][NumCarriers-1:0] win_disp_stall;
   region_state_e   [NumBuffers-1:0][NumCarriers-1:0] win_region_state;
 
   pyr_sched_window u_window (.*);
@@ -74,11 +72,6 @@ module pyr_sched_window_formal
   a_take_carrier :
   assume property (@(posedge clk) !frame_win_take_s6
                    || (frame_win_take_carrier_s6 < CarrierW'(NumCarriers)));
-
-  // The frame stage closes the windows of a carrier only at an idle tick, when no word of that
-  // carrier is in the stage.
-  a_idle_close_no_word :
-  assume property (@(posedge clk) !frame_win_valid_s6 || !frame_win_idle_close[frame_win_carrier_s6]);
 
   a_open_length :
   assume property (@(posedge clk) !frame_win_open_s6.valid
@@ -245,8 +238,8 @@ module pyr_sched_window_formal
   c_drop :
   cover property (@(posedge clk) rst_n && sched_regs_drop);
 
-  c_idle_close :
-  cover property (@(posedge clk) rst_n && (win_idle_close != '0));
+  c_stall_flag :
+  cover property (@(posedge clk) rst_n && (win_disp_stall != '0));
 
   c_release_both_ports :
   cover property (@(posedge clk) rst_n && sync_sched_release_valid && load_sched_release_valid);

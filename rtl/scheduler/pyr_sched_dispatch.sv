@@ -3,31 +3,32 @@ module pyr_sched_dispatch
   import pyr_pkg::*;
   import pyr_sched_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             regs_dp_clear,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              regs_dp_clear,
     // WINDOW OPENING AND CLOSE (S7)
-    input  logic                             win_disp_open_s7,
-    input  region_t                          win_disp_open_region_s7,
-    input  window_context_t                  win_disp_open_context_s7,
-    input  logic            [NumBuffers-1:0] win_disp_close_s7,
-    input  logic            [  CarrierW-1:0] win_disp_close_carrier_s7,
-    input  logic            [TimestampW-1:0] chan_sched_input_count,
+    input  logic                                              win_disp_open_s7,
+    input  region_t                                           win_disp_open_region_s7,
+    input  window_context_t                                   win_disp_open_context_s7,
+    input  logic            [NumBuffers-1:0]                  win_disp_close_s7,
+    input  logic            [  CarrierW-1:0]                  win_disp_close_carrier_s7,
+    input  logic            [NumBuffers-1:0][NumCarriers-1:0] win_disp_stall,
+    input  logic            [TimestampW-1:0]                  chan_sched_input_count,
     // FINALIZATION
-    output logic                             disp_agc_final_valid,
-    output region_t                          disp_agc_final_region,
-    input  logic                             agc_disp_final_done,
-    output region_t                          disp_agc_read_region,
-    input  logic            [    PowerW-1:0] agc_disp_power,
-    input  logic            [     ClipW-1:0] agc_disp_clip_count,
-    input  logic            [     GainW-1:0] agc_disp_gain,
-    input  logic            [      NcoW-1:0] agc_disp_nco_freq,
+    output logic                                              disp_agc_final_valid,
+    output region_t                                           disp_agc_final_region,
+    input  logic                                              agc_disp_final_done,
+    output region_t                                           disp_agc_read_region,
+    input  logic            [    PowerW-1:0]                  agc_disp_power,
+    input  logic            [     ClipW-1:0]                  agc_disp_clip_count,
+    input  logic            [     GainW-1:0]                  agc_disp_gain,
+    input  logic            [      NcoW-1:0]                  agc_disp_nco_freq,
     // JOBS
-    output logic                             sched_sync_job_valid,
-    input  logic                             sched_sync_job_ready,
-    output job_desc_t                        sched_sync_job_desc,
+    output logic                                              sched_sync_job_valid,
+    input  logic                                              sched_sync_job_ready,
+    output job_desc_t                                         sched_sync_job_desc,
     // QUEUE FILL
-    output logic            [RegionIndexW:0] disp_queue_count
+    output logic            [RegionIndexW:0]                  disp_queue_count
 );
 
   localparam int unsigned QueueDepth = NumRegions;
@@ -175,6 +176,18 @@ module pyr_sched_dispatch
 
   // DESCRIPTOR
   job_desc_t desc_next;
+  logic      stall_read;
+
+  always_comb begin
+    stall_read = 1'b0;
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      for (int unsigned c = 0; c < NumCarriers; c++) begin
+        if ((fetch_region_q.buffer == 1'(b)) && (fetch_region_q.carrier == CarrierW'(c))) begin
+          stall_read = win_disp_stall[b][c];
+        end
+      end
+    end
+  end
 
   assign disp_agc_read_region = fetch_region_q;
 
@@ -198,6 +211,7 @@ module pyr_sched_dispatch
     desc_next.num_taps         = context_read.num_taps;
     desc_next.ring             = context_read.ring;
     desc_next.settings_changed = context_read.settings_changed;
+    desc_next.stall            = stall_read;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

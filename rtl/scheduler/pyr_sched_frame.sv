@@ -27,7 +27,10 @@ module pyr_sched_frame
     output logic                                                  frame_win_take_s6,
     output logic              [   CarrierW-1:0]                   frame_win_take_carrier_s6,
     output logic              [      SkipW-1:0]                   frame_win_skip_s6,
-    output logic              [NumCarriers-1:0]                   frame_win_idle_close
+    output logic                                                  frame_win_stall_s6,
+    // INPUT STALLS
+    output logic                                                  sched_regs_stall,
+    output logic                                                  sched_regs_stalled
 );
 
   // HELPERS
@@ -176,20 +179,75 @@ module pyr_sched_frame
     end
   end
 
-  // Windows still open on a disabled carrier found idle at a tick can never finish, so they
-  // are closed without a job. A word in S1 in the tick cycle keeps its carrier busy.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_win_idle_close <= '0;
-    end else if (regs_dp_clear) begin
-      frame_win_idle_close <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NumCarriers; c++) begin
-        frame_win_idle_close[c] <= tick && !recent_q[c] && !regs_sched_active[c].enable
-                                 && !(valid_s1 && (carrier_s1 == CarrierW'(c)));
+  // INPUT STALLS
+  // A stall is a run of StallCycles cycles without a word of any carrier, once a word has come
+  // since the last reset and outside the drain of a soft reset. The word that ends it and the
+  // next word of every other carrier are their carriers' first words after the stall.
+  localparam int unsigned StallCycles = 2048;
+  localparam int unsigned GapW = $clog2(StallCycles) + 1;
+
+  logic [       GapW-1:0] gap_q;
+  logic                   armed_q;
+  logic                   stalled_q;
+  logic [NumCarriers-1:0] after_stall_q;
+  logic                   stall_detect;
+  logic                   after_stall_s1;
+  logic                   after_stall_pending;
+
+  assign stall_detect = armed_q && !regs_dp_drain && !valid_s1 && (gap_q == GapW'(StallCycles - 1));
+
+  always_comb begin
+    after_stall_pending = 1'b0;
+    for (int unsigned c = 0; c < NumCarriers; c++) begin
+      if (carrier_s1 == CarrierW'(c)) begin
+        after_stall_pending = after_stall_q[c];
       end
     end
   end
+
+  assign after_stall_s1 = stalled_q || after_stall_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q            <= '0;
+      armed_q          <= 1'b0;
+      stalled_q        <= 1'b0;
+      after_stall_q    <= '0;
+      sched_regs_stall <= 1'b0;
+    end else if (regs_dp_clear) begin
+      gap_q            <= '0;
+      armed_q          <= 1'b0;
+      stalled_q        <= 1'b0;
+      after_stall_q    <= '0;
+      sched_regs_stall <= 1'b0;
+    end else begin
+      sched_regs_stall <= stall_detect;
+      if (valid_s1) begin
+        gap_q <= '0;
+      end else if (gap_q != GapW'(StallCycles)) begin
+        gap_q <= gap_q + 1'b1;
+      end
+      if (regs_dp_drain) begin
+        armed_q <= 1'b0;
+      end else if (valid_s1) begin
+        armed_q <= 1'b1;
+      end
+      if (stall_detect) begin
+        stalled_q <= 1'b1;
+      end else if (valid_s1) begin
+        stalled_q <= 1'b0;
+      end
+      if (valid_s1 && stalled_q) begin
+        for (int unsigned c = 0; c < NumCarriers; c++) begin
+          after_stall_q[c] <= (carrier_s1 != CarrierW'(c));
+        end
+      end else if (valid_s1) begin
+        after_stall_q[carrier_s1] <= 1'b0;
+      end
+    end
+  end
+
+  assign sched_regs_stalled = stalled_q;
 
   // S2 FRAME POSITIONS
   logic                valid_s2;
@@ -209,8 +267,11 @@ module pyr_sched_frame
     end
   end
 
+  logic after_stall_s2;
+
   always_ff @(posedge clk) begin
     if (valid_s1) begin
+      after_stall_s2   <= after_stall_s1;
       carrier_s2       <= carrier_s1;
       phase_s2         <= phase_s1;
       offset_active_s2 <= offset_active_s1;
@@ -238,8 +299,11 @@ module pyr_sched_frame
   end
 
   // The shadow timing is ahead when its frame starts up to half a frame earlier in the stream.
+  logic after_stall_s3;
+
   always_ff @(posedge clk) begin
     if (valid_s2) begin
+      after_stall_s3     <= after_stall_s2;
       carrier_s3         <= carrier_s2;
       position_active_s3 <= sub_frame(phase_s2, offset_active_s2);
       position_shadow_s3 <= sub_frame(phase_s2, offset_shadow_s2);
@@ -255,17 +319,20 @@ module pyr_sched_frame
     logic [QsymW-1:0] nco;
     logic [QsymW-1:0] resamp;
     logic             wrap;
+    logic             decision_zone;  // from D - 1 to the quarter symbol before the last
     logic [SlotW-1:0] word_slot;
   } point_position_t;
 
   function automatic point_position_t point_positions(input logic [QsymW-1:0] position);
     point_position_t result;
-    result.decision  = add_frame(position, config_q.decision_lead);
-    result.window    = add_frame(position, config_q.pre_qsym);
-    result.chan      = add_frame(position, config_q.chan_lead);
-    result.nco       = add_frame(position, config_q.nco_lead);
-    result.resamp    = add_frame(position, config_q.resamp_lead);
-    result.wrap      = (position == '0) || (position == QsymLast);
+    result.decision = add_frame(position, config_q.decision_lead);
+    result.window = add_frame(position, config_q.pre_qsym);
+    result.chan = add_frame(position, config_q.chan_lead);
+    result.nco = add_frame(position, config_q.nco_lead);
+    result.resamp = add_frame(position, config_q.resamp_lead);
+    result.wrap = (position == '0) || (position == QsymLast);
+    result.decision_zone = ({1'b0, position} + (QsymW + 1)'(config_q.decision_lead)
+                            >= (QsymW + 1)'(QsymPerFrame - 1)) && (position != QsymLast);
     result.word_slot = slot_of(position);
     return result;
   endfunction
@@ -286,8 +353,11 @@ module pyr_sched_frame
     end
   end
 
+  logic after_stall_s4;
+
   always_ff @(posedge clk) begin
     if (valid_s3) begin
+      after_stall_s4      <= after_stall_s3;
       carrier_s4          <= carrier_s3;
       positions_active_s4 <= point_positions(position_active_s3);
       positions_shadow_s4 <= point_positions(position_shadow_s3);
@@ -298,13 +368,18 @@ module pyr_sched_frame
   // S5 POINT MATCHES AND SETTINGS
   function automatic word_points_t word_points(input point_position_t positions);
     word_points_t result;
-    result.decision  = (positions.decision == '0) || (positions.decision == QsymLast);
-    result.wrap      = positions.wrap;
-    result.word_slot = positions.word_slot;
-    result.window    = match_point(positions.window);
-    result.chan      = match_point(positions.chan);
-    result.nco       = match_point(positions.nco);
-    result.resamp    = match_point(positions.resamp);
+    result.decision      = (positions.decision == '0) || (positions.decision == QsymLast);
+    result.decision_zone = positions.decision_zone;
+    result.window_zone   = slot_of(positions.window);
+    result.chan_zone     = slot_of(positions.chan);
+    result.nco_zone      = slot_of(positions.nco);
+    result.resamp_zone   = slot_of(positions.resamp);
+    result.wrap          = positions.wrap;
+    result.word_slot     = positions.word_slot;
+    result.window        = match_point(positions.window);
+    result.chan          = match_point(positions.chan);
+    result.nco           = match_point(positions.nco);
+    result.resamp        = match_point(positions.resamp);
     return result;
   endfunction
 
@@ -344,8 +419,11 @@ module pyr_sched_frame
     end
   end
 
+  logic after_stall_s5;
+
   always_ff @(posedge clk) begin
     if (valid_s4) begin
+      after_stall_s5   <= after_stall_s4;
       carrier_s5       <= carrier_s4;
       points_active_s5 <= word_points(positions_active_s4);
       points_shadow_s5 <= word_points(positions_shadow_s4);
@@ -415,7 +493,10 @@ module pyr_sched_frame
   logic              [       FrameW-1:0]            frame_now;
   logic              [        SlotW-1:0]            slot_after;
   logic                                             decided_after;
+  logic                                             event_here;
   logic                                             open;
+  logic                                             open_due;
+  logic                                             late_due;
   logic              [       FrameW-1:0]            open_frame;
   logic              [SlotsPerFrame-1:0]            skip_mask;
   logic              [        SkipW-1:0]            skip_due;
@@ -432,7 +513,8 @@ module pyr_sched_frame
 
   // A commit is decided at the slot 0 decision point of the active timing. A pending commit that
   // moves the frame earlier is decided at its own decision point, which comes first.
-  assign normal_decision = !decided_x && points_base.decision;
+  assign normal_decision = !decided_x
+                         && (points_base.decision || (strobe_sync_x && points_base.decision_zone));
   assign early_decision = pending && ahead_s5 && !decided_x && points_shadow_s5.decision;
   assign decide = valid_s5 && (normal_decision || early_decision);
   assign take = valid_s5 && (early_decision || (normal_decision && pending && !ahead_s5));
@@ -446,8 +528,12 @@ module pyr_sched_frame
 
   // WINDOW OPENING
   assign windows_allowed = regs_sched_cfg.enable && !regs_dp_drain;
-  assign open = valid_s5 && points.window.hit && (points.window.slot == slot_after)
-              && ((slot_after != '0) || decided_after);
+  assign event_here = valid_s5 && (points.window_zone == slot_after)
+                    && ((slot_after != '0) || decided_after);
+  assign open = event_here && points.window.hit && (points.window.slot == slot_after);
+  assign open_due = windows_allowed && settings.enable && settings.slot_mask[slot_after]
+                  && (open_geometry.length != '0);
+  assign late_due = event_here && !open && open_due;
   assign open_frame = ((slot_after == '0) && !points.wrap) ? frame_base : frame_now;
   assign open_geometry = points.window.half ? config_q.geometry_odd : config_q.geometry_even;
 
@@ -457,7 +543,7 @@ module pyr_sched_frame
     for (int unsigned s = 1; s < SlotsPerFrame; s++) begin
       skip_mask[s] = decide && (next_slot_x != '0) && (SlotW'(s) >= next_slot_x);
     end
-    skip_due = '0;
+    skip_due = SkipW'(late_due);
     if (windows_allowed && settings_base.enable) begin
       for (int unsigned s = 1; s < SlotsPerFrame; s++) begin
         skip_due = skip_due + SkipW'(skip_mask[s] && settings_base.slot_mask[s]);
@@ -476,24 +562,28 @@ module pyr_sched_frame
   assign strobe_sync_after = strobe_sync_x || decide;
 
   always_comb begin
-    point_t point_of[NumStrobes];
+    point_t             point_of[NumStrobes];
+    logic   [SlotW-1:0] zone_of [NumStrobes];
     point_of[0] = points.chan;
     point_of[1] = points.nco;
     point_of[2] = points.resamp;
+    zone_of[0] = points.chan_zone;
+    zone_of[1] = points.nco_zone;
+    zone_of[2] = points.resamp_zone;
     strobe = '0;
     for (int unsigned k = 0; k < NumStrobes; k++) begin
       strobe_event_t event_k;
       logic          owed;
       strobe_next_after[k] = decide ? '0 : strobe_next_x[k];
-      strobe_point_slot[k] = point_of[k].slot;
+      strobe_point_slot[k] = strobe_sync_after ? zone_of[k] : point_of[k].slot;
       owed = decide && strobe_sync_x && (strobe_next_x[k] == last_slot);
-      strobe_sent[k] = valid_s5 && point_of[k].hit
-                     && (!strobe_sync_after || (point_of[k].slot == strobe_next_after[k]));
+      strobe_sent[k] = valid_s5 && (strobe_sync_after ? (zone_of[k] == strobe_next_after[k])
+                                                      : point_of[k].hit);
       event_k = '0;
       if (strobe_sent[k]) begin
         event_k.valid = 1'b1;
-        event_k.slot  = point_of[k].slot;
-        event_k.frame = ((point_of[k].slot == '0) && !points.wrap) ? frame_base : frame_now;
+        event_k.slot  = strobe_point_slot[k];
+        event_k.frame = ((strobe_point_slot[k] == '0) && !points.wrap) ? frame_base : frame_now;
       end else if (valid_s5 && owed) begin
         event_k.valid = 1'b1;
         event_k.slot  = last_slot;
@@ -569,8 +659,8 @@ module pyr_sched_frame
       end
     end else begin
       if (valid_s5) begin
-        decided_q[carrier_s5]            <= (open && (slot_after == '0)) ? 1'b0 : decided_after;
-        next_slot_q[carrier_s5]          <= open ? slot_after + 1'b1 : slot_after;
+        decided_q[carrier_s5]            <= points.wrap ? 1'b0 : decided_after;
+        next_slot_q[carrier_s5]          <= event_here ? slot_after + 1'b1 : slot_after;
         frame_next_q[carrier_s5]         <= points.wrap ? frame_base + 1'b1 : frame_base;
         sched_regs_frame_now[carrier_s5] <= {frame_now, points.word_slot};
         strobe_sync_q[carrier_s5]        <= strobe_sync_after;
@@ -619,8 +709,7 @@ module pyr_sched_frame
   always_comb begin
     open_request = '0;
     open_request.valid = open;
-    open_request.due         = windows_allowed && settings.enable
-                             && settings.slot_mask[slot_after] && (open_geometry.length != '0);
+    open_request.due = open_due;
     open_request.slot = slot_after;
     open_request.frame = open_frame;
     open_request.half_sample = points.window.half;
@@ -638,18 +727,21 @@ module pyr_sched_frame
       frame_win_strobe_s6 <= '0;
       frame_win_take_s6   <= 1'b0;
       frame_win_skip_s6   <= '0;
+      frame_win_stall_s6  <= 1'b0;
     end else if (regs_dp_clear) begin
       frame_win_valid_s6  <= 1'b0;
       frame_win_open_s6   <= '0;
       frame_win_strobe_s6 <= '0;
       frame_win_take_s6   <= 1'b0;
       frame_win_skip_s6   <= '0;
+      frame_win_stall_s6  <= 1'b0;
     end else begin
       frame_win_valid_s6  <= valid_s5;
       frame_win_open_s6   <= open_request;
       frame_win_strobe_s6 <= strobe;
       frame_win_take_s6   <= take || idle_take;
       frame_win_skip_s6   <= skip_due;
+      frame_win_stall_s6  <= valid_s5 && after_stall_s5;
     end
   end
 

@@ -119,7 +119,9 @@ module pyr_sched_frame_chk
   else $error("pyr_sched_frame: (frame, slot) opened twice");
 
   logic unused_points;
-  assign unused_points = ^{points.decision, points.wrap, points.word_slot, points.window};
+  assign unused_points = ^{points.decision, points.decision_zone, points.wrap, points.word_slot,
+                           points.window, points.window_zone, points.chan_zone, points.nco_zone,
+                           points.resamp_zone};
 
 endmodule
 

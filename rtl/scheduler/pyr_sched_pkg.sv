@@ -12,7 +12,7 @@ package pyr_sched_pkg;
   localparam int unsigned SampleW = 2 * IqW;
   localparam int unsigned WordPowerW = 2 * IqW + 2;  // |x|^2 of one word, all antennas
   localparam int unsigned AccW = 34;  // |x|^2 summed over a window
-  localparam int unsigned SkipW = 3;
+  localparam int unsigned SkipW = 4;
   localparam int unsigned NumClients = 3;
   localparam int unsigned NumStrobes = 3;  // channelizer, NCO, resampler
   localparam int unsigned TakeHistory = 5;  // cycles a take is forwarded to younger words
@@ -41,12 +41,17 @@ package pyr_sched_pkg;
   // Every point a word covers under one frame offset
   typedef struct packed {
     logic             decision;
+    logic             decision_zone;  // at or after the decision point
     logic             wrap;
     logic [SlotW-1:0] word_slot;
     point_t           window;
     point_t           chan;
     point_t           nco;
     point_t           resamp;
+    logic [SlotW-1:0] window_zone;    // slot whose point of each kind the word is at or after
+    logic [SlotW-1:0] chan_zone;
+    logic [SlotW-1:0] nco_zone;
+    logic [SlotW-1:0] resamp_zone;
   } word_points_t;
 
   // Window geometry in window samples

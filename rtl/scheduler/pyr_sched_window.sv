@@ -14,7 +14,7 @@ module pyr_sched_window
     input  logic                                               frame_win_take_s6,
     input  logic            [   CarrierW-1:0]                  frame_win_take_carrier_s6,
     input  logic            [      SkipW-1:0]                  frame_win_skip_s6,
-    input  logic            [NumCarriers-1:0]                  frame_win_idle_close,
+    input  logic                                               frame_win_stall_s6,
     // RELEASE TOKENS
     input  logic                                               sync_sched_release_valid,
     input  region_t                                            sync_sched_release_region,
@@ -46,22 +46,20 @@ module pyr_sched_window
     output logic                                               sched_regs_suppress,
     output logic                                               sched_regs_bank_acquire,
     output logic                                               sched_regs_bank_acquire_bank,
-    output logic                                               sched_regs_bank_release,
-    output logic                                               sched_regs_bank_release_bank,
-    output logic            [ NumBuffers-1:0][NumCarriers-1:0] win_idle_close,
-    // REGION STATE
+    // STALL FLAGS AND REGION STATE
+    output logic            [ NumBuffers-1:0][NumCarriers-1:0] win_disp_stall,
     output region_state_e   [ NumBuffers-1:0][NumCarriers-1:0] win_region_state
 );
 
   localparam int unsigned DebtW = 8;
 
   // REGION STATE
-  region_state_e                      state_q   [NumBuffers][NumCarriers];
-  logic             [   WinAddrW-1:0] index_q   [NumBuffers][NumCarriers];
-  window_geometry_t                   geometry_q[NumBuffers][NumCarriers];
-  logic             [      SlotW-1:0] slot_q    [NumBuffers][NumCarriers];
-  logic             [NumCarriers-1:0] changed_q;
-  logic                               bank_q    [NumBuffers][NumCarriers];  // table bank held
+  region_state_e state_q[NumBuffers][NumCarriers];
+  logic [WinAddrW-1:0] index_q[NumBuffers][NumCarriers];
+  window_geometry_t geometry_q[NumBuffers][NumCarriers];
+  logic [SlotW-1:0] slot_q[NumBuffers][NumCarriers];
+  logic [NumCarriers-1:0] changed_q;
+  logic [NumBuffers-1:0][NumCarriers-1:0] stall_q;  // the window holds a first word after a stall
 
   always_comb begin
     for (int unsigned b = 0; b < NumBuffers; b++) begin
@@ -186,9 +184,6 @@ module pyr_sched_window
           if (releasing[b][c] && (state_q[b][c] == REGION_BUSY)) begin
             state_q[b][c] <= REGION_FREE;
           end
-          if (win_idle_close[b][c]) begin
-            state_q[b][c] <= REGION_FREE;
-          end
         end
       end
       for (int unsigned b = 0; b < NumBuffers; b++) begin
@@ -205,10 +200,29 @@ module pyr_sched_window
       if (step[b].capture) begin
         geometry_q[b][carrier] <= frame_win_open_s6.geometry;
         slot_q[b][carrier]     <= frame_win_open_s6.slot;
-        bank_q[b][carrier]     <= frame_win_open_s6.table_bank;
       end
     end
   end
+
+  // STALL FLAGS
+  // A region's flag is read at dispatch while the region is busy, so it cannot change there.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_q <= '0;
+    end else if (regs_dp_clear) begin
+      stall_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBuffers; b++) begin
+        if (step[b].capture) begin
+          stall_q[b][carrier] <= 1'b0;
+        end else if (step[b].continuing && frame_win_stall_s6) begin
+          stall_q[b][carrier] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign win_disp_stall = stall_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,70 +261,14 @@ module pyr_sched_window
     nco_latch  = latch[1];
   end
 
-  // IDLE CLOSES
-  // A tick can close the open windows of many carriers at once. Each closed region keeps a
-  // pending bit and its bank apart from the region state, which may reopen at once, and the
-  // pending regions leave one a cycle, buffer A first and then in carrier order.
-  localparam int unsigned RegionW = $clog2(NumRegions);
-
-  logic [NumRegions-1:0] close_pending_q;
-  logic [NumRegions-1:0] close_bank_q;
-  logic                  close_pop;
-  logic [   RegionW-1:0] close_index;
-  logic                  close_bank;
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumBuffers; b++) begin
-      for (int unsigned c = 0; c < NumCarriers; c++) begin
-        win_idle_close[b][c] = frame_win_idle_close[c] && (state_q[b][c] == REGION_OPEN);
-      end
-    end
-  end
-
-  always_comb begin
-    close_pop   = 1'b0;
-    close_index = '0;
-    close_bank  = 1'b0;
-    for (int i = NumRegions - 1; i >= 0; i--) begin
-      if (close_pending_q[i]) begin
-        close_pop   = 1'b1;
-        close_index = RegionW'(i);
-        close_bank  = close_bank_q[i];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      close_pending_q <= '0;
-      close_bank_q    <= '0;
-    end else if (regs_dp_clear) begin
-      close_pending_q <= '0;
-      close_bank_q    <= '0;
-    end else begin
-      if (close_pop) begin
-        close_pending_q[close_index] <= 1'b0;
-      end
-      for (int unsigned b = 0; b < NumBuffers; b++) begin
-        for (int unsigned c = 0; c < NumCarriers; c++) begin
-          if (win_idle_close[b][c]) begin
-            close_pending_q[b*NumCarriers+c] <= 1'b1;
-            close_bank_q[b*NumCarriers+c]    <= bank_q[b][c];
-          end
-        end
-      end
-    end
-  end
-
   // SUPPRESSED WINDOWS
-  // Windows skipped by an early commit can come several at once, and idle closes add one a
-  // cycle. They leave one pulse a cycle.
+  // Windows skipped by an early commit can come several at once. They leave one pulse a cycle.
   logic [DebtW-1:0] debt_q;
   logic [  DebtW:0] debt_total;
   logic             suppress_pulse;
 
   assign debt_total = {1'b0, debt_q} + (DebtW + 1)'(frame_win_skip_s6)
-                    + (DebtW + 1)'(step[0].suppress || step[1].suppress) + (DebtW + 1)'(close_pop);
+                    + (DebtW + 1)'(step[0].suppress || step[1].suppress);
   assign suppress_pulse = (debt_total != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -342,8 +300,6 @@ module pyr_sched_window
       sched_regs_suppress          <= 1'b0;
       sched_regs_bank_acquire      <= 1'b0;
       sched_regs_bank_acquire_bank <= 1'b0;
-      sched_regs_bank_release      <= 1'b0;
-      sched_regs_bank_release_bank <= 1'b0;
     end else if (regs_dp_clear) begin
       sched_bmem_wr_valid          <= '0;
       win_agc_valid_s7             <= 1'b0;
@@ -357,8 +313,6 @@ module pyr_sched_window
       sched_regs_suppress          <= 1'b0;
       sched_regs_bank_acquire      <= 1'b0;
       sched_regs_bank_acquire_bank <= 1'b0;
-      sched_regs_bank_release      <= 1'b0;
-      sched_regs_bank_release_bank <= 1'b0;
     end else begin
       sched_bmem_wr_valid          <= {step[1].write, step[0].write};
       win_agc_valid_s7             <= frame_win_valid_s6;
@@ -372,8 +326,6 @@ module pyr_sched_window
       sched_regs_suppress          <= suppress_pulse;
       sched_regs_bank_acquire      <= capture_any;
       sched_regs_bank_acquire_bank <= capture_any && frame_win_open_s6.table_bank;
-      sched_regs_bank_release      <= close_pop;
-      sched_regs_bank_release_bank <= close_pop && close_bank;
     end
   end
 

@@ -7,7 +7,7 @@ module pyr_sched_window_chk
     input logic                                              rst_n,
     input logic                                              regs_dp_clear,
     input region_state_e   [NumBuffers-1:0][NumCarriers-1:0] win_region_state,
-    input logic            [NumBuffers-1:0][NumCarriers-1:0] win_idle_close,
+    input logic            [NumBuffers-1:0][NumCarriers-1:0] win_disp_stall,
     input logic            [NumBuffers-1:0]                  sched_bmem_wr_valid,
     input logic            [NumBuffers-1:0][   WinAddrW-1:0] sched_bmem_wr_addr,
     input logic            [NumBuffers-1:0]                  win_disp_close_s7,
@@ -34,14 +34,17 @@ module pyr_sched_window_chk
 
       a_open_to_busy :
       assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
-                       (win_region_state[b][c] == REGION_OPEN) && !win_idle_close[b][c]
+                       (win_region_state[b][c] == REGION_OPEN)
                        |=> (win_region_state[b][c] inside {REGION_OPEN, REGION_BUSY}))
       else $error("pyr_sched_window: open region %0d/%0d freed before its close", b, c);
 
-      a_idle_close_frees :
-      assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
-                       win_idle_close[b][c] |=> (win_region_state[b][c] == REGION_FREE))
-      else $error("pyr_sched_window: idle close left region %0d/%0d in use", b, c);
+      a_stall_while_open :
+      assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) !$past(
+          win_disp_stall[b][c]
+      ) && win_disp_stall[b][c] |-> $past(
+          win_region_state[b][c] == REGION_OPEN
+      ))
+      else $error("pyr_sched_window: stall flag of region %0d/%0d set while not open", b, c);
 
       a_busy_to_free :
       assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
@@ -80,8 +83,8 @@ module pyr_sched_window_chk
   c_suppress :
   cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) sched_regs_suppress);
 
-  c_idle_close :
-  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) win_idle_close != '0);
+  c_stall_flag :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) win_disp_stall != '0);
 
   logic unused_context;
   assign unused_context = ^win_disp_open_context_s7;
@@ -93,7 +96,7 @@ bind pyr_sched_window pyr_sched_window_chk u_sched_window_chk (
     .rst_n                   (rst_n),
     .regs_dp_clear           (regs_dp_clear),
     .win_region_state        (win_region_state),
-    .win_idle_close          (win_idle_close),
+    .win_disp_stall          (win_disp_stall),
     .sched_bmem_wr_valid     (sched_bmem_wr_valid),
     .sched_bmem_wr_addr      (sched_bmem_wr_addr),
     .win_disp_close_s7       (win_disp_close_s7),

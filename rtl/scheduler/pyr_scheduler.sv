@@ -23,12 +23,12 @@ module pyr_scheduler
     output logic              [   CarrierW-1:0]                   sched_regs_commit_carrier,
     output logic                                                  sched_regs_bank_acquire,
     output logic                                                  sched_regs_bank_acquire_bank,
-    output logic                                                  sched_regs_bank_release,
-    output logic                                                  sched_regs_bank_release_bank,
     output logic              [NumCarriers-1:0][FrameW+SlotW-1:0] sched_regs_frame_now,
     output logic                                                  sched_regs_drop,
     output logic                                                  sched_regs_clip,
     output logic                                                  sched_regs_suppress,
+    output logic                                                  sched_regs_stall,
+    output logic                                                  sched_regs_stalled,
     // GUARD STROBES
     output logic                                                  sched_chan_strobe_valid,
     output guard_strobe_t                                         sched_chan_strobe,
@@ -73,14 +73,14 @@ module pyr_scheduler
   );
 
   // FRAME MODEL
-  logic                            frame_win_valid_s6;
-  logic          [   CarrierW-1:0] frame_win_carrier_s6;
-  open_request_t                   frame_win_open_s6;
-  strobe_set_t                     frame_win_strobe_s6;
-  logic                            frame_win_take_s6;
-  logic          [   CarrierW-1:0] frame_win_take_carrier_s6;
-  logic          [      SkipW-1:0] frame_win_skip_s6;
-  logic          [NumCarriers-1:0] frame_win_idle_close;
+  logic                         frame_win_valid_s6;
+  logic          [CarrierW-1:0] frame_win_carrier_s6;
+  open_request_t                frame_win_open_s6;
+  strobe_set_t                  frame_win_strobe_s6;
+  logic                         frame_win_take_s6;
+  logic          [CarrierW-1:0] frame_win_take_carrier_s6;
+  logic          [   SkipW-1:0] frame_win_skip_s6;
+  logic                         frame_win_stall_s6;
 
   pyr_sched_frame u_frame (
       .clk                      (clk),
@@ -104,7 +104,9 @@ module pyr_scheduler
       .frame_win_take_s6        (frame_win_take_s6),
       .frame_win_take_carrier_s6(frame_win_take_carrier_s6),
       .frame_win_skip_s6        (frame_win_skip_s6),
-      .frame_win_idle_close     (frame_win_idle_close)
+      .frame_win_stall_s6       (frame_win_stall_s6),
+      .sched_regs_stall         (sched_regs_stall),
+      .sched_regs_stalled       (sched_regs_stalled)
   );
 
   // SAMPLES AND WORD POWER
@@ -145,7 +147,7 @@ module pyr_scheduler
   logic            [ NumBuffers-1:0]                  win_disp_close_s7;
   logic            [   CarrierW-1:0]                  win_disp_close_carrier_s7;
   region_state_e   [ NumBuffers-1:0][NumCarriers-1:0] win_region_state;
-  logic            [ NumBuffers-1:0][NumCarriers-1:0] win_idle_close;
+  logic            [ NumBuffers-1:0][NumCarriers-1:0] win_disp_stall;
 
   pyr_sched_window u_window (
       .clk                         (clk),
@@ -158,7 +160,7 @@ module pyr_scheduler
       .frame_win_take_s6           (frame_win_take_s6),
       .frame_win_take_carrier_s6   (frame_win_take_carrier_s6),
       .frame_win_skip_s6           (frame_win_skip_s6),
-      .frame_win_idle_close        (frame_win_idle_close),
+      .frame_win_stall_s6          (frame_win_stall_s6),
       .sync_sched_release_valid    (sync_sched_release_valid),
       .sync_sched_release_region   (sync_sched_release_region),
       .load_sched_release_valid    (load_sched_release_valid),
@@ -185,9 +187,7 @@ module pyr_scheduler
       .sched_regs_suppress         (sched_regs_suppress),
       .sched_regs_bank_acquire     (sched_regs_bank_acquire),
       .sched_regs_bank_acquire_bank(sched_regs_bank_acquire_bank),
-      .sched_regs_bank_release     (sched_regs_bank_release),
-      .sched_regs_bank_release_bank(sched_regs_bank_release_bank),
-      .win_idle_close              (win_idle_close),
+      .win_disp_stall              (win_disp_stall),
       .win_region_state            (win_region_state)
   );
 
@@ -254,6 +254,7 @@ module pyr_scheduler
       .win_disp_open_context_s7 (win_disp_open_context_s7),
       .win_disp_close_s7        (win_disp_close_s7),
       .win_disp_close_carrier_s7(win_disp_close_carrier_s7),
+      .win_disp_stall           (win_disp_stall),
       .chan_sched_input_count   (chan_sched_input_count),
       .disp_agc_final_valid     (disp_agc_final_valid),
       .disp_agc_final_region    (disp_agc_final_region),

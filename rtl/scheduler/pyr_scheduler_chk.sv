@@ -28,9 +28,6 @@ module pyr_scheduler_chk
     input logic          [NumBuffers-1:0]                  win_disp_close_s7,
     input logic          [  CarrierW-1:0]                  win_disp_close_carrier_s7,
     input region_state_e [NumBuffers-1:0][NumCarriers-1:0] win_region_state,
-    input logic          [NumBuffers-1:0][NumCarriers-1:0] win_idle_close,
-    input logic                                            frame_win_valid_s6,
-    input logic          [  CarrierW-1:0]                  frame_win_carrier_s6,
     input logic          [RegionIndexW:0]                  disp_queue_count,
     input logic                                            sched_chan_strobe_valid,
     input guard_strobe_t                                   sched_chan_strobe,
@@ -123,15 +120,7 @@ module pyr_scheduler_chk
         end
       end
     end else begin
-      // Later assignments take priority: an idle close, a write, then a handed job, then a
-      // release.
-      for (int unsigned b = 0; b < NumBuffers; b++) begin
-        for (int unsigned c = 0; c < NumCarriers; c++) begin
-          if (win_idle_close[b][c] && (own_q[b][c] == OWN_CAPTURE)) begin
-            own_q[b][c] <= OWN_FREE;
-          end
-        end
-      end
+      // Later assignments take priority: a write, then a handed job, then a release.
       if (sync_sched_release_valid) begin
         own_q[sync_sched_release_region.buffer][sync_sched_release_region.carrier] <= OWN_FREE;
       end
@@ -148,13 +137,6 @@ module pyr_scheduler_chk
       end
     end
   end
-
-  // An idle close never meets a word of its carrier at the window stage.
-  a_idle_close_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
-                   frame_win_valid_s6 |-> !win_idle_close[0][frame_win_carrier_s6]
-                   && !win_idle_close[1][frame_win_carrier_s6])
-  else $error("pyr_scheduler: idle close of a carrier with a word in flight");
 
   // FAULT COUNTS
   logic [1:0] write_bad;
@@ -275,9 +257,6 @@ bind pyr_scheduler pyr_scheduler_chk u_scheduler_chk (
     .win_disp_close_s7        (win_disp_close_s7),
     .win_disp_close_carrier_s7(win_disp_close_carrier_s7),
     .win_region_state         (win_region_state),
-    .win_idle_close           (win_idle_close),
-    .frame_win_valid_s6       (frame_win_valid_s6),
-    .frame_win_carrier_s6     (frame_win_carrier_s6),
     .disp_queue_count         (disp_queue_count),
     .sched_chan_strobe_valid  (sched_chan_strobe_valid),
     .sched_chan_strobe        (sched_chan_strobe),

@@ -495,6 +495,17 @@ def case_disable(outdir):
     rs(int(1.1 * WORDS_PER_FRAME))
     skipped = case.model.counts["suppress"]
     assert skipped > 0
+
+    # An enable combined with an early move skips windows of a disabled frame: none counted.
+    # A disable that also retunes the bin.
+    case.commit(10, enable=0, bin=20)
+    until_taken(10)
+    rs(int(0.3 * WORDS_PER_FRAME))
+    at(10, 1000)
+    case.commit(10, enable=1, offset=(case.model.shadow[10].offset - 2400) % M.FRAME)
+    until_taken(10)
+    rs(int(1.1 * WORDS_PER_FRAME))
+    assert case.model.counts["suppress"] == skipped, case.model.counts
     case.commit(15, enable=1)
     case.commit(22, enable=1, mask=0x7E)
     rs(int(1.2 * WORDS_PER_FRAME))
@@ -509,7 +520,7 @@ def case_disable(outdir):
         until_taken(29)
         rs(int(case.rng.integers(2600, 3600)))
     rs(int(0.5 * WORDS_PER_FRAME))
-    steady_phase(case, [1, 6, 10, 22, 29, 33])
+    steady_phase(case, [1, 6, 22, 29, 33])
     assert case.model.counts["suppress"] == skipped, case.model.counts
     case.write(outdir)
 

@@ -316,7 +316,7 @@ class SchedulerModel:
         # Commit decision, at the first word in the decision zone once the carrier has decided
         # since its reset, and only on the word covering D before that
         base = pos_a
-        in_zone = decision_point <= base <= FRAME - 2
+        in_zone = decision_point - 1 <= base <= FRAME - 2
         normal = (not st.decided) and (covers(decision_point, base)[0]
                                        or (st.strobe_sync and in_zone))
         early = pend and ahead and (not st.decided) and covers(decision_point, pos_s)[0]

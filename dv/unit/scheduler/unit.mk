@@ -19,4 +19,5 @@ $(eval $(call vl_test,scheduler_reset,tb_scheduler,$(SCHED_FLISTS),+load_prob=90
 $(eval $(call vl_test,scheduler_release_fault,tb_scheduler,$(SCHED_FLISTS),+load_prob=90 +sched_chk_expect_faults +expect_release_faults=3 +expect_read_faults=1,scheduler-gen-release_fault))
 $(eval $(call vl_test,scheduler_moves,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-moves))
 $(eval $(call vl_test,scheduler_disable,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-disable))
-$(eval $(call vl_test,scheduler_idle,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-idle))
+$(eval $(call vl_test,scheduler_geometry,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-geometry))
+$(eval $(call vl_test,scheduler_stall,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-stall))
