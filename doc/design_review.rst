@@ -95,8 +95,8 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - SCHED-1
      - At the default window geometry a carrier disabled at a frame boundary stops its words about 24 quarter symbols after the commit, but the last slot's window needs words up to quarter symbol 5047, so that burst is never captured although it was received.
      - high
-     - Counted: the window is closed without a record at the idle tick, counted in ``SUPPRESS_COUNT`` and its table bank returned. Keeping the burst needs the channelizer to hold a disabled carrier's words until the slot 2 strobe, which is not built and is listed in the known issues.
-     - ``scheduler_disable``
+     - The channelizer sends a word for every carrier in every bank frame, enabled or not, so the window finishes with its record. The frame phase of a disabled carrier advances with its words, and windows after an enable sit where they would have been without the disable.
+     - ``scheduler_disable`` (one-frame and three-frame disables, positions checked against the word count)
    * - SCHED-2
      - The slot 0 window opens at the quarter symbol where the commit is decided, while the old settings still enable the carrier, so a disable would open and suppress one more window.
      - medium
@@ -105,28 +105,78 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - SCHED-3
      - Idle closes of up to 70 regions in one tick share the one-pulse suppression counter with commit suppressions, so a pulse could be lost with its bank hold.
      - medium
-     - A pending bit and a bank copy per region, drained one a cycle. Pulses wait in the 255-deep counter.
-     - ``scheduler_disable`` (per-bank counts)
+     - No longer applies: windows are never closed for want of words. Suppressions of commits still wait in the 255-deep counter.
+     - ``scheduler_moves``
    * - SCHED-4
      - A region reopened before its pending bank release has left could release the new window's bank.
      - medium
-     - The pending bank is kept apart from the region state.
-     - ``scheduler_idle``: carrier 20 reopens its region on bank 1 nine cycles after the tick while its bank 0 release waits.
+     - No longer applies: there are no idle closes and no scheduler bank releases.
+     - Removed with the idle closes.
    * - SCHED-5
      - A soft reset with idle closes pending leaves bank holds and queued releases undefined.
      - medium
-     - The clear drops pending closes and zeroes the hold counts. The soft reset also clears the front end.
-     - ``scheduler_idle``: a soft reset 8 cycles after a tick that closed 10 regions, 5 releases dropped and the holds counted.
+     - No longer applies, as SCHED-4.
+     - Removed with the idle closes.
    * - SCHED-6
      - "About 168 symbols" cannot be tested as the rule for which windows finish before a disable.
      - low
-     - Rule: a window finishes if and only if its last sample comes on or before the carrier's last word.
+     - Every window opened before the disabling decision finishes, because the words never stop.
      - ``scheduler_disable``
    * - SCHED-7
      - The bank count for an acquire and two releases in one cycle, and a word arriving in the tick cycle, were unstated.
      - low
      - Stated: hold plus acquire less both releases. A word in the tick cycle keeps its carrier busy.
      - Not tested directly. Listed.
+   * - SCHED-8
+     - The decision zone started at D while every other zone starts with the word that covers its point (point − 1), so a carrier at odd positions would decide one word late, take its slot 0 opening late and count a suppression every frame.
+     - high
+     - The zone is ``D - 1 <= p <= 4998``. The model and the design also decide on the word that covers D.
+     - ``scheduler_frame`` (offsets of both parities, at the defaults and with pre 7)
+   * - SCHED-9
+     - A disable that also changes ``bin`` switched the bin at the take, so the still open window of slot 7 took its tail, and its measured span, from the new bin.
+     - medium
+     - A disabled carrier's bin follows the setting only from the first boundary strobe after the disable, which lands at the guard point after slot 7.
+     - ``channelizer_random`` (random enables and bin changes against the model), ``scheduler_disable`` (a disable that retunes)
+   * - SCHED-10
+     - An enable or disable combined with an early frame move left open whether the skipped windows are judged due by the old or the new settings.
+     - medium
+     - Stated: by the settings in force before the take, in the interface and the scheduler document.
+     - ``scheduler_disable`` (enable with an early move counts nothing, disable with one counts the skipped windows)
+   * - SCHED-11
+     - The promise that a geometry change with ``ENABLE`` low for 2,048 cycles loses no window was wrong: a window whose opening point moves from ahead of its carrier to behind it is lost, uncounted.
+     - medium
+     - The interface states the loss, at most one window per carrier, and that nothing is counted for it.
+     - ``scheduler_geometry`` (every window event follows the last by one slot, late openings counted only when due)
+   * - SCHED-12
+     - ``STATUS.STALLED`` after a soft reset during a stall was defined two ways.
+     - medium
+     - The soft reset clears it, and no stall is detected until a word has come.
+     - ``scheduler_stall`` (the stalled level checked every cycle around a soft reset in a stall)
+   * - SCHED-13
+     - The stall flag was said to mark windows with no sample from before the stall, but the first words after a stall still carry 24 bank frames of filter memory.
+     - low
+     - The flag is defined on words, and the interface states the filter memory that it does not cover.
+     - Document only.
+   * - SCHED-14
+     - The 2,200-cycle bound for a stall had no rate condition, and a backlog in the filter bank after fast input can hide a longer gap.
+     - low
+     - The bounds are stated for input at the nominal rate on both sides.
+     - Document only.
+   * - SCHED-15
+     - The test's gap lengths and the detector's definition counted the gap differently.
+     - low
+     - Gaps are given as the distance between words: 2,049 cycles apart is 2,048 empty cycles and a stall.
+     - ``scheduler_stall``
+   * - SCHED-16
+     - The last window before a disable closes 47 quarter symbols into the first disabled frame, not about 20 symbols.
+     - low
+     - Corrected.
+     - Document only.
+   * - SCHED-17
+     - A shadow write between the take word and the register copy gave windows decided with one set and an active set of another.
+     - low
+     - The shadow set must not be written while ``COMMIT`` is pending. An undo waits until the commit has been taken.
+     - Not tested (a software rule).
    * - EQ-1
      - A competitor clamped to the decision gives a soft value of 0, which the record reads as bit 0 even when the decision is 1 (flat 8PSK, 40 bursts at 5 dB: 146 sign errors against 123 for the decisions).
      - medium

@@ -558,23 +558,24 @@ Carrier enable and disable
 
 The frame model of every carrier runs from the release of ``rst_n`` or of the soft reset, whether the carrier is enabled or not. A disabled carrier's frame phase advances with the input exactly as an enabled carrier's does, and its frame number and ``FRAME_NOW`` keep counting. Enable and disable are commits like any other and are taken at the decision for the next frame (`Where requests meet`_). Before the input starts, a carrier's enable is taken at once, and its frame model starts with the first sample.
 
-- **Disable.** Every window that opened before the decision finishes and yields its record, the window of the last slot of the old frame included. With the defaults that window closes about 20 symbols into the first disabled frame. No window of a disabled frame opens, and nothing is counted for the disable.
+- **Disable.** Every window that opened before the decision finishes and yields its record, the window of the last slot of the old frame included. With the defaults that window closes 47 quarter symbols (about 12 symbols) into the first disabled frame. No window of a disabled frame opens, and nothing is counted for the disable. A new ``bin`` written with the disable takes effect at the guard strobe before the boundary, as for an enabled carrier, so the last window's burst comes from the old bin.
 - **Enable.** From slot 0 of the first enabled frame, the windows open at the input samples and with the frame numbers they would have had if the carrier had never been disabled, unless the same commit moves the frame or loads a frame number. The first record after the enable carries the settings-changed flag, and ``sequence`` continues from the last record before the disable.
-- **Length of a disable.** The active set changes only at a decision, so a carrier whose disable is taken at the decision before frame F and whose enable is taken at the decision before frame F + k captures no window of frames F to F + k − 1, with k at least 1. A disable that software undoes by rewriting the shadow set before the commit is taken never takes effect, although the commit is taken and the next record carries the settings-changed flag.
+- **Length of a disable.** The active set changes only at a decision, so a carrier whose disable is taken at the decision before frame F and whose enable is taken at the decision before frame F + k captures no window of frames F to F + k − 1, with k at least 1. The shadow set must not be written while ``COMMIT`` is pending, because the decision reads it over several cycles. To undo a disable, software waits until ``COMMIT`` reads 0 and commits the enable.
+- **Disable or enable with a frame move.** A commit that moves the frame earlier skips the windows of the old frame that have not opened (see `Where requests meet`_). Whether a skipped window was due, and so counted in ``SUPPRESS_COUNT``, is judged by the settings in force before the commit, so an enable combined with such a move counts nothing and a disable combined with it counts the skipped windows that the enabled carrier would have captured.
 
 Input stalls
 ------------
 
-The block watches the carrier words that its front end makes from the input. A stall is a run of 2,048 consecutive cycles in which no carrier word reaches the slot scheduler, after at least one word since the release of the last reset. Every carrier gets a word from every filter-bank frame (32 input samples), so a stall is a gap in the input samples. At the ports this means:
+The block watches the carrier words that its front end makes from the input. A stall is a run of 2,048 consecutive cycles in which no carrier word reaches the slot scheduler, after at least one word since the release of the last reset. Every carrier gets a word from every filter-bank frame (32 input samples), so a stall is a gap in the input samples. At the ports, with the samples before and after the gap arriving at the nominal rate, this means:
 
 - A gap of 2,200 cycles or more between two accepted samples is always a stall.
-- A gap of up to 1,000 cycles is never a stall when the samples before and after it arrive at the nominal rate. Gaps in between can go either way.
+- A gap of up to 1,000 cycles is never a stall. Gaps in between can go either way, and so can gaps next to input that arrives faster than the nominal rate, because the filter bank then works off a backlog.
 - Gaps before the 32nd sample after a reset are never stalls, and from a soft reset request until the first word after that soft reset no stall is detected.
 - The four inputs share one handshake, so an antenna that stops (its ``tvalid`` low) stops every antenna. A stall on one antenna is therefore a stall of all four, and it is detected, counted and flagged for every carrier in the same way.
 
-When a stall is detected, ``STALL_COUNT`` increments and ``STALL`` is raised in ``IRQ_STATUS``. ``STATUS.STALLED`` reads 1 from then until the first carrier word after the stall, which comes about one filter-bank frame after the input resumes. A stall that does not end is counted once.
+When a stall is detected, ``STALL_COUNT`` increments and ``STALL`` is raised in ``IRQ_STATUS``. ``STATUS.STALLED`` reads 1 from then until the first carrier word after the stall, which comes about one filter-bank frame after the input resumes, or until a soft reset. A stall that does not end is counted once. After a soft reset during a stall, ``STALLED`` reads 0 and no new stall is detected until a carrier word has come.
 
-No sample is lost in a stall and no window is closed by it. Windows open at the stall stay open and take their next samples when the input resumes, so they hold samples from both sides of the gap. The first word of each carrier after the stall is the first output of its resampler whose newest input is the filter-bank frame that holds the first sample accepted after the gap (for input sample n that is bank frame floor(n / 32)). The record of every window that holds that word as a sample other than its first (window sample 1 to length − 1) carries flag 6, stall. A window that starts with that word holds no sample from before the stall and is not flagged. Frame positions are counted in words, so the frame phase of every carrier stays in step with the input samples across a stall.
+No sample is lost in a stall and no window is closed by it. Windows open at the stall stay open and take their next samples when the input resumes, so they hold words from both sides of the gap. The first word of each carrier after the stall is the first output of its resampler whose newest input is the filter-bank frame that holds the first sample accepted after the gap (for input sample n that is bank frame floor(n / 32)). The record of every window that holds that word as a sample other than its first (window sample 1 to length − 1) carries flag 6, stall. A window that starts with that word, or that closed before it, is not flagged. The flag marks words on both sides of the gap, not filter memory: the first words after a stall are still computed partly from samples before it, for the 24 bank frames (about 33 words) that the prototype and the resampler span, and a window that opens among them is not flagged. Frame positions are counted in words, so the frame phase of every carrier stays in step with the input samples across a stall.
 
 Window geometry changes
 -----------------------
@@ -585,7 +586,7 @@ A write to ``WINDOW`` or ``GUARD`` moves the decision point, the window opening 
 - A window whose opening comes late is not captured. If it is due at that word (``ENABLE`` high, the carrier enabled and the slot in its mask), it is counted in ``SUPPRESS_COUNT`` and raises ``SUPPRESS``. Otherwise nothing is counted.
 - A point that the change moves from behind a carrier's present position to ahead of it does not happen again in that frame.
 
-Every carrier has a word at least every 1,000 cycles at the nominal rate. Software that writes ``WINDOW`` or ``GUARD`` with ``ENABLE`` low, and keeps ``ENABLE`` low for 2,048 cycles after the write, therefore loses no window to the change and sees nothing counted, however short the whole disable is.
+Every carrier has a word at least every 1,000 cycles at the nominal rate. Software that writes ``WINDOW`` or ``GUARD`` with ``ENABLE`` low, and keeps ``ENABLE`` low for 2,048 cycles after the write, therefore sees nothing counted for the change, however short the whole disable is. The windows whose opening points the change moved from ahead of their carriers to behind them are still lost, one at most per carrier, and are not counted, because they were not due when their late opening came.
 
 Resets
 ------
@@ -601,7 +602,7 @@ Resets
      - Every register at its reset value (the prototype coefficients excepted), all work discarded, all counters 0, every carrier disabled. While asserted and until the synchronized release, every VALID and READY output is low.
      - A register read in the first cycle after the synchronized release is accepted and returns the reset value. An antenna sample offered then is accepted. Nothing is output.
    * - soft reset
-     - Registers, tables, ring heads, tails, sequence numbers, overrun counts and stop flags kept. Jobs in flight are discarded, so both table banks are idle unless active. Inputs stop accepting at once. The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Then the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
+     - Registers, tables, ring heads, tails, sequence numbers, overrun counts, stop flags and counters kept, ``STATUS.STALLED`` cleared. Jobs in flight are discarded, so both table banks are idle unless active. Inputs stop accepting at once. The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Then the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
      - Register accesses are served throughout. An antenna sample offered in the first cycle after ``SOFT_RESET`` reads 0 is accepted.
 
 Where requests meet

@@ -49,10 +49,8 @@ Missed targets and weaknesses
 - **Minimum phase of the shortened channel.** The 16-tap feedforward filter leaves a root of b outside the unit circle in 7 % of channels at 20 dB and 30 % at 30 dB, in double precision as in fixed point. Energy in the first two taps still rises from 0.39 to 0.75 or more.
 - **Frequency estimate range.** The estimate is refined three times and is unbiased within ±5 kHz. Beyond that the first estimate is too far off (at 12 kHz its sign was right on only 22 to 38 % of bursts). At 3 dB SNR the refinements raise its spread 1.15 to 1.5 times.
 - **C/I and same-midamble interferers.** An interferer with the same midamble within the tap span is fitted into the taps and is not seen by C/I in either build (MON1 reads 27.7 dB at SNR 30 dB and a true C/I of 0 dB). MON4 C/I reads about 7 dB above SNR with no interferer. MON1 C/I is C/(I+N) and equals the SNR.
-- **Disabling a carrier loses its last burst.** At the default window geometry the window of the last slot before a disable is closed without a record at the idle tick and counted in ``SUPPRESS_COUNT``. The channelizer stops the carrier's words about 24 quarter symbols after the commit, but the window needs them up to quarter symbol 5047. Keeping the burst needs the channelizer to hold a disabled carrier's words until its slot 2 strobe.
-- **Carrier without words while enabled.** An enabled carrier whose words stop for more than 2,048 cycles keeps its windows open across the gap. Only windows of disabled carriers are closed at the idle tick.
-- **Short disable with a geometry change.** Changing ``WINDOW`` or ``GUARD`` with ``ENABLE`` low for less than a frame can make a second commit decision in one frame and count up to 7 suppressions that did not happen, because the rule asks for ``ENABLE`` low but not for how long.
-- **Frame phase after re-enable.** A re-enabled carrier resumes its frame phase from its word count, so its frame timing is behind the air by the time it was disabled.
+- **Filter memory after an input stall.** The stall flag marks windows that hold words from both sides of a stall. The first words after a stall are still computed partly from samples before it, for about 33 words (24 bank frames), and a window that opens among them is not flagged.
+- **Window lost to a geometry change.** A write to ``WINDOW`` or ``GUARD`` that moves a window's opening point from ahead of its carrier to behind it loses that window, at most one per carrier, and counts it only if it was due at the late opening. With ``ENABLE`` low around the change nothing is counted.
 - **Formal sizes and progress.** The DMA ring proof runs on two rings of two slots and the dispatch proof on two carriers. Larger rings, rings 2 and 3, and 35 carriers at dispatch rest on the unit tests. The proofs are safety properties, so that a queued job or record eventually leaves rests on simulation. The DMA cover run takes about 4 minutes and is outside the formal stage (``make formal-dma_rings-cover``).
 - **Dispatch checker in simulation.** It has not been seen failing on a deliberate bug in simulation, because the scheduler's own checker fires first.
 - **Timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 14 ps to spare and MON4 with 48 ps (``make synth``). No latest path starts at ``rst_n`` any more. Synthesis draws its cells anew on any change of the text, and one MON4 run of the tree before the recursion's gain shift was moved missed by 195 ps on a register that the estimate launched 444 ps into its clock tree. Neither build has been placed and routed whole.

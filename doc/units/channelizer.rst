@@ -149,10 +149,10 @@ The FFT output of antenna a is written to its own ``pyr_ram_1r1w`` of 2 x 64 wor
 Each carrier keeps a latched bin, a registered copy of its ``enable`` and its gain.
 
 - Every carrier gets a word in every frame. A disabled carrier's words keep its frame model in the scheduler running, so that its windows after an enable sit where they would have been without the disable, and so that the windows it opened before the disable receive all their samples.
-- The enable copy is the setting of the cycle before. While it is low, the latched bin follows ``bin`` of the settings, so a carrier that is enabled starts on the bin written with the enable.
+- The enable copy is the setting of the cycle before. While it is low, the latched bin follows ``bin`` of the settings, so a carrier that is enabled starts on the bin written with the enable. After a disable this starts only at the first strobe for the carrier with ``boundary`` set, because the window of the last slot before the disable still takes the carrier's words up to that point. Until then a new ``bin`` written with the disable waits, as it would for an enabled carrier.
 - A strobe for the carrier with ``boundary`` set loads the bin from the settings. A change of ``bin`` alone does not move an enabled carrier.
 - A strobe for the carrier loads its gain. The frame and slot fields of the strobe are not used.
-- ``regs_dp_clear`` loads every bin from the settings and sets every gain to 0. ``rst_n`` sets the gains and bins to 0 and the enable copies to low, so the bins follow the settings from the first cycle.
+- ``regs_dp_clear`` loads every bin from the settings and sets every gain to 0, and a disabled carrier's bin follows the settings from then on. ``rst_n`` sets the gains and bins to 0 and the enable copies to low, so the bins follow the settings from the first cycle.
 
 A strobe in cycle t applies to every word of that carrier that leaves in cycle t + 6 or later, and words leaving before that carry the previous gain and bin. The word of carrier c leaves exactly c - c0 cycles after the word of carrier c0 of the same frame, because the scan reads one carrier a cycle and the AGC has a fixed latency of 5 cycles.
 
@@ -259,7 +259,7 @@ The testbench (``dv/unit/channelizer``) drives the antenna sources, strobes, set
    * - ``channelizer_tone``
      - Reference prototype, five tones 37.3 kHz off their bin centres on every antenna with different phases, 13 carriers on tone, empty and mirror bins in scrambled carrier order. Bit-exact words, and leakage at least 85 dB below the tones.
    * - ``channelizer_random``
-     - Three prototypes (small random, full-range random that saturates the branches and about 50 twiddle outputs, random Kaiser design), full-scale random inputs, random bin tables with repeated bins, random enables, bin changes with and without boundary strobes, random gains. Soft reset between the three.
+     - Three prototypes (small random, full-range random that saturates the branches and about 50 twiddle outputs, random Kaiser design), full-scale random inputs, random bin tables with repeated bins, random enables (a disabled carrier's words are checked like any other's, on the bin it follows), bin changes with and without boundary strobes, random gains. Soft reset between the three.
    * - ``channelizer_rate``
      - ``tvalid`` exactly every 28 cycles for 400 frames, all 35 carriers. Ready must be high in every cycle after reset, and each frame's last word must leave within 900 cycles of its last sample.
    * - ``channelizer_burst``

@@ -148,7 +148,7 @@ The points are derived from the global fields. ``GUARD`` is clamped to 24 to 624
 
 At the defaults (pre 20, GUARD 616) the window of slot 0 opens at 4920, which is also D, and the strobes for slot 0 come at 4967, 4975 and 4987. With a window that opens less than 9 symbols before the slot, D is the channelizer strobe instead, so that the front end always switches settings at the strobe after the decision.
 
-Each event is taken at the first word at or after its point, so that a change of ``WINDOW`` or ``GUARD`` that moves a point past a carrier's position delays the event instead of losing it. A word is in the zone of a point of slot s when its position, advanced by the point's lead (``4 WINDOW.pre`` for the opening, the strobe leads above), lies in ``[625 s - 1, 625 s + 623]`` modulo 5000, so the zone of slot 0 is 4999 and 0 to 623. It is in the decision zone when ``D <= p <= 4998``. Words advance 2 quarter symbols at a time, so without a geometry change the first word in a zone is the word that covers its point, and a zone is entered late only after a change that moved the point behind the carrier's position.
+Each event is taken at the first word at or after its point, so that a change of ``WINDOW`` or ``GUARD`` that moves a point past a carrier's position delays the event instead of losing it. A word is in the zone of a point of slot s when its position, advanced by the point's lead (``4 WINDOW.pre`` for the opening, the strobe leads above), lies in ``[625 s - 1, 625 s + 623]`` modulo 5000, so the zone of slot 0 is 4999 and 0 to 623. It is in the decision zone when ``D - 1 <= p <= 4998``, which starts, like every other zone, with the word that covers its point. Words advance 2 quarter symbols at a time, so without a geometry change the first word in a zone is the word that covers its point, and a zone is entered late only after a change that moved the point behind the carrier's position.
 
 Each carrier keeps three fields: ``decided`` (the commit for the frame that starts at the next point 0 has been decided), ``next_slot`` (the slot whose window opens next) and ``frame_next`` (the number of the frame that starts at the next point 0). For a word at position p:
 
@@ -168,7 +168,7 @@ Commits
 
 A commit is decided once a frame, at D of the active timing. If ``COMMIT`` is pending then, the shadow set is taken (``sched_regs_commit_take``), its offset applies from the same word, and the slot 0 window of the next frame opens with the new set, at the new timing's opening point. If ``frame_load`` is set, that frame is numbered ``frame_number``. A commit written after D waits for the next frame, including one written between the slot 0 window's opening and the boundary strobe. The window of slot 7 of the old frame, opened before D, finishes on the old set.
 
-A commit that moves the frame earlier by d quarter symbols (0 < d < 2,500, taken modulo 5000) would put its own D before the active one. It is therefore decided at the shadow timing's D if it is pending by then. At that point any window of the old frame that has not yet opened is skipped, and each such window that would have been due counts as suppressed. A commit of an earlier frame that becomes pending only after its own D has passed waits for the next frame. A later frame (d of 2,500 or more) is taken at the active D and its slot 0 window opens d quarter symbols later. Windows already open always finish on their latched values. A window due on a region whose earlier window is still open is suppressed and counted, so a (frame, slot) is never captured twice.
+A commit that moves the frame earlier by d quarter symbols (0 < d < 2,500, taken modulo 5000) would put its own D before the active one. It is therefore decided at the shadow timing's D if it is pending by then. At that point any window of the old frame that has not yet opened is skipped, and each such window that would have been due under the settings in force before the take (``ENABLE``, the carrier's enable and its slot mask) counts as suppressed. A commit of an earlier frame that becomes pending only after its own D has passed waits for the next frame. A later frame (d of 2,500 or more) is taken at the active D and its slot 0 window opens d quarter symbols later. Windows already open always finish on their latched values. A window due on a region whose earlier window is still open is suppressed and counted, so a (frame, slot) is never captured twice.
 
 The register block copies the shadow set and clears ``COMMIT`` at the clock edge that samples the take, which is 6 cycles after the word. Words of the same carrier that are up to 5 cycles behind in the pipeline were placed with the old offset, so they take their positions and settings from the shadow set instead. This is the one forwarding path of the unit.
 
@@ -176,7 +176,7 @@ A commit that disables or enables a carrier is decided like any other. The carri
 
 Words stop only before the input starts and in a stall, and then a disabled carrier has no D to wait for. A carrier that is disabled and has sent no word for a whole tick period of 2,048 cycles is idle. The tick is the last cycle of each period of a free-running 11-bit counter, which reads 0 in the first cycle after ``rst_n`` is released or ``regs_dp_clear`` ends, and a carrier is idle at a tick in cycle t if none of its words entered the unit in cycles t − 2048 to t − 1, so 2,049 to 4,096 cycles after its last word. Every carrier is idle after either reset. A commit for an idle carrier is taken in the cycle after ``COMMIT`` is seen (later if a word's take holds that cycle), one carrier a cycle, and the carrier then waits for its next D. Its phase is kept. Windows are never closed for want of words, so an idle carrier's open windows wait for its words like any other's.
 
-Settings written to the shadow set while ``COMMIT`` is pending must not change the offset, because the take uses the offset read 4 cycles before it.
+The shadow set must not be written while ``COMMIT`` is pending, because the take word reads the offset 4 cycles and the other fields 2 cycles before the register block copies the set.
 
 Guard strobes
 -------------
@@ -240,7 +240,7 @@ A stall is a run of 2,048 cycles without a word of any carrier. A gap counter co
 - ``sched_regs_stall`` pulses in cycle t + 2049, for ``STALL_COUNT`` and the ``STALL`` interrupt,
 - ``sched_regs_stalled`` is high from cycle t + 2049 until the cycle after the next word enters S1.
 
-That next word sets a pending bit for every carrier other than its own. A word that finds its carrier's bit set, or the word that ends the stall, is the carrier's first word after the stall, and it clears the bit. When that word is written to an open region as a sample other than sample 0, the region's stall flag is set. The flag is cleared when the region captures a window and is read into the descriptor's ``stall`` field at dispatch, while the region is busy and cannot open again. A window that starts with the first word after a stall, or that closed before it, is not flagged. ``regs_dp_clear`` clears the pending bits and the flags.
+That next word sets a pending bit for every carrier other than its own. A word that finds its carrier's bit set, or the word that ends the stall, is the carrier's first word after the stall, and it clears the bit. When that word is written to an open region as a sample other than sample 0, the region's stall flag is set. The flag is cleared when the region captures a window and is read into the descriptor's ``stall`` field at dispatch, while the region is busy and cannot open again. A window that starts with the first word after a stall, or that closed before it, is not flagged. ``regs_dp_clear`` clears the pending bits, the flags and ``sched_regs_stalled``, and the counter stays disarmed until the first word after the clear, so a soft reset during a stall leaves the input reported as not stalled until words come and stop again.
 
 Measurement and AGC
 -------------------
@@ -358,11 +358,11 @@ The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words,
    * - ``scheduler_release_fault``
      - A job released twice, a job released by both ports in one cycle, a free region released and read: the checker counts exactly 3 release faults and 1 read fault.
    * - ``scheduler_disable``
-     - Seven carriers with traffic on every slot, whose words never stop. Carriers disabled with the window of slot 7 open, which finishes with its job, and enabled again after one frame (the enable written as soon as the disable is taken) and after three frames, with every window after the enable at the position it has in a run without the disable. A disable combined with an early move decided in slot 3 with its window open, two carriers disabled together, and three disable and enable cycles on one carrier. Nothing is counted as suppressed.
+     - Seven carriers with traffic on every slot, whose words never stop. Carriers disabled with the window of slot 7 open, which finishes with its job, and enabled again after one frame (the enable written as soon as the disable is taken) and after three frames, with every window after the enable at the position it has in a run without the disable. A disable combined with an early move decided in slot 3 with its window open (the skipped windows counted) and an enable combined with an early move (nothing counted), two carriers disabled together, a disable that also retunes the bin, and three disable and enable cycles on one carrier. Nothing else is counted as suppressed.
    * - ``scheduler_geometry``
      - ``ENABLE`` low for 120 to 1,500 cycles around changes of ``WINDOW.pre`` (31 to 7 and back, 20 to 0) and ``GUARD`` (616 to 24 and back) that move D, the opening points and the strobe points past carriers in both directions, a change with a pending commit, and one change with ``ENABLE`` high. One decision per frame, no repeated window or strobe, and only the late windows that were due counted as suppressed.
    * - ``scheduler_stall``
-     - Gaps of 2,048 cycles (no stall) and 2,049 cycles (a stall) without words, stalls of 3,000 to 40,000 cycles in mid-window on all carriers, a stall whose first word after it is the last sample of one window and sample 0 of the next, a long start-up delay and a soft reset during a stall (neither counted), and a second stall before every carrier has had a word after the first. Every stall pulse, the stalled level and every descriptor's stall flag are checked.
+     - Words 2,048 cycles apart (2,047 empty cycles, no stall) and 2,049 cycles apart (2,048 empty cycles, a stall), stalls of 3,000 to 40,000 cycles in mid-window on all carriers, a stall whose first word after it is the last sample of one window and sample 0 of the next, a long start-up delay and a soft reset during a stall (neither counted, and the stalled level low after the clear), and a second stall before every carrier has had a word after the first. Every stall pulse, the stalled level and every descriptor's stall flag are checked.
    * - ``scheduler_moves``
      - Seven carriers with traffic on every slot and frame numbers starting 2 to 4 below the wrap. 33 moves of 1 to 2,500 quarter symbols in both directions (among them 560 to 625 earlier, decided while the window of slot 7 is open and before some of its strobes), then a short pre-window (7 symbols) with early moves of 615 to 622 that leave owed strobes on a take word which also carries the slot 0 channelizer strobe. The generator checks with the model that no (frame, slot) is captured twice or out of order, that every skipped one is counted, and that strobes of a kind never repeat or go back.
 
