@@ -70,6 +70,8 @@ class CarrierChain:
         self.n = 0
         self.pending = {}  # strobe g -> (freq estimate, timing estimate)
         self.sequence = 0
+        self.next_changed = committed  # settings-changed flag of the next captured window
+        self.stall_frames = []  # bank frames that hold the first sample after each stall
         self.trace = {"nco": [], "timing": [], "gain": []}
 
     # FRAMES
@@ -161,10 +163,11 @@ class CarrierChain:
         return int(np.floor(self.positions[sample])) + 2
 
     # WINDOWS
-    def capture(self, st, settings_changed, stall_frames=()):
-        """Window of slot st. A window spans a stall when its first sample comes from a bank
-        frame before the one that holds the first input sample after the stall, and a later
-        sample from that frame or after."""
+    def capture(self, st):
+        """Window of slot st. Its settings-changed flag is next_changed, set by run, and a
+        window spans a stall when its first sample comes from a bank frame before the one
+        that holds the first input sample after the stall, and a later sample from that frame
+        or after."""
         samples = self.out[st.first_sample : st.first_sample + st.length].T.copy()
         lo = max(st.guard_open, 0)
         hi = min(st.guard_close, st.length)
@@ -194,8 +197,8 @@ class CarrierChain:
             power_db=power12 - gain * P.GAIN_STEP_DB,
             nco_freq=self._word_of(f0),
             ring=self.ccfg.ring,
-            settings_changed=settings_changed,
-            stall=any(self.newest_frame(first) < m <= self.newest_frame(st.last_sample) for m in stall_frames),
+            settings_changed=self.next_changed,
+            stall=any(self.newest_frame(first) < m <= self.newest_frame(st.last_sample) for m in self.stall_frames),
             sequence=self.sequence,
             guard_open=st.guard_open,
             guard_close=st.guard_close,
@@ -253,6 +256,7 @@ def run(streams, carriers, rcfg=None, tables=None, prototype=None, integer_bank=
             continue
         last_frame = None  # frame of the last captured window
         chain = CarrierChain(c, frames[:, :, ccfg.bin % P.NUM_BINS], ccfg, rcfg, tables, integer_bank, committed)
+        chain.stall_frames = stall_frames
         g = 0
         # The first slot whose window starts at or after output sample 0.
         while framing.slot_timing(g, ccfg.frame_offset, rcfg.glob).first_sample < 0:
@@ -277,7 +281,8 @@ def run(streams, carriers, rcfg=None, tables=None, prototype=None, integer_bank=
                 else:
                     changed = ccfg.commit_before(st.frame, last_frame)
                 last_frame = st.frame
-                samples, desc = chain.capture(st, changed, stall_frames)
+                chain.next_changed = changed
+                samples, desc = chain.capture(st)
                 res = receiver.process(samples, desc, tables, rcfg)
                 # The frequency and the timing of a good burst go to the loops together.
                 # No-burst, ambiguous and low-quality bursts send neither.
