@@ -328,7 +328,7 @@ Resets
 Checkers
 --------
 
-The bound checkers assert the job and read handshakes, the fixed read latency, the round-robin bound, one access per single-port buffer and cycle, the queue bound, legal region state changes, that windows open in slot order and never twice for one (frame, slot), at most one strobe point per word and timing, that no strobe kind repeats a (frame, slot) and strobes of one cycle name one carrier, that commits are taken only when pending, that a carrier decides at most once between two words covering point 0, and that a region's stall flag is set only while it is open. ``pyr_scheduler_chk`` keeps its own view of every region (free, capturing, queued, handed to the back end) and counts a write to a region that is not capturing, a release of a region that is not handed out, or a read of such a region. Every captured region is thus released exactly once, never while free and never written while busy. The same rule is also stated against the design's region state in the one-expression form that SymbiYosys takes, for example ``assert property (@(posedge clk) !rst_n || !sync_sched_release_valid || (win_region_state[buffer][carrier] == REGION_BUSY))``. With ``+sched_chk_expect_faults`` the checker counts these faults without an error, for the test that provokes them.
+The bound checkers assert the job and read handshakes, the fixed read latency, the round-robin bound, one access per single-port buffer and cycle, the queue bound, legal region state changes, that windows open in slot order and never twice for one (frame, slot), at most one strobe point per word and timing, that no strobe kind repeats a (frame, slot) and strobes of one cycle name one carrier, that commits are taken only when pending and never twice in one frame, and that a region's stall flag is set only while it is open. ``pyr_scheduler_chk`` keeps its own view of every region (free, capturing, queued, handed to the back end) and counts a write to a region that is not capturing, a release of a region that is not handed out, or a read of such a region. Every captured region is thus released exactly once, never while free and never written while busy. The same rule is also stated against the design's region state in the one-expression form that SymbiYosys takes, for example ``assert property (@(posedge clk) !rst_n || !sync_sched_release_valid || (win_region_state[buffer][carrier] == REGION_BUSY))``. With ``+sched_chk_expect_faults`` the checker counts these faults without an error, for the test that provokes them.
 
 Verification
 ------------

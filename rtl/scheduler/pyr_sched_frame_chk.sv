@@ -13,6 +13,7 @@ module pyr_sched_frame_chk
     input logic                                decided_x,
     input word_points_t                        points,
     input strobe_set_t                         strobe,
+    input logic                                event_here,
     input logic                                open,
     input logic              [      SlotW-1:0] slot_after,
     input logic              [     FrameW-1:0] open_frame,
@@ -87,7 +88,8 @@ module pyr_sched_frame_chk
   else $error("pyr_sched_frame: strobe repeated for one (frame, slot)");
 
   // WINDOW ORDER
-  // Windows of a carrier open in slot order and never twice for one (frame, slot).
+  // Window events of a carrier come in slot order and never twice for one (frame, slot). A
+  // window opens only at an event.
   logic [  FrameW-1:0] last_frame_q[NumCarriers];
   logic [   SlotW-1:0] last_slot_q [NumCarriers];
   logic [NumCarriers-1:0] seen_q;
@@ -97,7 +99,7 @@ module pyr_sched_frame_chk
       seen_q <= '0;
     end else if (regs_dp_clear) begin
       seen_q <= '0;
-    end else if (open) begin
+    end else if (event_here) begin
       seen_q[carrier_s5]       <= 1'b1;
       last_frame_q[carrier_s5] <= open_frame;
       last_slot_q[carrier_s5]  <= slot_after;
@@ -106,14 +108,18 @@ module pyr_sched_frame_chk
 
   a_next_slot :
   assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
-                   open && seen_q[carrier_s5] && (slot_after != '0)
+                   event_here && seen_q[carrier_s5] && (slot_after != '0)
                    |-> (slot_after == last_slot_q[carrier_s5] + 1'b1)
                    && (open_frame == last_frame_q[carrier_s5]))
-  else $error("pyr_sched_frame: window opened out of slot order");
+  else $error("pyr_sched_frame: window event out of slot order");
+
+  a_open_at_event :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear) open |-> event_here)
+  else $error("pyr_sched_frame: window opened without its event");
 
   a_never_twice :
   assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
-                   open && seen_q[carrier_s5]
+                   event_here && seen_q[carrier_s5]
                    |-> !((open_frame == last_frame_q[carrier_s5])
                          && (slot_after == last_slot_q[carrier_s5])))
   else $error("pyr_sched_frame: (frame, slot) opened twice");
@@ -136,6 +142,7 @@ bind pyr_sched_frame pyr_sched_frame_chk u_sched_frame_chk (
     .decided_x                (decided_x),
     .points                   (points),
     .strobe                   (strobe),
+    .event_here               (event_here),
     .open                     (open),
     .slot_after               (slot_after),
     .open_frame               (open_frame),
