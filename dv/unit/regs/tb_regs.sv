@@ -1812,7 +1812,7 @@ module tb_regs #(
     logic [15:0] list[$];
     phase = "decode errors";
     bus_plain();
-    for (logic [15:0] a = 16'h002C; a < 16'h0040; a += 4) list.push_back(a);
+    for (logic [15:0] a = 16'h0030; a < 16'h0040; a += 4) list.push_back(a);
     list.push_back(16'h005C);
     list.push_back(16'h007C);
     for (int r = 0; r < NumRings; r++) begin
