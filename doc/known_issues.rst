@@ -64,4 +64,3 @@ Not yet built or not yet measured
 - **Layout rows and settings.** Every laid-out unit passes every check (``make pnr-<unit>``), but the rows are of three settings of the second hold repair, and most units have not been laid out again with the present one (layout note). Neither build has been placed and routed whole.
 - **Hold at input ports.** The selector, loader and scheduler meet input hold only behind long chains of hold buffers (the loader grows from 19,026 to 53,677 cells). The scheduler meets setup at WC by 10.8 ps and hold at BC by 6.1 ps. The SDC launches inputs from a clock with no latency, and whether the port budgets should include the tree's latency is a designer decision, because it would loosen the check as it stands.
 - **Netlists in simulation.** Neither build runs whole as a netlist. MON1 runs with its channelizer, prefilter, equalizer and demapper as netlists and MON4 with its combiner, prefilter, equalizer and demapper (``make gates``). The MON4 channelizer stays RTL, because with it the run did not finish in 6,000 s. Checkers bound inside a unit that runs as a netlist are not part of those runs.
-- **Prototype undefined after power-up.** The prototype coefficients have no reset, and the benches feed samples before loading them, so for the first eight frames after power-up the filter bank computes unknown bins. The RAM checker of the reorder buffer refuses those writes (512 per antenna) wherever the channelizer is RTL in a run from x, and ``make test-top_directed_xstart`` and ``make test-mon4_directed_xstart`` fail on it. No carrier is enabled before the prototype is loaded, so none of these bins reaches a carrier word. Clearing the prototype at reset would change the interface.

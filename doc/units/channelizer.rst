@@ -219,6 +219,23 @@ Resets
    * - ``regs_dp_clear``
      - Ready is low. The control state is cleared as for ``rst_n``, bins are loaded from the settings, and nothing leaves after it. Ready is high in the first cycle in which drain and clear are both low.
 
+Unknown state
+-------------
+
+The prototype has no reset, so from power-up until software writes it the filter computes undefined branch outputs, and every bin of those frames is undefined (x in a four-state simulation). The filter, the FFT and the reorder buffer run as usual in that time, and the buffer stores these bins. Only an enabled carrier reads the buffer, so nothing undefined leaves the channelizer while every carrier is disabled.
+
+We weighed holding off the bin writes until the prototype is known and kept the writes. Knowing that the prototype is complete would take a written flag per coefficient. With a reset, the flags would stop the filter after every ``rst_n`` although the coefficients survive it, so software would have to write the prototype again after each reset. Without a reset, the flags would be as undefined as the coefficients after power-up. Clearing the prototype at reset would change the interface in the same way. Each of these changes what software sees, and none removes an undefined word that a carrier could read.
+
+The checks are therefore placed where a carrier reads the buffer:
+
+- The buffer RAMs are instantiated with ``WRITE_DATA_KNOWN`` cleared, so their wrapper checker requires a known address on every write and read but no known write data.
+- The reorder checker requires the write enable, the read enable, both buffer selects and both addresses to be known in every cycle after reset.
+- It requires the read data of every antenna to be known in the cycle after every read, that is for every carrier the scan reads, and every carrier word to be known.
+
+A carrier enabled before the prototype is written after power-up therefore gets undefined words, and the checkers flag them in simulation. Software writes the prototype before it enables the first carrier.
+
+``channelizer_xstart4_4state`` and ``channelizer_xstart1_4state`` run from x. The bench feeds eight frames (256 samples per antenna) before it writes the prototype, with every carrier disabled, and then runs the tone case. To see that the read check can fail, we ran the one-antenna case once with carrier 0 enabled during those frames (``+early_enable=1``, no make target). The read check fired once in each of the eight frames, the word check with it, and the bench counted the words as unexpected. The top-level runs from x (``make test-top_directed_xstart`` and ``make test-mon4_directed_xstart``) pass with the same checks.
+
 Reference prototype
 -------------------
 
@@ -268,8 +285,10 @@ The testbench (``dv/unit/channelizer``) drives the antenna sources, strobes, set
      - Tones from -61 to -11 dBFS, a new gain for ten carriers every frame, bins moved by boundary strobes, and three strobes a frame placed exactly 6 cycles before their carrier's word leaves or one cycle later, which pins the strobe timing to the cycle. A sixth to a quarter of the words are clipped.
    * - ``channelizer_reset``
      - Seven segments joined by ``rst_n`` (mid-stream, 0 to 27 cycles after a sample) and by the soft reset, with antenna valids skewed by up to 3 cycles and a different signal on every antenna. After each release a sample offered in the first cycle must be taken, and the words must match a run from a cleared state. Words cut off by ``rst_n`` may only belong to frames finished less than 900 cycles before it.
+   * - ``channelizer_xstart``
+     - Four-state from x only. Eight frames are taken before the prototype is written, with every carrier disabled, then the tone case follows (see `Unknown state`_).
 
-The bound checkers assert the input handshake (ready low in reset, drain and clear, input count stepping with accepted samples and cleared by the soft reset), the FIFO (no overflow or underflow, count and space flag), the history port (no read and write in one cycle, no drain while the filter reads or a frame waits), the filter run length, the reorder buffer (at most two frames, no write over an unread frame), the scan order, and the output (every word comes from a read five cycles before, in carrier order, absent antennas zero, no word after a clear).
+The bound checkers assert the input handshake (ready low in reset, drain and clear, input count stepping with accepted samples and cleared by the soft reset), the FIFO (no overflow or underflow, count and space flag), the history port (no read and write in one cycle, no drain while the filter reads or a frame waits), the filter run length, the reorder buffer (at most two frames, no write over an unread frame), the scan order, the buffer's enables, addresses and read data (see `Unknown state`_), and the output (every word comes from a read five cycles before, in carrier order, absent antennas zero, no word after a clear).
 
 We have not tested prototype writes during a running frame (the outcome is defined but not modelled) or strobes for carrier numbers 35 to 63 (the checker flags them, the channelizer ignores them).
 

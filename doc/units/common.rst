@@ -93,6 +93,9 @@ The timing views of the macros give read data after the rising edge but say noth
    * - ``DEPTH``, ``WIDTH``
      - param
      - as for ``pyr_ram_1p``
+   * - ``WRITE_DATA_KNOWN``
+     - param
+     - checker only: 1 (default) requires known data on every write, 0 leaves the data to the user's checker
    * - ``wr_en``, ``wr_addr``, ``wr_data``
      - in
      - write port
@@ -311,7 +314,7 @@ Checkers
 
 Each block has a checker ``pyr_<block>_chk`` that is bound into every instance. The checkers cover:
 
-- RAMs: the address is below ``DEPTH`` and the controls are known whenever an enable is high.
+- RAMs: the address is below ``DEPTH`` and the controls are known whenever an enable is high. The write data of ``pyr_ram_1r1w`` is not checked where ``WRITE_DATA_KNOWN`` is 0, which only the channelizer's reorder buffer uses.
 - Reset synchronizer: the output is low whenever the input was low at an edge, rises exactly ``STAGES`` edges after a release, and never sooner.
 - FIFO and skid buffer: ready and valid low in reset, the fill count against a count of transfers, no write when full and no valid when empty, ready exactly when there is room, output held while stalled, and the order of the data against a shadow queue. For the FIFO also: no transfer offered during a clear, empty after it.
 - Divider: ready and valid low in reset, the result exactly ``WIDTH`` + 1 cycles after the request, no request taken while busy, a one-cycle result, and quotient · denominator + remainder = numerator with the remainder below the denominator.

@@ -63,9 +63,9 @@ $(eval $(call gate_list_rule,mon4,$(GATE_MON4_UNITS),$$(MON4_FLISTS),dv/top/gate
 # TESTS
 # Every register starts at x. The bound checker counts the clock edges, from the
 # second edge of reset on, on which a control output is unknown, and fails the
-# run on them. The xstart tests run the RTL of a build alone. There the reorder
-# buffer's checker refuses the bins of the first frames, which the filter computes
-# from prototype coefficients that are undefined until the bench has written them.
+# run on them. The xstart tests run the RTL of a build alone, which takes samples
+# before the bench writes the prototype, so the first bins are unknown and must
+# reach no carrier word.
 GATE_RUNARGS := $(GATE_SIM_ARGS) +verilator+error+limit+1000
 $(eval $(call fourstate_test,top_directed_gates,tb_mon1,$(GATE_LISTS)/mon1.f,$(GATE_RUNARGS),gate-list-mon1 top-gen-directed_gates))
 $(eval $(call fourstate_test,mon4_directed_gates,tb_mon4,$(GATE_LISTS)/mon4.f,$(GATE_RUNARGS),gate-list-mon4 mon4-gen-directed_gates))

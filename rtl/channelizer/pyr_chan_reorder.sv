@@ -218,16 +218,18 @@ module pyr_chan_reorder
   end
 
   // ANTENNA LANES
-  iq_t  [MaxAnt-1:0] lane_sample;
-  logic [MaxAnt-1:0] lane_clip;
+  iq_t     [MaxAnt-1:0] lane_sample;
+  logic    [MaxAnt-1:0] lane_clip;
+  bin_iq_t [NumAnt-1:0] lane_rd_data;
 
   for (genvar ant = 0; ant < MaxAnt; ant++) begin : g_lane
     if (ant < NumAnt) begin : g_used
-      bin_iq_t buf_rdata;
-
+      // Bins computed before the prototype is loaded are unknown in simulation and are
+      // written all the same. The checker requires known data where a carrier reads it.
       pyr_ram_1r1w #(
-          .DEPTH(2 * NumBins),
-          .WIDTH($bits(bin_iq_t))
+          .DEPTH           (2 * NumBins),
+          .WIDTH           ($bits(bin_iq_t)),
+          .WRITE_DATA_KNOWN(1'b0)
       ) u_ram (
           .clk    (clk),
           .wr_en  (fft_reorder_valid && (wr_ant_q == AntW'(ant))),
@@ -235,13 +237,13 @@ module pyr_chan_reorder
           .wr_data(fft_reorder_data),
           .rd_en  (rd_en),
           .rd_addr(rd_addr),
-          .rd_data(buf_rdata)
+          .rd_data(lane_rd_data[ant])
       );
 
       pyr_chan_agc u_agc (
           .clk          (clk),
           .in_valid     (valid_q[1]),
-          .in_data      (buf_rdata),
+          .in_data      (lane_rd_data[ant]),
           .in_gain      (gain_s1),
           .valid_s1     (valid_q[2]),
           .valid_s2     (valid_q[3]),

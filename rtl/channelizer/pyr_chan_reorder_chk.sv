@@ -1,6 +1,7 @@
 // Checker for the channelizer reorder buffer and carrier word output.
 module pyr_chan_reorder_chk
   import pyr_pkg::*;
+  import pyr_chan_pkg::*;
 #(
     parameter int unsigned NumAnt = 4
 ) (
@@ -17,6 +18,9 @@ module pyr_chan_reorder_chk
     input logic                         scan_active_q,
     input logic          [CarrierW-1:0] scan_carrier_q,
     input logic                         rd_en,
+    input logic          [BinW:0]       rd_addr,
+    input logic          [BinW:0]       wr_addr,
+    input bin_iq_t       [NumAnt-1:0]   lane_rd_data,
     input logic                         chan_nco_valid,
     input carrier_word_t                chan_nco_word
 );
@@ -35,6 +39,23 @@ module pyr_chan_reorder_chk
   a_buffers_apart :
   assert property (@(posedge clk) disable iff (!rst_n) ready_q == 2'd1 |-> wr_buf_q != rd_buf_q)
   else $error("writer and reader on the same buffer");
+
+  // BUFFER CONTROLS AND READ DATA
+  // The buffer takes unknown bins while the prototype is undefined, so the data is checked
+  // where a carrier reads it. Enables and addresses must be known in every cycle.
+  a_buffer_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {fft_reorder_valid, rd_en, wr_buf_q, rd_buf_q}
+  ))
+  else $error("unknown reorder buffer enable or buffer select");
+
+  a_buffer_addr_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({wr_addr, rd_addr}))
+  else $error("unknown reorder buffer address");
+
+  a_buffer_read_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rd_en) |-> !$isunknown(lane_rd_data))
+  else $error("unknown bin read for carrier %0d", $past(scan_carrier_q));
 
   // SCAN ORDER
   a_scan_in_order :
@@ -112,6 +133,9 @@ bind pyr_chan_reorder pyr_chan_reorder_chk #(
     .scan_active_q          (scan_active_q),
     .scan_carrier_q         (scan_carrier_q),
     .rd_en                  (rd_en),
+    .rd_addr                (rd_addr),
+    .wr_addr                (wr_addr),
+    .lane_rd_data           (lane_rd_data),
     .chan_nco_valid         (chan_nco_valid),
     .chan_nco_word          (chan_nco_word)
 );

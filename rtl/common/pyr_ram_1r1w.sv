@@ -2,6 +2,7 @@
 module pyr_ram_1r1w #(
     parameter  int unsigned DEPTH = 64,
     parameter  int unsigned WIDTH = 32,
+    parameter  bit          WRITE_DATA_KNOWN = 1'b1,  // checker: every write carries known data
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,

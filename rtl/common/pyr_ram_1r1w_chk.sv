@@ -2,6 +2,7 @@
 module pyr_ram_1r1w_chk #(
     parameter  int unsigned DEPTH = 64,
     parameter  int unsigned WIDTH = 32,
+    parameter  bit          WRITE_DATA_KNOWN = 1'b1,
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic             clk,
@@ -27,9 +28,21 @@ module pyr_ram_1r1w_chk #(
   assert property (@(posedge clk) disable iff (!armed) rd_en |-> (32'(rd_addr) < DEPTH))
   else $error("pyr_ram_1r1w: read address %0d outside depth %0d", rd_addr, DEPTH);
 
-  a_wr_known :
-  assert property (@(posedge clk) disable iff (!armed) wr_en |-> !$isunknown({wr_addr, wr_data}))
-  else $error("pyr_ram_1r1w: unknown write address or data");
+  a_wr_addr_known :
+  assert property (@(posedge clk) disable iff (!armed) wr_en |-> !$isunknown(wr_addr))
+  else $error("pyr_ram_1r1w: unknown write address");
+
+  // A user that clears WRITE_DATA_KNOWN may store words that are never read, and checks the
+  // read side itself.
+  if (WRITE_DATA_KNOWN) begin : g_wr_data_known
+    a_wr_data_known :
+    assert property (@(posedge clk) disable iff (!armed) wr_en |-> !$isunknown(wr_data))
+    else $error("pyr_ram_1r1w: unknown write data");
+  end else begin : g_wr_data_free
+    logic unused_wr_data;
+
+    assign unused_wr_data = ^wr_data;
+  end
 
   a_rd_known :
   assert property (@(posedge clk) disable iff (!armed) rd_en |-> !$isunknown(rd_addr))
@@ -38,8 +51,9 @@ module pyr_ram_1r1w_chk #(
 endmodule
 
 bind pyr_ram_1r1w pyr_ram_1r1w_chk #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .DEPTH           (DEPTH),
+    .WIDTH           (WIDTH),
+    .WRITE_DATA_KNOWN(WRITE_DATA_KNOWN)
 ) u_pyr_ram_1r1w_chk (
     .clk    (clk),
     .wr_en  (wr_en),
