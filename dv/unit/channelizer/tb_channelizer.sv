@@ -13,6 +13,7 @@ module tb_channelizer #(
   localparam int EventLead = 20;  // frame m events follow sample 32m + 20
   localparam int SettleFrames = 24;  // frames until the history holds no zeros
   localparam int SpecPeriodX8 = 225;  // 28.125 cycles per sample, times 8
+  localparam int SpecFrameCycles = 900;
 
   typedef struct {
     int seg;
@@ -58,6 +59,8 @@ module tb_channelizer #(
 
   typedef enum int {
     PH_RESET,
+    PH_EARLY,
+    PH_EARLY_WAIT,
     PH_PROTO,
     PH_READBACK,
     PH_REARM,
@@ -455,6 +458,8 @@ module tb_channelizer #(
   bit     proto_loaded;
   event_t early_q         [  $];
   longint reset_cycle;
+  int     early_frames;
+  int     early_enable;
 
   function automatic int jitter_of(input int ant, input int index, input int span);
     int unsigned hash;
@@ -627,9 +632,41 @@ module tb_channelizer #(
         phase_count++;
         if (phase_count >= ResetCycles) begin
           rst_n = 1'b1;
-          phase = PH_PROTO;
+          phase = (early_frames > 0 && !proto_loaded) ? PH_EARLY : PH_PROTO;
+          phase_count = 0;
           proto_index = 0;
           proto_target = seg;
+          if (early_enable > 0) begin
+            regs_chan_settings[0].enable = 1'b1;
+          end
+        end
+      end
+
+      // Frames before the prototype is written. The bins are unknown, no carrier is enabled,
+      // and no word may leave. With +early_enable carrier 0 is enabled, which must fail.
+      PH_EARLY: begin
+        for (int ant = 0; ant < int'(NumAnt); ant++) begin
+          ant_chan_valid[ant] = 1'b1;
+          ant_chan_data[ant]  = input_q[mon_accepted%input_q.size()][ant];
+        end
+        if (mon_accepted >= early_frames * FrameLen) begin
+          ant_chan_valid = '0;
+          phase = PH_EARLY_WAIT;
+          phase_count = 0;
+        end
+      end
+
+      PH_EARLY_WAIT: begin
+        phase_count++;
+        if (phase_count >= 2 * SpecFrameCycles) begin
+          $display("early: %0d samples taken before the prototype was written", mon_accepted);
+          regs_chan_settings = '0;
+          mon_accepted = 0;
+          total_accepted = 0;
+          first_accept_cycle = -1;
+          trigger_q.delete();
+          accept_cycle.delete();
+          phase = PH_PROTO;
         end
       end
 
@@ -779,6 +816,12 @@ module tb_channelizer #(
       casedir = ".";
     end
     load_case();
+    if (!$value$plusargs("early_frames=%d", early_frames)) begin
+      early_frames = 0;
+    end
+    if (!$value$plusargs("early_enable=%d", early_enable)) begin
+      early_enable = 0;
+    end
 
     checks = 0;
     errors = 0;

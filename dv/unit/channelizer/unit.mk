@@ -23,4 +23,14 @@ $(eval $(call fourstate_test,channelizer_reset4_4state,tb_channelizer_mon4,$(CHA
 $(eval $(call fourstate_test,channelizer_reset1_4state,tb_channelizer_mon1,$(CHANNELIZER_FLISTS),,channelizer-gen4s-reset1,))
 $(eval $(call fourstate_test,channelizer_random4_4state,tb_channelizer_mon4,$(CHANNELIZER_FLISTS),,channelizer-gen4s-random4,))
 
+# From x with eight frames taken before the prototype is written and every carrier
+# disabled. The bins of those frames are unknown and must reach no word.
+channelizer-genx-%:
+	@mkdir -p $(BUILD)/tests/channelizer_xstart$*_4state
+	@$(PYTHON) $(ROOT)/dv/unit/channelizer/chan_gen.py tone$* $(BUILD)/tests/channelizer_xstart$*_4state \
+	  > $(BUILD)/tests/channelizer_xstart$*_4state/gen.log
+
+$(eval $(call fourstate_test,channelizer_xstart4_4state,tb_channelizer_mon4,$(CHANNELIZER_FLISTS),+early_frames=8,channelizer-genx-4,))
+$(eval $(call fourstate_test,channelizer_xstart1_4state,tb_channelizer_mon1,$(CHANNELIZER_FLISTS),+early_frames=8,channelizer-genx-1,))
+
 LINT_UNITS += channelizer:pyr_channelizer:rtl/common/common.f,rtl/common/sim.f,rtl/common/chk.f,rtl/channelizer/rtl.f,rtl/channelizer/chk.f
