@@ -10,6 +10,8 @@ Every port is synchronous to ``clk`` (360 MHz). ``rst_n`` is the active-low asyn
 
 The soft reset is bit ``SOFT_RESET`` of ``CTRL``. It clears the datapath while the register bus stays up. Both resets are described under `Resets`_.
 
+The port timing assumes that the registers driving the inputs and taking the outputs hang on the same clock tree as the block's own. Every input delay and output delay counts from a clock edge that reaches those registers between 172 and 207 ps after it reaches the ``clk`` port, the insertion delay of the tree at the fast corner. At the slow corner the same tree takes 302 to 332 ps. The integrator's tree must bring the neighbours' registers within these ranges. Of the period, 30 % is left to the neighbour on every input and output. The figures were measured on the tree of one unit laid out alone (the burst loader), because neither build has been laid out whole, and a tree for the whole block will be deeper.
+
 Ports
 -----
 

@@ -1,7 +1,8 @@
 # Hold is repaired a second time with room for more buffers. Where wide input
-# ports feed registers directly (the selector and the burst loader), the clock
-# tree reaches those registers some 300 ps late against an input hold budget
-# of 35 ps, and the first pass stops at its limit of 20% of the instances.
+# ports feed registers directly (the selector and the burst loader), the port
+# delays carry the fast corner's insertion delay, so at the slow corner those
+# registers sit up to 130 ps further down the tree than the launch. The first
+# pass stops at its limit of 20% of the instances there.
 #
 # The platform bars every cell of fractional drive, the hold buffers HB1xp67
 # to HB4xp67 among them. They are allowed for this pass alone, because HB4xp67

@@ -14,6 +14,20 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# PORT PATHS AND CLOCK TREE
+# The worst paths from the inputs and to the outputs show the virtual clock's
+# latency that they were timed with, beside the tree's own arrivals.
+foreach corner $::env(CORNERS) {
+  set report $::env(REPORTS_DIR)/signoff_${corner}_ports.rpt
+  foreach delay {max min} {
+    report_checks -path_delay $delay -corner $corner -from [all_inputs -no_clocks] \
+      -format full_clock_expanded -digits 1 >> $report
+    report_checks -path_delay $delay -corner $corner -to [all_outputs] \
+      -format full_clock_expanded -digits 1 >> $report
+  }
+  report_clock_latency -corner $corner -digits 1 > $::env(REPORTS_DIR)/signoff_${corner}_latency.rpt
+}
+
 # UNROUTED NETS
 # A signal net with two or more pins and no wire is counted as unrouted.
 set unrouted 0
