@@ -18,9 +18,9 @@ module pyr_chan_reorder_chk
     input logic                         scan_active_q,
     input logic          [CarrierW-1:0] scan_carrier_q,
     input logic                         rd_en,
-    input logic          [BinW:0]       rd_addr,
-    input logic          [BinW:0]       wr_addr,
-    input bin_iq_t       [NumAnt-1:0]   lane_rd_data,
+    input logic          [      BinW:0] rd_addr,
+    input logic          [      BinW:0] wr_addr,
+    input bin_iq_t       [  NumAnt-1:0] lane_rd_data,
     input logic                         chan_nco_valid,
     input carrier_word_t                chan_nco_word
 );

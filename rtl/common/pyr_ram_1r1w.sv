@@ -1,9 +1,9 @@
 // One-write one-read RAM, held in flops up to 4,096 bits and tiled from fakeregfile macros above that.
 module pyr_ram_1r1w #(
-    parameter  int unsigned DEPTH = 64,
-    parameter  int unsigned WIDTH = 32,
-    parameter  bit          WRITE_DATA_KNOWN = 1'b1,  // checker: every write carries known data
-    localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH            = 64,
+    parameter  int unsigned WIDTH            = 32,
+    parameter  bit          WRITE_DATA_KNOWN = 1'b1,
+    localparam int unsigned AddrW            = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
     input  logic             wr_en,

@@ -1,9 +1,9 @@
 // Checker for pyr_ram_1r1w.
 module pyr_ram_1r1w_chk #(
-    parameter  int unsigned DEPTH = 64,
-    parameter  int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH            = 64,
+    parameter  int unsigned WIDTH            = 32,
     parameter  bit          WRITE_DATA_KNOWN = 1'b1,
-    localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    localparam int unsigned AddrW            = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic             clk,
     input logic             wr_en,
