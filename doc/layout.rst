@@ -1,7 +1,7 @@
 Layout
 ======
 
-MON1 synthesizes to about 640,000 cells and MON4 to 1.26 million, far beyond what the layout flow takes whole, so we lay out the design unit by unit. Every unit is synthesized on its own from its file lists, placed and routed on ASAP7 by the stock OpenROAD-flow-scripts with the settings in ``syn/pnr/config.mk``, timed after routing at the slow and the fast corner, and its routed netlist is proved equal to its RTL. All units share the one config and the one SDC (``syn/constraints.sdc``), so the clock (2,778 ps, 360 MHz) and the port budgets are those of the full design: maximum delays of 30% of the period on every input and output, minimum delays of 35 ps on inputs and -15 ps on outputs. Each unit is laid out at its default parameters, which are the MON4 sizes (``NumAnt = 4``) apart from ``pyr_selector``, which exists in MON1 only. Which tools run each step is in ``tools/README.rst``.
+MON1 synthesizes to about 640,000 cells and MON4 to 1.26 million, far beyond what the layout flow takes whole, so we lay out the design unit by unit. Every unit is synthesized on its own from its file lists, placed and routed on ASAP7 by the stock OpenROAD-flow-scripts with the settings in ``syn/pnr/config.mk``, timed after routing at the slow and the fast corner, and its routed netlist is proved equal to its RTL. All units share the one config and the one SDC (``syn/constraints.sdc``), so the clock (2,778 ps, 360 MHz) and the port budgets are those of the full design: maximum delays of 30% of the period on every input and output, minimum delays of 35 ps on inputs and -15 ps on outputs. The port delays count from a virtual clock that carries the clock tree's insertion delay (see `Port budgets`_). Each unit is laid out at its default parameters, which are the MON4 sizes (``NumAnt = 4``) apart from ``pyr_selector``, which exists in MON1 only. Which tools run each step is in ``tools/README.rst``.
 
 Running
 -------
@@ -63,7 +63,7 @@ The other settings are these:
 - The macros are placed by ``syn/pnr/macro_place.tcl`` (see below), and rows and cells keep 5 µm off them.
 - A unit whose ports need more perimeter than its area gives is sized by its pins, with a tenth spare. The register block (10,000 port bits, a die of 275 µm), the burst loader (7,567, 209 µm) and the selector (4,481, 126 µm) are sized this way.
 - Square die, 2 µm core margin, hold repaired with a margin of 10 ps, and setup repair going on until no endpoint misses (``TNS_END_PERCENT = 100``).
-- A second hold repair after the clock tree (``syn/pnr/post_cts.tcl``) may add up to one buffer for every instance, for units whose wide input ports feed registers directly. It may also use the hold buffers HB1xp67 to HB4xp67, which the platform's ``DONT_USE_CELLS`` bars together with every other cell of fractional drive. The bar is lifted for that pass alone, in every unit (see Hold at the input ports). The demapper and the NCO were laid out before the second repair was added, and the resampler, the stream output unit, the DMA and the register block before it used the hold buffers.
+- A second hold repair after the clock tree (``syn/pnr/post_cts.tcl``) may add up to one buffer for every instance, for units whose wide input ports feed registers directly. It may also use the hold buffers HB1xp67 to HB4xp67, which the platform's ``DONT_USE_CELLS`` bars together with every other cell of fractional drive. The bar is lifted for that pass alone, in every unit (see `Port budgets`_). The demapper and the NCO were laid out before the second repair was added, and the resampler, the stream output unit, the DMA and the register block before it used the hold buffers.
 
 Memory macros
 -------------
@@ -101,19 +101,82 @@ We measured this on the register block, which holds 32 register files of 128x64 
 
 The third run used a copy of the tree in which ``pyr_ram_1r1w`` offered only the 32x46 and 64x64 shapes. Its signal wires routed with no violation from the fifth iteration on, and the 56 violations left were M4 spacing between the supply rails of macros stacked with no gap. The wrapper now tiles every register file from those two shapes, and the last run, with the 0.2 µm stack gap, had no violation left from the fifth iteration on. The register block then takes 19,989 µm² instead of 14,067 µm² by the synthesis estimate. The selector, which held eight 128x64 register files, now holds sixteen of 64x64 and also routes clean.
 
-Hold at the input ports
------------------------
+Port budgets
+------------
 
-The port budgets launch every input from the clock with no latency, 35 ps before the edge at the earliest. A register that takes an input port straight into its D pin is clocked through the tree, so at the fast corner the input must be delayed by the tree's latency at that register, less 35 ps, plus the hold time, the 15 ps of uncertainty and the 10 ps of margin. The selector (its two bank registers of the job) and the burst loader (its job hold registers) capture whole job descriptors and channel results in this way, and 2,439 and 3,910 endpoints miss hold once the tree is built. Their trees reach those registers 171 to 374 ps late in the selector and 325 to 330 ps late in the loader at the slow corner, and the first hold repair stops at its limit of 20% of the instances with 300 ps still missing.
+A unit laid out alone has ports that face registers of its neighbours, and those registers hang on the same clock tree. The port delays therefore count from the virtual clock ``clk_neighbour``, whose source latency is the insertion delay of a unit's tree: 172 ps at the earliest and 207 ps at the latest. These are the earliest and latest arrivals at register clock pins of the loader at the fast corner, taken from its clock tree stage (``make pnr-loader``, RTL commit fb281f6). At the slow corner the same tree reached its registers 302 to 332 ps after the clock port.
 
-We weighed four remedies:
+The latency is given with ``-source``. The flow marks every clock propagated after the clock tree, which sets a virtual clock's network latency to zero, while a source latency is kept. The post-route reports ``signoff_<corner>_ports.rpt`` show the worst paths from the inputs and to the outputs with the virtual clock at 172.0 ps for the early edge and 207.0 ps for the late one, at both corners, and ``signoff_<corner>_latency.rpt`` gives the tree's own arrivals.
 
-- A tree with less latency. The loader's die is sized by its 7,567 port bits (209 µm for 2,766 µm² of cells), and the capturing registers sit along the whole edge beside their pins, so any tree spans the die. We did not try other tree settings in this round.
-- The platform's hold buffers. HB4xp67 gives 34 ps at the fast corner and 67 ps at the slow one, against 13 and 24 ps for BUFx2, for 1.4 times the area. The platform's pattern bars every cell of fractional drive, and these with them.
-- The repair margins and order. A smaller hold margin saves up to one buffer per endpoint but leaves nothing for the change from the estimated to the extracted wires, which cost the earlier selector run its 2.7 ps.
-- An RTL change. The selector and the loader must hold the job they took, because the unit before them may change its outputs once the handshake is done. Taking the job a cycle later, or through logic, would only hide the port from the check, so the RTL stays.
+One latency serves both corners, and the timer takes the minimum for every early arrival and the maximum for every late one. We checked this with separate values for each combination of ``-min``, ``-max``, ``-early`` and ``-late``: the capturing edge of a setup check took the ``-min -early`` value and that of a hold check the ``-max -late`` value, so only one range is used. We take the fast corner's range, because hold binds there and these figures time the inputs and the outputs exactly. At the slow corner the checks are then off by up to 130 ps:
 
-We use the hold buffers. The second repair lifts the bar on them, runs with a cap of one buffer for every instance and puts the bar back. In the loader it added 14,728 buffers, most of them HB4xp67 (10,683 in the routed netlist), and left 14.3 ps of hold slack. The repair after global routing added 5,264 more, and the loader met hold at both corners after routing (23.6 ps at BC). The selector took 4,603 in the second pass and met hold at BC by 14.3 ps.
+- Input hold is pessimistic, and the hold repair buffers the input paths for it.
+- Input setup is optimistic. The worst input setup slack at WC in the loader was 567.6 ps, so the check would also hold with the slow figures.
+- Output setup is pessimistic and output hold optimistic. At WC the loader kept 454.7 ps of setup slack and 67.3 ps of hold slack over all paths.
+
+Taking the slow corner's latest arrival (332 ps) as the maximum instead would make every output hold check at BC miss by about 130 ps. We timed the loader's layout after its clock tree stage with both versions of the constraints (no make target), and with 332 ps a registered output missed hold at BC by 129 ps.
+
+Before, the delays counted from ``clk`` with no latency, so a register that takes an input straight into its D pin had to be held off by its whole tree latency at each corner. The selector and the loader, which capture whole job descriptors and channel results in this way, needed thousands of hold buffers (see the earlier runs below). The second hold repair with the hold buffers (``syn/pnr/post_cts.tcl``) stays, because the slow-corner input hold still needs it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - figure
+     - loader, before
+     - loader, after
+     - selector, before
+   * - cells after synthesis
+     - 19,026
+     - 19,024
+     - 10,550
+   * - cells after routing
+     - 53,677
+     - 41,687
+     - not recorded
+   * - hold buffers added (CTS, second pass, after global route)
+     - at the limit, 14,728, 5,264
+     - 6,372 (at the limit), 7,691, 310
+     - 4,603 in the second pass
+   * - setup WC, ps
+     - 191.8
+     - 454.7
+     - 299.9
+   * - hold WC, ps
+     - 67.8
+     - 67.3
+     - 60.6
+   * - setup BC, ps
+     - 729.4
+     - 752.4
+     - 701.7
+   * - hold BC, ps
+     - 23.6
+     - -0.3
+     - 14.3
+   * - router violations, unrouted nets
+     - 0, 0
+     - 0, 0
+     - 0, 0
+   * - equivalence (RTL, routed)
+     - 31 s, 6 s
+     - 54 s, 12 s
+     - 77 s, 3 s
+   * - result
+     - pass
+     - fail, hold at BC
+     - pass
+
+The "after" column was measured with ``make pnr-loader`` on three cores of a heavily loaded machine, with the RTL of commit fb281f6 (the RTL of the tree laid out differed only in the channelizer and in a checker parameter of the RAM wrapper). The loader took 56 minutes. Its routed tree reached the registers at 175.6 to 195.0 ps at BC and 307.5 to 332.7 ps at WC, inside the ranges measured at its clock tree stage. The loader's cells fell by 11,990, and its setup slack at WC rose by 263 ps. Its 14,373 hold buffers were placed for the slow-corner input hold, where the capturing registers sit 307 to 333 ps down the tree against an early launch at 172 ps. The worst input hold slack is 81.8 ps at WC and 100.3 ps at BC.
+
+The loader missed hold at BC by 0.3 ps (total -1.6 ps) on registered outputs (``load_buf_wr_addr``), whose registers the tree reaches at 178.7 ps against the neighbour's late edge at 207 ps. The old constraints could not show this check, because they captured every output at 0 ps. The repair aims 10 ps past every hold check, and the miss appeared only with the extracted wires after routing. Both proofs passed.
+
+The selector's run with these constraints (``make pnr-selector``) had not finished when this note was written, so it has no figures here.
+
+Earlier runs
+~~~~~~~~~~~~
+
+These are the runs with the old constraints, in which the selector and the loader missed hold at 2,439 and 3,910 endpoints once the tree was built. Their trees reach the capturing registers 171 to 374 ps late in the selector and 325 to 330 ps late in the loader at the slow corner, and the first hold repair stopped at its limit of 20% of the instances with 300 ps still missing. We weighed a tree with less latency (the loader's die is sized by its 7,567 port bits, so any tree spans the die), the repair margins, and an RTL change (the selector and the loader must hold the job they took, and taking it a cycle later would only hide the port from the check). We chose the platform's hold buffers. HB4xp67 gives 34 ps at the fast corner and 67 ps at the slow one, against 13 and 24 ps for BUFx2, for 1.4 times the area. The platform's pattern bars every cell of fractional drive, so the second repair lifts the bar on them, runs with a cap of one buffer for every instance and puts the bar back. In the loader it added 14,728 buffers, most of them HB4xp67 (10,683 in the routed netlist), and the repair after global routing added 5,264 more. The selector took 4,603 in the second pass.
 
 Equivalence
 -----------
@@ -149,7 +212,7 @@ Units past 40,000 cells may be laid out by their submodules or at a reduced size
 Results
 -------
 
-Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured with ``make pnr-<unit>`` on two cores. The DMA, stream output, demapper, NCO and resampler ran whole, and the DMA, demapper and combiner recursion ran whole again after their RTL changed. The other units were laid out with ``PNR_EQUIV=0`` and their proofs run afterwards on a copy of the folder with ``PNR_REUSE=1``. Cells are those of the synthesized netlist and macros the memory macros it holds. Unrouted nets are signal nets left without wire. Slack is the worst slack in ps, and the total negative slack was 0 in every row. The equivalence column gives the wall time of the proof of the RTL against the synthesized netlist and of the synthesized netlist against the routed one. The RTL commit is the last commit that changed ``rtl/`` in the tree that was laid out.
+Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured with ``make pnr-<unit>`` on two cores. The DMA, stream output, demapper, NCO and resampler ran whole, and the DMA, demapper and combiner recursion ran whole again after their RTL changed. The other units were laid out with ``PNR_EQUIV=0`` and their proofs run afterwards on a copy of the folder with ``PNR_REUSE=1``. Cells are those of the synthesized netlist and macros the memory macros it holds. Unrouted nets are signal nets left without wire. Slack is the worst slack in ps, and the total negative slack was 0 in every row. The equivalence column gives the wall time of the proof of the RTL against the synthesized netlist and of the synthesized netlist against the routed one. The RTL commit is the last commit that changed ``rtl/`` in the tree that was laid out. Every row of this table was measured with the earlier port constraints, which counted the port delays from ``clk`` with no latency. Only the loader and the selector have been laid out with the present ones (see `Port budgets`_).
 
 The second hold repair changed during these runs. The loader, sync unit, scheduler, channel estimator, DMA, demapper and combiner recursion ran with the present ``post_cts.tcl`` (hold buffers, one buffer per instance at most), the selector with the hold buffers and a cap of 60% of the instances, and every other unit without the hold buffers and with the 60% cap. The register block also met every check with the present script (setup 49.4 ps at WC, hold 21.9 ps at BC), but that run has no proof.
 
