@@ -120,41 +120,50 @@ Before, the delays counted from ``clk`` with no latency, so a register that take
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 28 18 18 18 18
 
    * - figure
      - loader, before
      - loader, after
      - selector, before
+     - selector, after
    * - cells after synthesis
      - 19,026
      - 19,024
      - 10,550
+     - 10,559
    * - cells after routing
      - 53,677
      - 41,687
      - not recorded
+     - 18,617
    * - hold buffers added (CTS, second pass, after global route)
      - at the limit, 14,728, 5,264
      - 6,372 (at the limit), 7,691, 310
      - 4,603 in the second pass
+     - 3,321 (at the limit), 158, 480
    * - setup WC, ps
      - 191.8
      - 454.7
      - 299.9
+     - 502.7
    * - hold WC, ps
      - 67.8
      - 67.3
      - 60.6
+     - 41.4
    * - setup BC, ps
      - 729.4
      - 752.4
      - 701.7
+     - 774.8
    * - hold BC, ps
      - 23.6
      - -0.3
      - 14.3
+     - -1.7
    * - router violations, unrouted nets
+     - 0, 0
      - 0, 0
      - 0, 0
      - 0, 0
@@ -162,16 +171,18 @@ Before, the delays counted from ``clk`` with no latency, so a register that take
      - 31 s, 6 s
      - 54 s, 12 s
      - 77 s, 3 s
+     - 50 s, 5 s
    * - result
      - pass
      - fail, hold at BC
      - pass
+     - fail, hold at BC
 
-The "after" column was measured with ``make pnr-loader`` on three cores of a heavily loaded machine, with the RTL of commit fb281f6 (the RTL of the tree laid out differed only in the channelizer and in a checker parameter of the RAM wrapper). The loader took 56 minutes. Its routed tree reached the registers at 175.6 to 195.0 ps at BC and 307.5 to 332.7 ps at WC, inside the ranges measured at its clock tree stage. The loader's cells fell by 11,990, and its setup slack at WC rose by 263 ps. Its 14,373 hold buffers were placed for the slow-corner input hold, where the capturing registers sit 307 to 333 ps down the tree against an early launch at 172 ps. The worst input hold slack is 81.8 ps at WC and 100.3 ps at BC.
+The "after" columns were measured with ``make pnr-loader`` and ``make pnr-selector`` on three cores of a heavily loaded machine. The selector was laid out at RTL commit f23a184, and the loader with the same RTL before that commit was made. The two units' logic is the same as at fb281f6, because that commit changed only the channelizer and a checker parameter of the RAM wrapper. The loader took 56 minutes and the selector 38. The loader's routed tree reached the registers at 175.6 to 195.0 ps at BC and 307.5 to 332.7 ps at WC, inside the ranges measured at its clock tree stage. The loader's cells fell by 11,990, and its setup slack at WC rose by 263 ps. Its 14,373 hold buffers were placed for the slow-corner input hold, where the capturing registers sit 307 to 333 ps down the tree against an early launch at 172 ps. The worst input hold slack is 81.8 ps at WC and 100.3 ps at BC.
+
+The selector's die (126 µm) is far smaller than the loader's, and its tree reached the registers at 88.9 to 113.3 ps at BC and 159.0 to 192.5 ps at WC, well before the neighbour's edge of 172 to 207 ps. Its inputs then need little hold delay, but its registered outputs launch up to 118 ps before the neighbour's late edge at BC and need hold buffers instead. The selector took 3,959 hold buffers and grew from 10,559 to 18,617 cells. It missed hold at BC by 1.7 ps, from ``bank_full[0]`` to the output ``buf_load_job_ready``. A unit laid out alone with a tree shallower than the stated insertion delay therefore pays on its outputs what a deeper one pays on its inputs. In the block, one tree would bring every unit's registers to the same insertion delay.
 
 The loader missed hold at BC by 0.3 ps (total -1.6 ps) on registered outputs (``load_buf_wr_addr``), whose registers the tree reaches at 178.7 ps against the neighbour's late edge at 207 ps. The old constraints could not show this check, because they captured every output at 0 ps. The repair aims 10 ps past every hold check, and the miss appeared only with the extracted wires after routing. Both proofs passed.
-
-The selector's run with these constraints (``make pnr-selector``) had not finished when this note was written, so it has no figures here.
 
 Earlier runs
 ~~~~~~~~~~~~
