@@ -69,8 +69,8 @@ Measured targets
      - ``sync_cochannel_*``
    * - equalizer at most 3,000 cycles per 8PSK burst, for layouts whose longer half has at most 96 data symbols
      - ``equalizer_8psk``, ``equalizer_lopsided``
-   * - every back-end stage at most 4,000 cycles per burst
-     - ``sync_cycles_a4``, ``chanest_budget4``, ``selector_cycles``, ``prefilter_bursts``, ``demapper_8psk``
+   * - every back-end stage at most 4,000 cycles per burst, and the combiner's first job into an empty stage at most 4,500
+     - ``sync_cycles_a4``, ``chanest_budget4``, ``selector_cycles``, ``combiner_flow``, ``prefilter_bursts``, ``demapper_8psk``
    * - all 280 timeslots sustained with no dropped burst
      - ``scheduler_aligned`` (scheduler alone), top-level aligned test
    * - raw BER within 0.3 dB of the double-precision model, combiner SINR within 0.5 dB of Wiener

@@ -5,7 +5,8 @@ module tb_combiner
     parameter int unsigned NumAnt = 4
 );
 
-  localparam int unsigned Budget = 4000;
+  localparam int unsigned Budget = 4000;  // a job behind the previous one, from its departure
+  localparam int unsigned FirstBudget = 4500;  // a job into an empty stage, from its transfer
   localparam real GapTarget = 0.5;  // dB of SINR below the Wiener solution
   localparam real LooseShare = 0.75;  // bursts near a decision boundary that must still agree
   localparam real SigmaRelative = 0.02;
@@ -148,6 +149,9 @@ module tb_combiner
   int unsigned budget_worst = 0;
   int unsigned cycles_worst = 0;
   int budget_worst_job = -1;
+  int unsigned first_samples = 0;
+  int unsigned first_worst = 0;
+  int first_worst_job = -1;
   real worst_strict_dev = 0.0;
   real worst_strict_c = 0.0;
   real worst_strict_sigma = 0.0;
@@ -415,6 +419,7 @@ module tb_combiner
     longint unsigned start_pressure;
     int unsigned cycles;
     bit pressed;
+    bit streamed;
     string summary;
     check_payload(job, cap);
     outputs++;
@@ -432,16 +437,19 @@ module tb_combiner
     check_entries(job, cap);
 
     // Stage time from the later of the job's arrival and the previous job's departure
+    // A job that arrives after the previous one has left finds the stage empty. It
+    // cannot start its reference before its own transfer, so it has the larger budget.
     start = accept_cycle[job];
     start_pressure = accept_pressure[job];
-    if (last_take_valid && last_take_cycle > start) begin
+    streamed = last_take_valid && last_take_cycle > start;
+    if (streamed) begin
       start = last_take_cycle;
       start_pressure = last_take_pressure;
     end
     cycles  = int'(cap.valid_cycle - start);
     pressed = cap.pressure != start_pressure;
     if (cycles > cycles_worst) cycles_worst = cycles;
-    if (!pressed) begin
+    if (!pressed && streamed) begin
       budget_samples++;
       if (cycles > budget_worst) begin
         budget_worst = cycles;
@@ -449,17 +457,34 @@ module tb_combiner
       end
       if (check_budget != 0) begin
         checks++;
-        if (cycles > Budget) fail($sformatf("job %0d took %0d cycles", job, cycles));
+        if (cycles > Budget) begin
+          fail($sformatf("job %0d took %0d cycles behind the previous job, budget %0d", job,
+                         cycles, Budget));
+        end
+      end
+    end
+    if (!pressed && !streamed) begin
+      first_samples++;
+      if (cycles > first_worst) begin
+        first_worst = cycles;
+        first_worst_job = job;
+      end
+      if (check_budget != 0) begin
+        checks++;
+        if (cycles > FirstBudget) begin
+          fail($sformatf("job %0d took %0d cycles into an empty stage, budget %0d", job, cycles,
+                         FirstBudget));
+        end
       end
     end
 
     summary = "values not held";
     if (job_check[job]) check_values(job, cap, summary);
     else unchecked++;
-    $display("job %0d %s L=%0d lambda %04h: %0d cycles%s, %s", job,
+    $display("job %0d %s L=%0d lambda %04h: %0d cycles%s%s, %s", job,
              job_sync[job].modulation == MOD_8PSK ? "8PSK" : "GMSK", taps_of(job_desc[job].num_taps
-             ), job_settings[job].forget_lambda, cycles, pressed ? " with backpressure" : "",
-             summary);
+             ), job_settings[job].forget_lambda, cycles, streamed ? "" : " into an empty stage",
+             pressed ? " with backpressure" : "", summary);
 
     if (two_wave && job_cell[job] >= 0) begin
       real sinr_db;
@@ -640,13 +665,18 @@ module tb_combiner
                u_load.first_writes, u_load.first_offers);
     end
     if (check_budget != 0) begin
-      checks++;
+      checks += 2;
       if (budget_samples == 0)
-        fail("no burst ran without backpressure, so the budget was not measured");
+        fail("no burst ran behind another without backpressure, so the budget was not measured");
+      if (first_samples == 0)
+        fail("no burst entered an empty stage without backpressure, so its budget was not measured");
     end
     $display(
-        "FIGURE cycles per burst without backpressure: worst %0d (job %0d) over %0d bursts, budget %0d",
+        "FIGURE cycles per burst behind the previous job without backpressure: worst %0d (job %0d) over %0d bursts, budget %0d",
         budget_worst, budget_worst_job, budget_samples, Budget);
+    $display(
+        "FIGURE cycles per burst into an empty stage without backpressure: worst %0d (job %0d) over %0d bursts, budget %0d",
+        first_worst, first_worst_job, first_samples, FirstBudget);
     $display("FIGURE cycles per burst with backpressure included: worst %0d", cycles_worst);
 
     if (strict_held + loose_held > 0) begin

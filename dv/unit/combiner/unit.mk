@@ -28,7 +28,7 @@ comb-gen-resets:
 	@$(COMB_GEN) flow $(BUILD)/tests/combiner_resets > $(BUILD)/tests/combiner_resets/gen.log
 
 # The flow case with every check but the stage budget, which combiner_flow and comb_stage hold.
-# It keeps the resets in mid-burst under test while the first job's latency misses the budget.
+# It keeps the resets in mid-burst under test apart from the budget.
 $(eval $(call vl_test,combiner_resets,tb_combiner,$(COMB_TB_FLISTS),$(subst +check_budget=1,+check_budget=0,$(COMB_FLOW_ARGS)) $(COMB_ERRS),comb-gen-resets))
 
 # The testbench on a stand-in that plays back the model's rounded results, outside make test.
