@@ -329,6 +329,46 @@ def case_interferer():
                     intent=[decoded])
 
 
+# Frames of the aligned case. The sixteenth window of a carrier at offset 256
+# closes near 2.06 frames, so the stream covers two whole frames of slots.
+ALIGNED_FRAMES = 2.1
+ALIGNED_SLOTS = 2 * P.SLOTS_PER_FRAME
+
+
+def case_aligned():
+    """All 35 carriers at one offset and every slot busy, over four rings with a busy memory."""
+    rng = np.random.default_rng(1601)
+    odd = [b for b in USABLE_BINS if b % 2 == 1]
+    bins = [int(b) for b in rng.permutation(odd + [10, 22, 44])[: P.NUM_CARRIERS]]
+    plans = []
+    for c in range(P.NUM_CARRIERS):
+        slots = random_slots(rng, int(np.ceil(ALIGNED_FRAMES)) + 1, timing=0.05, angle=float(rng.uniform(-50, 50)))
+        plans.append((c, spec(c, bins[c], 256, slots, ring=c % 4, frame_number=50 * c)))
+    rings = [Ring(0x0000_0000_C000_0000, 5), Ring(0x0000_0000_C010_0000, 5),
+             Ring(0x0000_0004_0000_0000, 5), Ring(0x0000_0000_C020_0000, 5)]
+
+    def every_slot(k, res, counts, c):
+        seen = {}
+        for job in res.jobs:
+            if job.desc.close_sample + M.END_MARGIN <= M.samples_for(ALIGNED_FRAMES):
+                seen.setdefault(job.carrier, []).append(job.slot.g)
+        for number in range(P.NUM_CARRIERS):
+            gs = seen.get(number, [])
+            if len(gs) < ALIGNED_SLOTS or gs != list(range(gs[0], gs[0] + len(gs))):
+                return False, f"carrier {number} has {len(gs)} required records, not {ALIGNED_SLOTS} in a row"
+        return True, "every carrier has a record for every slot"
+
+    # Ties on a ring leave by carrier number only if every carrier closes in the
+    # same bank frame, so the grid phase must stay at 0.
+    def loops_still(k, res, counts, c):
+        worst = max(abs(job.desc.grid_phase) for job in res.jobs)
+        return worst < 0.5, f"grid phase moved by {worst:.1f}/256 sample"
+
+    glob = P.GlobalConfig(timing_gain_shift=15)
+    return Mon4Case("aligned", 1602, table_of(plans), [M.Segment(ALIGNED_FRAMES)], rings, ebn0=20.0, glob=glob,
+                    mem_random=30, zero_errors=False, intent=[every_slot, loops_still])
+
+
 # Frames of the rates case. Staggered by 17 quarter symbols, the carriers of one
 # ring close their windows at least 68 quarter symbols apart, across slots too.
 RATES_FRAMES = 4.3
@@ -378,6 +418,7 @@ CASES = {
     "rings": case_rings,
     "reset": case_reset,
     "interferer": case_interferer,
+    "aligned": case_aligned,
     "rates": case_rates,
 }
 
@@ -503,18 +544,23 @@ def generate(case, outdir, with_records=False, with_windows=False):
 
 # The testbench takes the model's order on a ring to count the records dropped
 # before each descriptor, so no two records of a ring may close near together.
+# Records that close in the same bank frame on the same slot count leave by
+# carrier number, which is also the model's order, so such ties are allowed.
 ORDER_GAP = 256
 
 
 def _check_ring_order(case, k, res, configs):
     closes = {}
     for job in res.jobs:
-        closes.setdefault(configs[job.carrier].ring, []).append(job.desc.close_sample)
+        closes.setdefault(configs[job.carrier].ring, []).append((job.desc.close_sample, job.close_sample))
     for ring, values in closes.items():
         values.sort()
-        gaps = np.diff(values)
-        if len(gaps) and gaps.min() < ORDER_GAP:
-            raise SystemExit(f"{case.name}: segment {k}: two records of ring {ring} close {gaps.min()} samples apart")
+        for (close, last), (next_close, next_last) in zip(values, values[1:]):
+            if next_close == close and next_last == last:
+                continue
+            if next_close - close < ORDER_GAP:
+                raise SystemExit(f"{case.name}: segment {k}: two records of ring {ring} close "
+                                 f"{next_close - close} samples apart")
 
 
 def main():

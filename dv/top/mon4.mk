@@ -2,8 +2,9 @@
 MON4_FLISTS := rtl/mon4.f rtl/mon4_chk.f rtl/common/sim.f dv/top/tb_mon4.f
 MON4_GEN := cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) gen_mon4.py
 MON4_RUNARGS := +verilator+error+limit+1000
-MON4_TESTS := directed rings reset interferer
+MON4_TESTS := directed rings reset interferer aligned
 MON4_RATES_TIMEOUT ?= 9000
+MON4_ALIGNED_TIMEOUT ?= 3600
 
 # mon4-gen-NAME writes the case into build/tests/mon4_NAME; the case is NAME up to
 # its first underscore, so mon4_directed_4state gets the directed case.
@@ -12,6 +13,8 @@ mon4-gen-%:
 	@$(MON4_GEN) $(firstword $(subst _, ,$*)) $(BUILD)/tests/mon4_$* > $(BUILD)/tests/mon4_$*/gen.log
 
 $(foreach t,$(MON4_TESTS),$(eval $(call vl_test,mon4_$(t),tb_mon4,$(MON4_FLISTS),$(MON4_RUNARGS),mon4-gen-$(t))))
+# Two frames of all 35 carriers take longer than the default limit of one test.
+test-mon4_aligned: TEST_TIMEOUT = $(MON4_ALIGNED_TIMEOUT)
 $(eval $(call fourstate_test,mon4_directed_4state,tb_mon4,$(MON4_FLISTS),,mon4-gen-directed_4state,pyr_mon4_top))
 
 # Statistical run outside make test, as top-rates with four antennas and the DMA
