@@ -22,6 +22,12 @@ Failing tests
      - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.9 % of 800 pairs (target 99.5 %).
    * - ``sync_cochannel_a1``
      - The same case with one antenna is flagged in 64.6 %, because the two bursts' cross term hides the weaker peak.
+   * - ``top_stall``, ``mon4_stall``
+     - The RTL of this tree has no input stall detection (``STALL_COUNT``, ``STATUS.STALLED``, the ``STALL`` interrupt and record flag 6 of the interface document).
+   * - ``top_enable``
+     - In the RTL of this tree a disabled carrier's words stop, so the window of slot 7 before a disable is closed without a record and counted in ``SUPPRESS_COUNT``, and the frame phase stops with the words, so the windows after an enable are not where the interface document puts them.
+   * - ``top_geometry``
+     - The RTL of this tree does not follow the window geometry rules of the interface document, and a ``WINDOW`` change under a short disable can make a second commit decision in a frame.
 
 Missed targets and weaknesses
 -----------------------------

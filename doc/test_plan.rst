@@ -53,7 +53,7 @@ Unit tests
 Top-level tests
 ---------------
 
-``dv/top`` holds the MON1 and MON4 testbenches, which share their record checks (``top_check_pkg``). Their tests and pass criteria are described in ``doc/test_top.rst``. They cover single GMSK and 8PSK bursts, random traffic with backpressure, empty and saturated slots (DR-4), a TSC table rewritten under traffic with a refused write, each reset alone in mid-traffic (DR-7), the settings-changed flag after a soft reset with no commit, aligned carriers (DR-3, DR-9), DMA rings and the corner cases of the requirements. The model runs the channelizer, AGC, NCO and resampler in their integer arithmetic, so the records' position, power and measurements are held to tolerances set by the back end's arithmetic. ``make mon4-front`` and ``make top-front-NAME`` compare the loaded bursts and every later stage with the model's, burst by burst, outside ``make test``.
+``dv/top`` holds the MON1 and MON4 testbenches, which share their record checks (``top_check_pkg``). Their tests and pass criteria are described in ``doc/test_top.rst``. They cover single GMSK and 8PSK bursts, random traffic with backpressure, empty and saturated slots (DR-4), a TSC table rewritten under traffic with a refused write, each reset alone in mid-traffic (DR-7), the settings-changed flag after a soft reset with no commit, aligned carriers on both builds (DR-3, DR-9), carriers disabled and enabled again, a window change under a short disable, input stalls, DMA rings and the corner cases of the requirements. The model runs the channelizer, AGC, NCO and resampler in their integer arithmetic, so the records' position, power and measurements are held to tolerances set by the back end's arithmetic. ``make mon4-front`` and ``make top-front-NAME`` compare the loaded bursts and every later stage with the model's, burst by burst, outside ``make test``.
 
 Measured targets
 ----------------
@@ -72,7 +72,7 @@ Measured targets
    * - every back-end stage at most 4,000 cycles per burst, and the combiner's first job into an empty stage at most 4,500
      - ``sync_cycles_a4``, ``chanest_budget4``, ``selector_cycles``, ``combiner_flow``, ``prefilter_bursts``, ``demapper_8psk``
    * - all 280 timeslots sustained with no dropped burst
-     - ``scheduler_aligned`` (scheduler alone), top-level aligned test
+     - ``scheduler_aligned`` (scheduler alone), ``top_aligned`` and ``mon4_aligned``
    * - raw BER within 0.3 dB of the double-precision model, combiner SINR within 0.5 dB of Wiener
      - not yet measured at the RTL level, see the known issues
 

@@ -10,7 +10,7 @@ How a test runs
 2. ``ID``, ``BUILD``, ``CTRL`` and ``STATUS`` are read. A table write to bank 0, which is active after reset, must return SLVERR. The case's tables go into bank 1 and ``CTRL.TABLE_BANK`` selects it.
 3. The prototype is written (first reset only) and read back in part. After a later ``rst_n`` it is only read back, because it survives the reset.
 4. The bus responses of the interface document are tried once: an unmapped read and write (DECERR, data 0), a write to ``ID`` (OKAY, ignored), a byte write of ``IRQ_ENABLE`` (only byte 0 changes) and a byte write to a table (SLVERR).
-5. Global registers that the case changes are written and read back, ``IRQ_ENABLE`` is set to ``DROP``, ``LATE`` and ``RECORD``, and every carrier's ``SET_*`` registers are written, read back and committed. The carriers are disabled, so the commits must be taken within 12,000 cycles, and ``ACT_*`` must then equal ``SET_*``.
+5. Global registers that the case changes are written and read back, ``IRQ_ENABLE`` is set to ``DROP``, ``LATE``, ``RECORD`` and ``STALL``, and every carrier's ``SET_*`` registers are written, read back and committed. A disabled carrier's commit is decided at its frame boundary like any other, and its frame model moves only with the input, so zeros are fed until every commit is taken. That must happen within 70,000 samples, more than a frame, and ``ACT_*`` must then equal ``SET_*``.
 6. ``CTRL`` is written with ``ENABLE``, ``SOFT_RESET`` and the table bank. The frame models then restart from the active settings with the input count at 0, which is where the model starts. No sample may be taken until ``SOFT_RESET`` has read 0, and the input must be ready in the cycle after that read. Every carrier is then committed again with the same settings, because the soft reset clears the settings-changed flag of the commits made during set-up. The commit is taken at the carrier's first frame boundary, before its first window opens.
 7. The segment's stream is fed at 225 cycles per 8 samples (12.8 MS/s). Records are checked as they arrive. When the stream has been taken, the testbench waits for every required record and 160,000 cycles more, then checks the counters, ``IRQ_STATUS``, ``irq``, ``STATUS``, ``FRAME_NOW`` and ``NCO_NOW``.
 
@@ -146,12 +146,41 @@ Run ``make test-top_<name>``. The case folder is ``build/tests/top_<name>``, wit
      - Carriers at +1 kHz and -1 kHz from their bins with ``SET_NCO`` 0, a weak-lead profile with its strongest path on the slot start, and two carriers with an equal-power interferer on the same TSC 7 symbols late on odd slots (ambiguous in the model on at least two of them).
      - 701, 702
      - 1.2 frames
+   * - ``top_stall``
+     - Six carriers on every slot, Eb/N0 25 dB. The antenna stream is held for 800 cycles at 0.15 frame (never a stall), for 6,000 cycles before a bank frame in the middle of a window at 0.35 frame, and for 40,000 cycles before the bank frame whose first output is the last sample of a window at 0.7 frame, so that the first word after the stall closes that window.
+     - 1001, 1002
+     - 1.0 frame
+   * - ``top_enable``
+     - Six carriers on every slot, timing loop off. Carrier 4 is disabled from frame 1 and its enable is written 0.3 frame after the disable is taken, carrier 10 is disabled for frames 1 and 2, carrier 17 is disabled and set back in the shadow set before its commit is taken, and carrier 33 is disabled from frame 1 to the end.
+     - 1101, 1102
+     - 3.45 frames
+   * - ``top_geometry``
+     - Six carriers on every slot, timing loop off. ``ENABLE`` is low for 2,500 cycles after ``WINDOW`` is written from 20 to 12 symbols before the slot. The write comes 32 samples after carrier 1's decision for frame 1, where a second decision would be made if the moved decision point were taken again, and no opening point before or after the change falls in the time ``ENABLE`` is low.
+     - 1201, 1202
+     - 1.5 frames
    * - ``top_gate``
      - Four carriers 400 to 900 Hz off their bins with ``SET_NCO`` 0, each at its own timing 0.03 to 0.13 symbol from the slot start, loop gains kp 2 and ki 5 and the timing loop at its reset value. Even slots at Eb/N0 25 dB, odd slots 25 dB weaker (SNR -0.5 to 4.8 dB in the model, below ``SYNC.loop_quality``). The record checks then hold both loops and the loops-updated and low-quality flags to the model, so a weak burst that steered either loop would fail.
      - 901, 902
      - 1.2 frames
 
 The generator refuses a case that no longer does what it is for: the directed case must have no marginal record and no model bit error, the AGC case a clipped window in frame 1 and different gains on neighbouring slots, the corner case ambiguous records and both edge carriers moved toward their offsets, the aligned case a record for every slot, and the gate case loops updated by every good burst, by no weak one, and a third or more of the weak bursts taken as low quality.
+
+Enable, window changes and input stalls
+---------------------------------------
+
+In these cases the testbench acts on the block at set input sample counts of the segment. It commits a carrier's ``SET_CTRL`` (with the frame number load bit of ``SET_FN`` cleared, so the frame model keeps numbering the frames), rewrites ``SET_CTRL`` without a commit, reads ``COMMIT`` and ``ACT_CTRL`` half way between two decisions, drops ``ENABLE`` around a ``WINDOW`` write, or holds the antenna stream for a number of cycles. The generator places the writes at least 0.1 frame from the carrier's decisions and the ``ENABLE`` low time where no window opens.
+
+The expected records of ``top_enable`` and ``top_geometry`` come from ``top_model.run_with_changes``, which runs the model's carrier chains with the interface document's rules for carrier enable and disable and for window geometry changes:
+
+- a commit is taken at the decision before a frame, where its slot 0 window opens,
+- a disabled carrier's frame model, strobes and slot count run on, and only its windows are not opened,
+- the window of slot 7 before a disable finishes and gives its record,
+- the first record after every commit carries the settings-changed flag, and ``sequence`` goes on from the last record,
+- a window keeps the geometry in force when it opens.
+
+The function places the geometry change by the input sample that makes each window's first sample, which is exact only with the grid phase at 0, so both cases run with the timing loop off. Every carrier's records are checked as in the other tests, so a window after an enable that does not sit where the model puts it fails on its timestamp, its timestamp step or its frame and slot. ``SUPPRESS_COUNT`` must read 0 at the end.
+
+The stall flag of each record is computed by the generator from the input stall rule of the interface document: the first word of a carrier after a gap is its first resampler output whose newest input lies in the bank frame of the first sample after the gap, and a window that holds that word at a sample other than its first is flagged. Every test compares flag 6 with this, so a record flagged without a stall fails. In ``top_stall`` the testbench checks, 2,400 cycles into each gap of 2,200 cycles or more, that ``STATUS.STALLED``, ``IRQ_STATUS.STALL`` and ``irq`` are set and that ``STALL_COUNT`` has grown by one, and 4,000 cycles after the input resumes that ``STALLED`` has fallen. The 800-cycle gap must leave ``STALL_COUNT`` unchanged. At the end the input has stopped, so ``STALL_COUNT`` must read one more than the stalls made and ``STALLED`` must read 1.
 
 Figures
 -------
@@ -245,6 +274,14 @@ MON4 top-level tests
      - five carriers, an equal-power co-channel interferer at −40° on another TSC, Eb/N0 9 dB
      - records decoded, bit errors at most F m + 3 √(F m) with F = 1.5
      - pass, 34 block and 28 model errors in 2,436 bits (limit 61)
+   * - ``mon4_aligned``
+     - all 35 carriers at offset 256 on 32 odd bins and bins 10, 22 and 44, a random burst in every slot, nine carriers a ring on all four rings of 32 slots (one base above 4 GB), Eb/N0 20 dB, timing loop off, memory busy 30 %, 2.1 frames
+     - a record for each of the 560 slots of the first two frames, ``DROP_COUNT`` 0, every record field, the records of one ring in window-close order with ties by carrier number, descriptors and AXI rules
+     - see below
+   * - ``mon4_stall``
+     - five carriers on four rings, Eb/N0 20 dB, antenna 2 alone held for 5,000 cycles in the middle of windows, then antennas 0 and 3 held for 20,000 cycles until the first word after the gap closes a window, 0.45 frame
+     - stall flags against the generator's, ``STATUS.STALLED``, ``IRQ_STATUS.STALL``, ``irq`` and ``STALL_COUNT`` during and after each stall and with the input stopped at the end, as in ``top_stall``
+     - see below
 
 In ``mon4_interferer`` the block makes 1.21 times the model's errors. The comparison of loaded bursts below was made with an earlier model, when the counts were 53 and 45. ``make mon4-front`` runs the case with the back-end tap and compares every loaded burst with the model's window: 13 of 15 are equal within the derotator's rounding, one has a gain one code apart and one took the other side of a marginal TSC decision. The channel estimates agree to −55 dB. The excess sits on one 8PSK burst (carrier 34, frame 1360, slot 0), where the decision-directed combiner has a decision with no slicer margin. The model's combiner on the block's loaded burst and channel codes makes 12 errors there, the block 10 and the model on its own input 3. ``make top-front-random`` does the same for MON1: the sync decision and mid_start agree on 268 of 271 bursts, and by the equalizer's decisions the block makes 4,316 errors against the model's 4,287 on the same 266 bursts. The loaded samples there differ by up to 1.5 LSB on a part of each burst (median −44 dB), where the NCO word switches at a different bank frame.
 

@@ -31,6 +31,16 @@ module pyr_ant_source_bfm #(
   longint unsigned credit = 0;
   longint unsigned taken_in_run = 0;
 
+  // A pause holds tvalid low on the antennas of pause_mask after pause_after samples
+  // of the run have been taken, until pause_gap cycles have passed since the last of
+  // them was taken. The other antennas go on offering their next sample. The cadence
+  // then starts again, so the samples after the gap come at the nominal rate.
+  bit pause_armed = 1'b0;
+  longint unsigned pause_after = 0;
+  int unsigned pause_gap = 0;
+  logic [NumAnt-1:0] pause_mask = '1;
+  longint unsigned pause_since = 0;  // cycles since the last sample before the pause
+
   initial begin
     tvalid = '0;
     tdata  = '0;
@@ -90,6 +100,16 @@ module pyr_ant_source_bfm #(
     running = 1'b0;
   endtask
 
+  // Gap in cycles between sample count - 1 and sample count of the present run
+  task automatic pause(input longint unsigned count, input int unsigned gap,
+                       input logic [NumAnt-1:0] mask = '1);
+    pause_after = count;
+    pause_gap = gap;
+    pause_mask = mask;
+    pause_since = 0;
+    pause_armed = 1'b1;
+  endtask
+
   task automatic wait_empty(input int unsigned timeout_cycles, output bit emptied);
     emptied = 1'b0;
     for (int unsigned n = 0; n < timeout_cycles; n++) begin
@@ -146,8 +166,20 @@ module pyr_ant_source_bfm #(
         backlog_max <= next_due - taken_in_run;
       end
 
+      // PAUSE
+      if (pause_armed && taken_in_run >= pause_after) begin
+        pause_since = pause_since + 1;
+        if (pause_since >= pause_gap) begin
+          pause_armed = 1'b0;
+          next_due = taken_in_run + 1;
+          next_credit = 0;
+          due <= next_due;
+          credit <= next_credit;
+        end
+      end
+
       if (running && queue.size() != 0 && (cadence_num == 0 || next_due > taken_in_run)) begin
-        tvalid <= '1;
+        tvalid <= (pause_armed && taken_in_run >= pause_after) ? ~pause_mask : '1;
         tdata  <= queue[0];
       end else begin
         tvalid <= '0;

@@ -58,6 +58,8 @@ class Mon4Case:
     zero_errors: bool = True
     drop_free: bool = True
     intent: list = field(default_factory=list)
+    actions: object = None  # input gaps placed from the model run, as in top_model.Case
+    stall_checks: bool = False
 
 
 def spec(number, bin_index, offset, slots, ring, freq_hz=0.0, nco_hz=0.0, frame_number=0, mask=0xFF, kp=2, ki=5):
@@ -167,9 +169,11 @@ def record_lines(job, required, truth, tables, cfg):
     rec = job.result.record
     desc = job.desc
     res = job.result
-    flags = rec.flags & ~(1 << 2)
+    flags = rec.flags & ~(1 << 2 | 1 << 6)
     if desc.window_clips:
         flags |= 1 << 2
+    if getattr(desc, "spans_stall", False):
+        flags |= 1 << 6
     em = truth_emitter(truth, rec)
     bits = em.burst.bits if em is not None else None
     sets = [[rec.timing, rec.timing, rec.snr, rec.cir, 0, rec.evm, 0, rec.freq_error, -1]]
@@ -329,6 +333,43 @@ def case_interferer():
                     intent=[decoded])
 
 
+# Gaps in cycles: one antenna held in the middle of windows, then two antennas held
+# until the first word after the gap closes a window.
+MID_GAP = 5000
+LONG_GAP = 20000
+
+
+def case_stall():
+    """Input stalls made by some of the antennas, with the windows that span them flagged."""
+    rng = np.random.default_rng(1701)
+    bins = sparse_bins(rng, 5)
+    plans = []
+    for k, number in enumerate((3, 11, 18, 26, 30)):
+        slots = random_slots(rng, 1, delay=float(rng.uniform(-0.1, 0.1)), angle=float(rng.uniform(-50, 50)))
+        plans.append((number, spec(number, bins[k], 160 + 140 * k, slots, ring=k % 4, frame_number=60 * number)))
+    rings = [Ring(0x0000_0000_D000_0000, 4), Ring(0x0000_0000_D010_0000, 4),
+             Ring(0x0000_0000_D020_0000, 4), Ring(0x0000_0000_D030_0000, 4)]
+    frame = M.samples_for(1.0)
+
+    def actions(k, res, fed):
+        job = min(res.jobs, key=lambda j: abs(j.desc.open_sample - int(0.15 * frame)))
+        middle = int(job.desc.newest[len(job.desc.newest) // 2]) * P.FRAME_ADVANCE
+        closing = None
+        for job in sorted(res.jobs, key=lambda j: abs(j.desc.close_sample - int(0.33 * frame))):
+            newest = job.desc.newest
+            if newest[-1] > newest[-2]:
+                closing = int(newest[-1]) * P.FRAME_ADVANCE
+                break
+        return [(middle, "stall", MID_GAP, 0b0100), (closing, "stall", LONG_GAP, 0b1001)]
+
+    def flagged(k, res, counts, c):
+        spans = {j.carrier for j in res.jobs if j.desc.spans_stall}
+        return len(spans) == 5, f"windows span a stall on carriers {sorted(spans)}"
+
+    return Mon4Case("stall", 1702, table_of(plans), [M.Segment(0.45)], rings, ebn0=20.0, mem_random=10,
+                    actions=actions, stall_checks=True, intent=[flagged])
+
+
 # Frames of the aligned case. The sixteenth window of a carrier at offset 256
 # closes near 2.06 frames, so the stream covers two whole frames of slots.
 ALIGNED_FRAMES = 2.1
@@ -419,6 +460,7 @@ CASES = {
     "reset": case_reset,
     "interferer": case_interferer,
     "aligned": case_aligned,
+    "stall": case_stall,
     "rates": case_rates,
 }
 
@@ -464,6 +506,7 @@ def generate(case, outdir, with_records=False, with_windows=False):
             f"zero_errors {int(case.zero_errors)}",
             f"drop_free {int(case.drop_free)}",
             f"record_lag {RECORD_LAG}",
+            f"expect stall_checks {int(case.stall_checks)}",
             f"segments {len(case.segments)}"]
     summary = []
     plans = [s.plan if s else None for s in case.carriers]
@@ -474,6 +517,9 @@ def generate(case, outdir, with_records=False, with_windows=False):
                                               M.noise_dbfs(case), tables=tables)
         i_words, q_words, input_clips = stimulus.to_input_words(x)
         res = M.run_model(i_words + 1j * q_words, configs, cfg, tables, codes)
+        actions = case.actions(k, res, fed) if case.actions else []
+        if M.stall_starts(actions) and M.MODEL_STALLS:
+            res = M.run_model(i_words + 1j * q_words, configs, cfg, tables, codes, stalls=M.stall_starts(actions))
         with open(os.path.join(outdir, f"seg{k}_ant.hex"), "w") as f:
             for n in range(fed):
                 f.write(" ".join(f"{hexio.pack_iq(i_words[a][n], q_words[a][n], P.IN_IQ_BITS):08x}"
@@ -484,6 +530,12 @@ def generate(case, outdir, with_records=False, with_windows=False):
         events = []
         for pos, kind, ring in seg.events:
             events.append(f"event {k} {M.samples_for(pos)} {kind} {ring}")
+        differ = M.mark_stalls(res.jobs, actions)
+        if differ:
+            raise SystemExit(f"{case.name}: segment {k}: the model's stall flags differ from the interface "
+                             f"document's rule on {differ}")
+        for sample, kind, first, second in sorted(actions):
+            events.append(f"action {k} {sample} {kind} {first} {second}")
         lines = []
         replay = []
         counts = dict(required=0, optional=0, no_burst=0, ambiguous=0, clipped=0, loose=0, model_errors=0, bits=0,

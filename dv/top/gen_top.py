@@ -4,13 +4,14 @@
 usage: gen_top.py CASE OUTDIR
 """
 
+import dataclasses
 import sys
 
 import numpy as np
 
 import top_model as M
+from pyrmodel import framing, stimulus
 from pyrmodel import params as P
-from pyrmodel import stimulus
 from pyrmodel.tables import Tables
 
 GMSK = stimulus.GMSK
@@ -317,6 +318,174 @@ def case_gate():
     return M.Case("gate", 902, table_of(plans), [M.Segment(1.2)], ebn0=25.0, intent=[gated, pulled])
 
 
+# Gaps in cycles: a short one that is never a stall, one in the middle of windows,
+# and a long one whose first word after it closes a window.
+SHORT_GAP = 800
+MID_GAP = 6000
+LONG_GAP = 40000
+
+
+def case_stall():
+    """Input gaps on the antenna stream, with the windows that span them flagged."""
+    rng = np.random.default_rng(1001)
+    bins = sparse_bins(rng, 6)
+    plans = []
+    for k, number in enumerate((2, 8, 13, 21, 27, 33)):
+        slots = random_slots(rng, 2, timing=0.04, delay=float(rng.uniform(-0.1, 0.1)))
+        plans.append((number, spec(number, bins[k], 150 + 130 * k, slots, frame_number=300 * number)))
+    frame = M.samples_for(1.0)
+
+    def nearest(res, sample):
+        return min(res.jobs, key=lambda j: abs(j.desc.open_sample - sample))
+
+    def actions(k, res, fed):
+        # Short gap, at any point
+        short = int(0.15 * frame)
+
+        # Gap before the bank frame in the middle of a window
+        job = nearest(res, int(0.35 * frame))
+        middle = int(job.desc.newest[len(job.desc.newest) // 2]) * P.FRAME_ADVANCE
+
+        # Gap before the bank frame of a window's last word, where that word is the
+        # first output of its bank frame, so the first word after the gap closes it
+        closing = None
+        for job in sorted(res.jobs, key=lambda j: abs(j.desc.close_sample - int(0.7 * frame))):
+            newest = job.desc.newest
+            if newest[-1] > newest[-2]:
+                closing = int(newest[-1]) * P.FRAME_ADVANCE
+                break
+        return [(short, "stall", SHORT_GAP, 0), (middle, "stall", MID_GAP, 0), (closing, "stall", LONG_GAP, 0)]
+
+    def flagged(k, res, counts):
+        spans = [j for j in res.jobs if j.desc.spans_stall]
+        carriers = {j.carrier for j in spans}
+        closing = [j for j in spans if j.desc.newest[-1] > j.desc.newest[-2]
+                   and j.desc.newest[-1] * P.FRAME_ADVANCE == max(a[0] for a in actions(k, res, 0))]
+        ok = len(carriers) == 6 and len(closing) >= 1
+        return ok, f"{len(spans)} windows span a stall on {len(carriers)} carriers, {len(closing)} closed by its first word"
+
+    return M.Case("stall", 1002, table_of(plans), [M.Segment(1.0)], ebn0=25.0, actions=actions, stall_checks=True,
+                  intent=[flagged])
+
+
+# ENABLE AND DISABLE
+def decision_sample(offset, frame, glob):
+    """Input sample of the commit decision before a frame: the slot 0 window opening."""
+    return M.opening_sample(framing.slot_timing(frame * P.SLOTS_PER_FRAME, offset, glob).first_sample)
+
+
+def case_enable():
+    """Carriers disabled for part of a frame and for several frames, a disable undone
+    before its commit is taken, and a carrier disabled to the end."""
+    rng = np.random.default_rng(1101)
+    bins = sparse_bins(rng, 6)
+    numbers = (4, 10, 17, 23, 29, 33)
+    offsets = [150 + 130 * k for k in range(6)]
+    plans = []
+    for k, number in enumerate(numbers):
+        slots = random_slots(rng, 5, timing=0.04, delay=float(rng.uniform(-0.1, 0.1)))
+        plans.append((number, spec(number, bins[k], offsets[k], slots, frame_number=400 * number + 7)))
+    glob = P.GlobalConfig(timing_gain_shift=15)
+    frame = M.samples_for(1.0)
+    on = {number: M.set_ctrl(s.config) for number, s in plans}
+    off = {number: value & ~1 for number, value in on.items()}
+    offset_of = dict(zip(numbers, offsets))
+
+    def at(number, frame_index, fraction):
+        return decision_sample(offset_of[number], frame_index, glob) + int(fraction * frame)
+
+    # Carrier 4 off for frame 1, its enable written 0.3 frame after the disable is taken.
+    # Carrier 10 off for frames 1 and 2. Carrier 17 disabled and set back before the
+    # decision, so only the commit is taken. Carrier 33 off from frame 1 to the end.
+    commits = {4: [(1, False), (2, True)], 10: [(1, False), (3, True)], 17: [(1, True)], 33: [(1, False)]}
+
+    def actions(k, res, fed):
+        return [
+            (at(4, 1, -0.5), "carrier", 4, off[4]),
+            (at(4, 1, 0.1), "active", 4, off[4]),
+            (at(4, 1, 0.3), "carrier", 4, on[4]),
+            (at(4, 2, 0.1), "active", 4, on[4]),
+            (at(10, 1, -0.45), "carrier", 10, off[10]),
+            (at(10, 1, 0.15), "active", 10, off[10]),
+            (at(10, 2, 0.5), "carrier", 10, on[10]),
+            (at(10, 3, 0.1), "active", 10, on[10]),
+            (at(17, 1, -0.6), "carrier", 17, off[17]),
+            (at(17, 1, -0.3), "shadow", 17, on[17]),
+            (at(17, 1, 0.2), "active", 17, on[17]),
+            (at(33, 1, -0.4), "carrier", 33, off[33]),
+            (at(33, 1, 0.25), "active", 33, off[33]),
+        ]
+
+    def followed(k, res, counts):
+        got = {}
+        for job in res.jobs:
+            got.setdefault(job.carrier, []).append(job.slot.g)
+        frames_of = {c: sorted({g // P.SLOTS_PER_FRAME for g in gs}) for c, gs in got.items()}
+        want = {4: [0, 2, 3], 10: [0, 3], 17: [0, 1, 2, 3], 33: [0]}
+        for number, frames_wanted in want.items():
+            if frames_of.get(number, [])[: len(frames_wanted)] != frames_wanted:
+                return False, f"carrier {number} has records in frames {frames_of.get(number)}"
+        # The window of slot 7 before each disable must give its record.
+        for number in (4, 10, 33):
+            if 7 not in got[number]:
+                return False, f"carrier {number}: no record for slot 7 before the disable"
+        flagged = [(j.carrier, j.slot.g) for j in res.jobs if j.result.record.settings_changed]
+        return len(flagged) == 6 + 3, f"settings-changed records {flagged}"
+
+    return M.Case("enable", 1102, table_of(plans), [M.Segment(3.45)], ebn0=25.0, glob=glob, actions=actions,
+                  commits=commits, intent=[followed])
+
+
+# A WINDOW change from pre 20 to pre 12 symbols moves every opening point and the
+# decision 32 quarter symbols later. It is written just after one carrier's decision,
+# where a second decision in the same frame would count phantom suppressions.
+GEOMETRY_PRE = 12
+GEOMETRY_HOLD = 120  # input samples with ENABLE low, about 3,400 cycles
+GEOMETRY_MARGIN = 24
+
+
+def case_geometry():
+    """ENABLE low for a short time around a WINDOW change, with nothing lost or counted."""
+    rng = np.random.default_rng(1201)
+    bins = sparse_bins(rng, 6)
+    offsets = [150 + 130 * k for k in range(6)]
+    plans = []
+    for k, number in enumerate((1, 6, 14, 19, 26, 31)):
+        slots = random_slots(rng, 3, timing=0.04, delay=float(rng.uniform(-0.1, 0.1)))
+        plans.append((number, spec(number, bins[k], offsets[k], slots, frame_number=500 * number + 3)))
+    glob = P.GlobalConfig(timing_gain_shift=15)
+    new = dataclasses.replace(glob, win_pre=GEOMETRY_PRE)
+
+    def openings(g_glob):
+        out = []
+        for offset in offsets:
+            for g in range(3 * P.SLOTS_PER_FRAME):
+                out.append(M.opening_sample(framing.slot_timing(g, offset, g_glob).first_sample))
+        return out
+
+    old_points = openings(glob)
+    new_points = openings(new)
+    start = None
+    for k, offset in enumerate(offsets):
+        decision = decision_sample(offset, 1, glob)
+        for step in range(GEOMETRY_MARGIN, 200, 8):
+            candidate = decision + step
+            lo, hi = candidate - GEOMETRY_MARGIN, candidate + GEOMETRY_HOLD + GEOMETRY_MARGIN
+            if not any(lo <= p <= hi for p in old_points + new_points):
+                start = candidate
+                break
+        if start is not None:
+            break
+    assert start is not None, "no quiet point after a decision"
+    window = GEOMETRY_PRE | glob.win_len << 8
+
+    def actions(k, res, fed):
+        return [(start, "geometry", window, glob.guard_point)]
+
+    return M.Case("geometry", 1202, table_of(plans), [M.Segment(1.5)], ebn0=25.0, glob=glob, actions=actions,
+                  geometry=M.Geometry(start, GEOMETRY_HOLD, new))
+
+
 CASES = {
     "directed": case_directed,
     "random": case_random,
@@ -327,6 +496,9 @@ CASES = {
     "corner": case_corner,
     "rates": case_rates,
     "gate": case_gate,
+    "stall": case_stall,
+    "enable": case_enable,
+    "geometry": case_geometry,
 }
 
 

@@ -2,7 +2,7 @@
 MON4_FLISTS := rtl/mon4.f rtl/mon4_chk.f rtl/common/sim.f dv/top/tb_mon4.f
 MON4_GEN := cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) gen_mon4.py
 MON4_RUNARGS := +verilator+error+limit+1000
-MON4_TESTS := directed rings reset interferer aligned
+MON4_TESTS := directed rings reset interferer aligned stall
 MON4_RATES_TIMEOUT ?= 9000
 MON4_ALIGNED_TIMEOUT ?= 3600
 

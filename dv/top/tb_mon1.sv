@@ -8,10 +8,14 @@ module tb_mon1;
   localparam int HangCycles = 2_000_000;
   localparam int RecordWaitCycles = 900_000;
   localparam int SettleCycles = 160_000;
-  localparam int CommitCycles = 12_000;
+  localparam int CommitSamples = 70_000;  // more than a frame, which holds every carrier's first decision
   localparam int CutWindow = 3_000;  // samples before a cut segment's end where the cut may fall
   localparam int PrerollSamples = 8_000;
   localparam int ProgressEvery = 500_000;
+  localparam int GeometryHold = 2_500;  // cycles of ENABLE low after a WINDOW or GUARD write
+  localparam int StallArm = 64;  // samples before a gap at which the source is told
+  localparam int StallSeen = 2_400;  // cycles into a gap by which a stall must be detected
+  localparam int StallCleared = 4_000;  // cycles after the input resumes by which STALLED must fall
 
   // REGISTER MAP
   localparam logic [15:0] RegId = 16'h0000;
@@ -25,7 +29,9 @@ module tb_mon1;
   localparam logic [15:0] RegClipCount = 16'h0020;
   localparam logic [15:0] RegSuppressCount = 16'h0024;
   localparam logic [15:0] RegRecordCount = 16'h0028;
+  localparam logic [15:0] RegStallCount = 16'h002C;
   localparam logic [15:0] RegAgc = 16'h0040;
+  localparam logic [15:0] RegWindow = 16'h0044;
   localparam logic [15:0] RegGuard = 16'h0048;
   localparam logic [15:0] RegTimingLoop = 16'h0050;
   localparam logic [15:0] RegRingBase = 16'h0080;
@@ -53,8 +59,11 @@ module tb_mon1;
   localparam logic [31:0] CtrlTableBank = 32'h0000_0010;
   localparam logic [31:0] IrqDrop = 32'h0000_0001;
   localparam logic [31:0] IrqLate = 32'h0000_0002;
+  localparam logic [31:0] IrqSuppress = 32'h0000_0008;
   localparam logic [31:0] IrqRecord = 32'h0000_0040;
-  localparam logic [31:0] IrqWatched = IrqDrop | IrqLate | IrqRecord;
+  localparam logic [31:0] IrqStall = 32'h0000_0080;
+  localparam logic [31:0] IrqWatched = IrqDrop | IrqLate | IrqRecord | IrqStall;
+  localparam logic [31:0] StatusStalled = 32'h0000_0010;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
@@ -211,6 +220,14 @@ module tb_mon1;
   int segment_events[$];  // segment of each event
   longint event_sample[$];
   string event_kind[$];
+  int segment_actions[$];  // register writes and input gaps at a sample of a segment
+  longint action_sample[$];
+  string action_kind[$];
+  longint action_first[$];
+  longint action_second[$];
+  int expect_suppress = 0;  // SUPPRESS_COUNT at the end of a drained segment
+  bit stall_checks = 1'b0;  // STALL_COUNT, STATUS.STALLED and the STALL interrupt are checked
+  int stalls_seen = 0;
 
   // Register images
   logic [15:0] table_offset[2][$];
@@ -279,6 +296,25 @@ module tb_mon1;
           segment_events.push_back(segment);
           event_sample.push_back(value);
           event_kind.push_back(text);
+        end
+        "action": begin
+          longint first;
+          longint second;
+          got = $fscanf(fd, "%d %d %s %d %d", segment, value, text, first, second);
+          check(got == 5, "plan: action unreadable");
+          segment_actions.push_back(segment);
+          action_sample.push_back(value);
+          action_kind.push_back(text);
+          action_first.push_back(first);
+          action_second.push_back(second);
+        end
+        "expect": begin
+          got = $fscanf(fd, "%s %d", text, value);
+          case (text)
+            "suppress": expect_suppress = int'(value);
+            "stall_checks": stall_checks = value != 0;
+            default: check(1'b0, $sformatf("plan: unknown expectation %s", text));
+          endcase
         end
         default: check(1'b0, $sformatf("unknown plan entry %s", word));
       endcase
@@ -592,23 +628,27 @@ module tb_mon1;
     end
   endtask
 
-  // A disabled carrier sends no words, so its commit is taken within two idle ticks
-  // of the scheduler (4,096 cycles) instead of at a frame boundary.
+  // The commits of disabled carriers are decided at the frame boundary like any
+  // other, and a frame model advances only with the input, so zeros are fed until
+  // every carrier has made its first decision.
   task automatic wait_commits();
     logic [31:0] data;
-    longint unsigned start;
+    longint start;
     bit pending;
-    start   = cycle;
+    start   = accepted;
     pending = 1'b1;
     while (pending) begin
       pending = 1'b0;
+      if (u_ant.queue.size() < PrerollSamples / 4) begin
+        for (int n = 0; n < PrerollSamples; n++) u_ant.push('0);
+      end
       foreach (carrier_number[k]) begin
         reg_read(carrier_reg(carrier_number[k], Commit), data);
         if (data[0]) pending = 1'b1;
       end
-      if (pending && cycle - start > CommitCycles) begin
+      if (pending && accepted - start > CommitSamples) begin
         check(1'b0, $sformatf(
-              "commits of disabled carriers not taken after %0d cycles", cycle - start));
+              "commits of disabled carriers not taken after %0d samples", accepted - start));
         return;
       end
     end
@@ -732,7 +772,9 @@ module tb_mon1;
     reg_write(RegClipCount, 32'h0);
     reg_write(RegSuppressCount, 32'h0);
     reg_write(RegRecordCount, 32'h0);
+    if (stall_checks) reg_write(RegStallCount, 32'h0);
     reg_write(RegIrqStatus, 32'hFFFF_FFFF);
+    stalls_seen = 0;
   endtask
 
   // rst_n, with the sources and the sink reset alongside, and accesses in the first cycle after.
@@ -811,6 +853,97 @@ module tb_mon1;
     reg_write(bank_reg(old_bank, table_offset[0][0]), table_value[0][0], RespOkay);
   endtask
 
+  // ACTIONS
+  // Carrier settings committed, window geometry changed with ENABLE low, and input
+  // gaps, each at a sample count of the segment.
+  task automatic run_actions(input int segment);
+    foreach (action_kind[k]) begin
+      if (segment_actions[k] != segment) continue;
+
+      // A gap is armed ahead of its sample, so the source never offers that sample.
+      if (action_kind[k] == "stall") begin
+        while (fed() < action_sample[k] - StallArm) @(posedge clk);
+        u_ant.pause(action_sample[k], int'(action_first[k]), 1'b1);
+      end
+      while (fed() < action_sample[k]) @(posedge clk);
+      $display("cycle %0d: %s %0d %0d at sample %0d", cycle, action_kind[k], action_first[k],
+               action_second[k], fed());
+      case (action_kind[k])
+        "carrier": carrier_commit(int'(action_first[k]), 32'(action_second[k]));
+        "shadow": carrier_shadow(int'(action_first[k]), 32'(action_second[k]));
+        "active": active_check(int'(action_first[k]), 32'(action_second[k]));
+        "geometry": geometry_change(32'(action_first[k]), 32'(action_second[k]));
+        "stall": input_stall(action_sample[k], int'(action_first[k]));
+        default: check(1'b0, $sformatf("unknown action %s", action_kind[k]));
+      endcase
+    end
+  endtask
+
+  // The frame number is loaded only by the commit that starts the segment, so later
+  // commits leave the numbering to the frame model.
+  task automatic carrier_commit(input int c, input logic [31:0] ctrl);
+    reg_write(carrier_reg(c, SetFn), carrier_fn[c] & 32'h003F_FFFF);
+    carrier_shadow(c, ctrl);
+    reg_write(carrier_reg(c, Commit), 32'h1);
+  endtask
+
+  task automatic carrier_shadow(input int c, input logic [31:0] ctrl);
+    reg_write(carrier_reg(c, SetCtrl), ctrl);
+    reg_expect(carrier_reg(c, SetCtrl), ctrl, 32'h0FF3_3F01, "SET_CTRL");
+  endtask
+
+  // The active set and the commit flag at a point between two decisions
+  task automatic active_check(input int c, input logic [31:0] ctrl);
+    reg_expect(carrier_reg(c, Commit), 32'h0, 32'h1, $sformatf("COMMIT of carrier %0d", c));
+    reg_expect(carrier_reg(c, ActCtrl), ctrl, 32'h0FF3_3F01, $sformatf("ACT_CTRL of carrier %0d",
+                                                                       c));
+  endtask
+
+  task automatic geometry_change(input logic [31:0] window, input logic [31:0] guard);
+    logic [31:0] ctrl;
+    ctrl = active_bank ? CtrlTableBank : 32'h0;
+    reg_write(RegCtrl, ctrl);
+    reg_write(RegWindow, window);
+    reg_write(RegGuard, guard);
+    reg_expect(RegWindow, window, 32'h0000_FF1F, "WINDOW");
+    reg_expect(RegGuard, guard, 32'h0000_03FF, "GUARD");
+    repeat (GeometryHold) @(posedge clk);
+    reg_write(RegCtrl, ctrl | CtrlEnable);
+  endtask
+
+  // The source holds back sample n for gap cycles. A gap of 2,200 cycles or more is a
+  // stall: it must be seen in STATUS, IRQ_STATUS, irq and STALL_COUNT while it lasts,
+  // and STALLED must fall soon after the input resumes.
+  task automatic input_stall(input longint n, input int gap);
+    logic [31:0] data;
+    longint unsigned stopped;
+    while (fed() < n) @(posedge clk);
+    stopped = cycle;
+    if (gap >= 2_200 && stall_checks) begin
+      while (cycle - stopped < StallSeen) @(posedge clk);
+      check(fed() == n, $sformatf("sample %0d taken during the gap", fed()));
+      reg_expect(RegStatus, StatusStalled, StatusStalled, "STATUS.STALLED in a stall");
+      reg_read(RegIrqStatus, data);
+      check((data & IrqStall) != 0 && irq, $sformatf("in a stall: IRQ_STATUS 0x%08h, irq %0d",
+                                                      data, irq));
+      reg_expect(RegStallCount, 32'(stalls_seen + 1), 32'hFFFF_FFFF, "STALL_COUNT in a stall");
+      stalls_seen++;
+      reg_write(RegIrqStatus, IrqStall);
+      while (fed() == n) @(posedge clk);
+      $display("cycle %0d: input resumed after %0d cycles", cycle, cycle - stopped);
+      repeat (StallCleared) @(posedge clk);
+      reg_expect(RegStatus, 32'h0, StatusStalled, "STATUS.STALLED after the input resumed");
+      reg_expect(RegStallCount, 32'(stalls_seen), 32'hFFFF_FFFF, "STALL_COUNT after a stall");
+      reg_read(RegIrqStatus, data);
+      check((data & IrqStall) == 0, $sformatf("STALL raised again after the input resumed: 0x%08h",
+                                              data));
+    end else if (gap <= 1_000 && stall_checks) begin
+      while (fed() == n) @(posedge clk);
+      repeat (StallCleared) @(posedge clk);
+      reg_expect(RegStallCount, 32'(stalls_seen), 32'hFFFF_FFFF, "STALL_COUNT after a short gap");
+    end
+  endtask
+
   // SEGMENT END
   task automatic wait_mid_record();
     for (int n = 0; n < RecordWaitCycles && !in_record; n++) @(posedge clk);
@@ -866,11 +999,20 @@ module tb_mon1;
     reg_read(RegDropCount, data);
     if (drop_free) check(data == 0, $sformatf("DROP_COUNT %0d", data));
     reg_expect(RegLateCount, 32'h0, 32'hFFFF_FFFF, "LATE_COUNT");
-    reg_expect(RegSuppressCount, 32'h0, 32'hFFFF_FFFF, "SUPPRESS_COUNT");
+    reg_expect(RegSuppressCount, 32'(expect_suppress), 32'hFFFF_FFFF, "SUPPRESS_COUNT");
     reg_expect(RegRecordCount, 32'(records_in_segment), 32'hFFFF_FFFF, "RECORD_COUNT");
     reg_expect(RegClipCount, 32'(clipped_in_segment), 32'hFFFF_FFFF, "CLIP_COUNT");
+
+    // The input stopped at the end of the stream, and a stall that does not end is
+    // counted once.
+    if (stall_checks) begin
+      reg_expect(RegStallCount, 32'(stalls_seen + 1), 32'hFFFF_FFFF,
+                 "STALL_COUNT with the input stopped at the end");
+      reg_expect(RegStatus, StatusStalled, StatusStalled, "STATUS.STALLED with the input stopped");
+    end
     reg_read(RegIrqStatus, data);
-    check(data[6] == (records_in_segment != 0) && (!drop_free || !data[0]) && !data[1], $sformatf(
+    check(data[6] == (records_in_segment != 0) && (!drop_free || !data[0]) && !data[1] &&
+            data[3] == (expect_suppress != 0) && (!stall_checks || data[7]), $sformatf(
           "IRQ_STATUS 0x%08h", data));
     check(irq == ((data & IrqWatched) != 0), $sformatf("irq %0d with IRQ_STATUS 0x%08h", irq, data
           ));
@@ -948,6 +1090,9 @@ module tb_mon1;
     wait_commits();
     soft_reset(0, 1'b0);
     for (int s = 0; s < num_segments; s++) begin
+      fork
+        run_actions(s);
+      join_none
       foreach (event_kind[k]) begin
         if (segment_events[k] == s && event_kind[k] == "bank") bank_switch(event_sample[k]);
       end

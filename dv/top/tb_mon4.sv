@@ -14,12 +14,15 @@ module tb_mon4;
   localparam int HangCycles = 2_000_000;
   localparam int RecordWaitCycles = 900_000;
   localparam int SettleCycles = 160_000;
-  localparam int CommitCycles = 12_000;
+  localparam int CommitSamples = 70_000;  // more than a frame, which holds every carrier's first decision
   localparam int CutWindow = 3_000;  // samples before a cut segment's end where the cut may fall
   localparam int PrerollSamples = 8_000;
   localparam int ProgressEvery = 500_000;
   localparam int PollCycles = 300;  // software looks at its rings this often
   localparam int StatusCycles = 2_000;  // error response to RING_STATUS
+  localparam int StallArm = 64;  // samples before a gap at which the source is told
+  localparam int StallSeen = 2_400;  // cycles into a gap by which a stall must be detected
+  localparam int StallCleared = 4_000;  // cycles after the input resumes by which STALLED must fall
   localparam int StopSlack = 4;  // cycles after an error response in which a record may still start
   localparam longint BaseStep = 64'h0000_0000_0100_0000;  // ring bases move by this at each rst_n
   localparam longint Never = 64'h3FFF_FFFF_FFFF_FFFF;
@@ -36,6 +39,7 @@ module tb_mon4;
   localparam logic [15:0] RegClipCount = 16'h0020;
   localparam logic [15:0] RegSuppressCount = 16'h0024;
   localparam logic [15:0] RegRecordCount = 16'h0028;
+  localparam logic [15:0] RegStallCount = 16'h002C;
   localparam logic [15:0] RegAgc = 16'h0040;
   localparam logic [15:0] RegGuard = 16'h0048;
   localparam logic [15:0] RegTimingLoop = 16'h0050;
@@ -76,7 +80,10 @@ module tb_mon4;
   localparam logic [31:0] IrqRingFull = 32'h0000_0010;
   localparam logic [31:0] IrqDmaError = 32'h0000_0020;
   localparam logic [31:0] IrqRecord = 32'h0000_0040;
-  localparam logic [31:0] IrqWatched = IrqDrop | IrqLate | IrqRingFull | IrqDmaError | IrqRecord;
+  localparam logic [31:0] IrqStall = 32'h0000_0080;
+  localparam logic [31:0] IrqWatched = IrqDrop | IrqLate | IrqRingFull | IrqDmaError | IrqRecord |
+      IrqStall;
+  localparam logic [31:0] StatusStalled = 32'h0000_0010;
   localparam logic [31:0] RingEnable = 32'h8000_0000;
   localparam logic [31:0] RingCfgMask = 32'h8000_001F;
   localparam logic [31:0] RingIndexMask = 32'h0001_FFFF;
@@ -282,6 +289,13 @@ module tb_mon4;
   longint event_sample[$];
   string event_kind[$];
   int event_ring[$];
+  int segment_actions[$];  // input gaps at a sample of a segment
+  longint action_sample[$];
+  string action_kind[$];
+  longint action_first[$];
+  longint action_second[$];
+  bit stall_checks = 1'b0;  // STALL_COUNT, STATUS.STALLED and the STALL interrupt are checked
+  int stalls_seen = 0;
 
   // Register images
   logic [15:0] table_offset[$];
@@ -361,6 +375,24 @@ module tb_mon4;
           event_sample.push_back(value);
           event_kind.push_back(text);
           event_ring.push_back(ring);
+        end
+        "action": begin
+          longint first;
+          longint second;
+          got = $fscanf(fd, "%d %d %s %d %d", segment, value, text, first, second);
+          check(got == 5, "plan: action unreadable");
+          segment_actions.push_back(segment);
+          action_sample.push_back(value);
+          action_kind.push_back(text);
+          action_first.push_back(first);
+          action_second.push_back(second);
+        end
+        "expect": begin
+          got = $fscanf(fd, "%s %d", text, value);
+          case (text)
+            "stall_checks": stall_checks = value != 0;
+            default: check(1'b0, $sformatf("plan: unknown expectation %s", text));
+          endcase
         end
         default: check(1'b0, $sformatf("unknown plan entry %s", word));
       endcase
@@ -1168,6 +1200,57 @@ module tb_mon4;
     $display("cycle %0d: ring %0d stopped by an error response, head %0d", cycle, r, rs.head);
   endtask
 
+  // ACTIONS
+  // Input gaps at a sample count of the segment, on the antennas of a mask
+  task automatic run_actions(input int segment);
+    foreach (action_kind[k]) begin
+      if (segment_actions[k] != segment) continue;
+
+      // A gap is armed ahead of its sample, so the source never offers that sample.
+      if (action_kind[k] == "stall") begin
+        while (fed() < action_sample[k] - StallArm) @(posedge clk);
+        u_ant.pause(action_sample[k], int'(action_first[k]), NumAnt'(action_second[k]));
+      end
+      while (fed() < action_sample[k]) @(posedge clk);
+      $display("cycle %0d: %s %0d %0d at sample %0d", cycle, action_kind[k], action_first[k],
+               action_second[k], fed());
+      case (action_kind[k])
+        "stall": input_stall(action_sample[k], int'(action_first[k]), NumAnt'(action_second[k]));
+        default: check(1'b0, $sformatf("unknown action %s", action_kind[k]));
+      endcase
+    end
+  endtask
+
+  // The source holds back sample n for gap cycles on the antennas of the mask, which
+  // holds every antenna. A gap of 2,200 cycles or more is a stall: it must be seen in
+  // STATUS, IRQ_STATUS, irq and STALL_COUNT while it lasts, and STALLED must fall soon
+  // after the input resumes.
+  task automatic input_stall(input longint n, input int gap, input logic [NumAnt-1:0] mask);
+    logic [31:0] data;
+    longint unsigned stopped;
+    while (fed() < n) @(posedge clk);
+    stopped = cycle;
+    if (gap >= 2_200 && stall_checks) begin
+      while (cycle - stopped < StallSeen) @(posedge clk);
+      check(fed() == n, $sformatf("sample %0d taken during the gap", fed()));
+      reg_expect(RegStatus, StatusStalled, StatusStalled, "STATUS.STALLED in a stall");
+      reg_read(RegIrqStatus, data);
+      check((data & IrqStall) != 0 && irq, $sformatf("in a stall: IRQ_STATUS 0x%08h, irq %0d",
+                                                      data, irq));
+      reg_expect(RegStallCount, 32'(stalls_seen + 1), 32'hFFFF_FFFF, "STALL_COUNT in a stall");
+      stalls_seen++;
+      reg_write(RegIrqStatus, IrqStall);
+      while (fed() == n) @(posedge clk);
+      $display("cycle %0d: input resumed after %0d cycles", cycle, cycle - stopped);
+      repeat (StallCleared) @(posedge clk);
+      reg_expect(RegStatus, 32'h0, StatusStalled, "STATUS.STALLED after the input resumed");
+      reg_expect(RegStallCount, 32'(stalls_seen), 32'hFFFF_FFFF, "STALL_COUNT after a stall");
+      reg_read(RegIrqStatus, data);
+      check((data & IrqStall) == 0, $sformatf("STALL raised again after the input resumed: 0x%08h",
+                                              data));
+    end
+  endtask
+
   task automatic run_events(input int segment);
     foreach (event_kind[k]) begin
       if (segment_events[k] != segment) continue;
@@ -1238,23 +1321,27 @@ module tb_mon4;
     end
   endtask
 
-  // A disabled carrier sends no words, so its commit is taken within two idle ticks
-  // of the scheduler (4,096 cycles) instead of at a frame boundary.
+  // The commits of disabled carriers are decided at the frame boundary like any
+  // other, and a frame model advances only with the input, so zeros are fed until
+  // every carrier has made its first decision.
   task automatic wait_commits();
     logic [31:0] data;
-    longint unsigned start;
+    longint start;
     bit pending;
-    start   = cycle;
+    start   = accepted;
     pending = 1'b1;
     while (pending) begin
       pending = 1'b0;
+      if (u_ant.queue.size() < PrerollSamples / 4) begin
+        for (int n = 0; n < PrerollSamples; n++) u_ant.push('0);
+      end
       foreach (carrier_number[k]) begin
         reg_read(carrier_reg(carrier_number[k], Commit), data);
         if (data[0]) pending = 1'b1;
       end
-      if (pending && cycle - start > CommitCycles) begin
+      if (pending && accepted - start > CommitSamples) begin
         check(1'b0, $sformatf(
-              "commits of disabled carriers not taken after %0d cycles", cycle - start));
+              "commits of disabled carriers not taken after %0d samples", accepted - start));
         return;
       end
     end
@@ -1285,7 +1372,9 @@ module tb_mon4;
     reg_write(RegClipCount, 32'h0);
     reg_write(RegSuppressCount, 32'h0);
     reg_write(RegRecordCount, 32'h0);
+    if (stall_checks) reg_write(RegStallCount, 32'h0);
     reg_write(RegIrqStatus, 32'hFFFF_FFFF);
+    stalls_seen = 0;
   endtask
 
 
@@ -1644,6 +1733,16 @@ module tb_mon4;
     reg_expect(RegSuppressCount, 32'h0, 32'hFFFF_FFFF, "SUPPRESS_COUNT");
     reg_expect(RegRecordCount, 32'(records_seen[segment] + records_dropped[segment]), 32'hFFFF_FFFF,
                "RECORD_COUNT");
+
+    // The input stopped at the end of the stream, and a stall that does not end is
+    // counted once.
+    if (stall_checks) begin
+      reg_expect(RegStallCount, 32'(stalls_seen + 1), 32'hFFFF_FFFF,
+                 "STALL_COUNT with the input stopped at the end");
+      reg_expect(RegStatus, StatusStalled, StatusStalled, "STATUS.STALLED with the input stopped");
+      reg_read(RegIrqStatus, data);
+      check((data & IrqStall) != 0, $sformatf("IRQ_STATUS 0x%08h with the input stopped", data));
+    end
     reg_read(RegClipCount, data);
     check(
         data >= 32'(records_clipped[segment]) &&
@@ -1720,6 +1819,9 @@ module tb_mon4;
     consumer_enabled = 1'b1;
     soft_reset(0);
     for (int s = 0; s < num_segments; s++) begin
+      fork
+        run_actions(s);
+      join_none
       run_events(s);
       if (segment_end[s] == "end") begin
         while (u_ant.queue.size() != 0) @(posedge clk);

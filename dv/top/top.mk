@@ -2,8 +2,9 @@
 TOP_FLISTS := rtl/mon1.f rtl/mon1_chk.f rtl/common/sim.f dv/top/tb.f
 TOP_GEN := cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) gen_top.py
 TOP_RUNARGS := +verilator+error+limit+1000
-TOP_TESTS := directed random agc bank reset aligned corner gate
+TOP_TESTS := directed random agc bank reset aligned corner gate stall enable geometry
 TOP_RATES_TIMEOUT ?= 5400
+TOP_ENABLE_TIMEOUT ?= 2700
 
 # top-gen-NAME writes the case into build/tests/top_NAME; the case is NAME up to
 # its first underscore, so top_directed_4state gets the directed case.
@@ -12,6 +13,8 @@ top-gen-%:
 	@$(TOP_GEN) $(firstword $(subst _, ,$*)) $(BUILD)/tests/top_$* > $(BUILD)/tests/top_$*/gen.log
 
 $(foreach t,$(TOP_TESTS),$(eval $(call vl_test,top_$(t),tb_mon1,$(TOP_FLISTS),$(TOP_RUNARGS),top-gen-$(t))))
+# Three and a half frames take longer than the default limit of one test.
+test-top_enable: TEST_TIMEOUT = $(TOP_ENABLE_TIMEOUT)
 $(eval $(call fourstate_test,top_directed_4state,tb_mon1,$(TOP_FLISTS),,top-gen-directed_4state,pyr_mon1_top))
 
 # Statistical run outside make test: detection at Eb/N0 3 dB and all 280 slots.

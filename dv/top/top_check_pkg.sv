@@ -43,6 +43,7 @@ package top_check_pkg;
   localparam int FlagSettingsChanged = 3;
   localparam int FlagLoopsUpdated = 4;
   localparam int FlagLowQuality = 5;
+  localparam int FlagStall = 6;
   localparam int LooseDetect = 1;
   localparam int LooseNoBurst = 2;
   localparam int LooseAmbiguous = 4;
@@ -492,7 +493,7 @@ package top_check_pkg;
     check(field_u(bytes, 2, 1) == 1, $sformatf("%s: version %0d", where, field_u(bytes, 2, 1)));
     check(carrier < NumCarriers && slot < SlotsPerFrame && (frame & ~FrameMask) == 0, $sformatf(
           "%s: carrier, frame or slot out of range", where));
-    check((tsc_mod & 8'h88) == 0 && (flags & 8'hC0) == 0, $sformatf(
+    check((tsc_mod & 8'h88) == 0 && (flags & 8'h80) == 0, $sformatf(
           "%s: reserved bits of tsc_modulation 0x%02h or flags 0x%02h set", where, tsc_mod, flags));
     for (int k = 50; k < HeaderBytes; k++) begin
       if (bytes[k] != 0) begin
@@ -604,6 +605,12 @@ package top_check_pkg;
           field_u(
               bytes, 14, 2
           )
+          ));
+    check(((flags >> FlagStall) & 1) == ((exp.flags >> FlagStall) & 1), $sformatf(
+          "%s: stall flag %0d, model %0d",
+          where,
+          (flags >> FlagStall) & 1,
+          (exp.flags >> FlagStall) & 1
           ));
     if ((exp.loose & LooseClip) == 0) begin
       check(((flags >> FlagClipped) & 1) == ((exp.flags >> FlagClipped) & 1), $sformatf(

@@ -1,6 +1,7 @@
 """Model runs of the top-level tests and the files the MON1 testbench reads."""
 
 import dataclasses
+import inspect
 import math
 import os
 import pickle
@@ -8,7 +9,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from pyrmodel import channelizer, combiner, fixed, hexio, receiver, stimulus, sync, timing, toplevel
+from pyrmodel import channelizer, combiner, fixed, framing, hexio, receiver, stimulus, sync, timing, toplevel
 from pyrmodel import params as P
 from pyrmodel.tables import Tables
 
@@ -72,8 +73,8 @@ RESAMPLER_START = toplevel.CarrierChain.START
 class TracingChain(toplevel.CarrierChain):
     """Carrier chain that also notes where each window lies on the input stream."""
 
-    def capture(self, st):
-        samples, desc = super().capture(st)
+    def capture(self, st, *args, **kwargs):
+        samples, desc = super().capture(st, *args, **kwargs)
         pos = self.positions
         desc.close_sample = P.FRAME_ADVANCE * (int(math.floor(pos[st.last_sample])) + 2) + P.FRAME_ADVANCE - 1
         desc.open_sample = P.FRAME_ADVANCE * (int(math.floor(pos[st.first_sample])) + 2) + P.FRAME_ADVANCE - 1
@@ -99,16 +100,118 @@ class TracingChain(toplevel.CarrierChain):
             if np.any(self.clipped[max(base - 1, 0) : base + 3]):
                 count += 1
         desc.window_clips = count
+
+        # Bank frame of the newest input of every window sample, for the stall flag
+        desc.newest = np.floor(pos[st.first_sample : st.first_sample + st.length]).astype(int) + 2
+        desc.spans_stall = False
         return samples, desc
 
 
-def run_model(words, carriers, cfg, tables, codes, committed=True):
+# The reference model takes enable commits in CarrierConfig.enable_changes and input
+# stalls in toplevel.run. A window change under ENABLE low is not in it, so
+# run_with_changes below runs those cases.
+MODEL_ENABLES = "enable_changes" in {f.name for f in dataclasses.fields(P.CarrierConfig)}
+MODEL_STALLS = "stalls" in inspect.signature(toplevel.run).parameters
+
+
+def run_model(words, carriers, cfg, tables, codes, committed=True, commits=None, geometry=None, stalls=()):
+    if geometry is not None or (commits and not MODEL_ENABLES):
+        return run_with_changes(words, carriers, cfg, tables, codes, committed, commits or {}, geometry)
+    if commits:
+        carriers = [dataclasses.replace(cc, enable_changes=tuple(commits[c])) if cc is not None and c in commits
+                    else cc for c, cc in enumerate(carriers)]
+    extra = dict(stalls=tuple(stalls)) if MODEL_STALLS else {}
     saved = toplevel.CarrierChain
     toplevel.CarrierChain = TracingChain
     try:
-        return toplevel.run(words, carriers, cfg, tables, prototype=codes, integer_bank=True, committed=committed)
+        return toplevel.run(words, carriers, cfg, tables, prototype=codes, integer_bank=True, committed=committed,
+                            **extra)
     finally:
         toplevel.CarrierChain = saved
+
+
+# CARRIER ENABLE AND WINDOW CHANGES
+def opening_sample(first_sample):
+    """Input sample whose bank frame makes output sample first_sample, with the grid
+    phase at 0 (timing loop off)."""
+    pos = RESAMPLER_START + first_sample * timing.STEP
+    return P.FRAME_ADVANCE * (int(math.floor(pos)) + 2) + P.FRAME_ADVANCE - 1
+
+
+@dataclass
+class Geometry:
+    sample: int  # input sample at which ENABLE goes low and WINDOW is written
+    hold: int  # input samples with ENABLE low
+    glob: P.GlobalConfig  # settings after the write
+
+
+def run_with_changes(words, carriers, cfg, tables, codes, committed, commits, geometry):
+    """toplevel.run with commits after the start and a WINDOW change under ENABLE low,
+    as the interface document states them. commits maps a carrier to (frame, enable)
+    pairs, each a commit taken at the decision before that frame (counted from the
+    segment start). A disabled carrier's frame model runs on, so its windows after
+    the enable sit where they would have been, its slot count and sequence go on, and
+    the first window after every commit carries the settings-changed flag. A window
+    keeps the geometry in force when it opens. The timing loop must be off, so that
+    opening_sample() is exact."""
+    assert cfg.glob.timing_gain_shift == 15, "window changes are placed with the timing loop off"
+    x = np.asarray(words)[: cfg.antennas]
+    re, im = channelizer.integer_bank(np.real(x).astype(np.int64), np.imag(x).astype(np.int64), codes)
+    frames = re + 1j * im
+
+    def timing_of(g, offset):
+        st = framing.slot_timing(g, offset, cfg.glob)
+        if geometry is not None and opening_sample(st.first_sample) >= geometry.sample:
+            st = framing.slot_timing(g, offset, geometry.glob)
+        return st
+
+    jobs = []
+    for c, ccfg in enumerate(carriers):
+        if ccfg is None or not ccfg.enable:
+            continue
+        chain = TracingChain(c, frames[:, :, ccfg.bin % P.NUM_BINS], ccfg, cfg, tables, True, committed)
+        plan = sorted(commits.get(c, []))
+        enabled = True
+        changed = False
+        g = 0
+        while framing.slot_timing(g, ccfg.frame_offset, cfg.glob).first_sample < 0:
+            g += 1
+        while True:
+            st = timing_of(g, ccfg.frame_offset)
+            nxt = timing_of(g + 1, ccfg.frame_offset)
+            if st.last_sample >= chain.max_out:
+                break
+            tim = chain.strobe(g, nxt)
+            chain.produce(st.strobe_close)
+            chain.tloop.strobe(tim)
+            chain.produce(st.last_sample + 1)
+
+            # Decision before the frame, at its slot 0 window
+            while plan and st.slot == 0 and plan[0][0] <= st.frame:
+                enabled = bool(plan.pop(0)[1])
+                changed = True
+            due = enabled and ccfg.slot_mask >> st.slot & 1
+            if geometry is not None:
+                opening = opening_sample(st.first_sample)
+                due = due and not geometry.sample <= opening < geometry.sample + geometry.hold
+            if due:
+                flag = changed or (committed and chain.sequence == 0)
+                changed = False
+                if MODEL_ENABLES:
+                    samples, desc = chain.capture(st, flag)
+                else:
+                    samples, desc = chain.capture(st)
+                    desc.settings_changed = flag
+                res = receiver.process(samples, desc, tables, cfg)
+                if res.steers_loops and res.chan is not None:
+                    chain.pending[g + 1] = (res.chan.freq_word, res.record.timing)
+                res.record.loops_updated = res.steers_loops
+                jobs.append(toplevel.TopJob(c, st.last_sample, res, st, samples, desc))
+            g += 1
+
+    ordered = framing.dispatch_order(jobs)
+    return toplevel.TopResult(ordered, [j.result.record for j in ordered], frames.shape[0],
+                              toplevel.frontend_latency(RESAMPLER_START))
 
 
 # CASE DESCRIPTION
@@ -143,6 +246,42 @@ class Case:
     drop_free: bool = True
     rates: bool = False
     intent: list = field(default_factory=list)  # checks on the model run: f(segment, result, counts)
+    # Register writes and input gaps placed from the model run: f(segment, result, fed)
+    # gives (sample, kind, first, second) tuples for the testbench.
+    actions: object = None
+    expect_suppress: int = 0
+    stall_checks: bool = False
+    commits: dict = None  # carrier -> (frame, enable) commits after the start, see run_with_changes
+    geometry: object = None  # Geometry
+
+
+def stall_spans(desc, sample):
+    """True when the first word after an input gap before this sample is a window
+    sample other than the first. That word is the first resampler output whose
+    newest input lies in the bank frame holding the sample (interface document,
+    input stalls)."""
+    frame = sample // P.FRAME_ADVANCE
+    return bool(desc.newest[0] < frame <= desc.newest[-1])
+
+
+# A gap between two accepted samples of at least this many cycles is a stall
+STALL_GAP = 2200
+
+
+def stall_starts(actions):
+    return [sample for sample, kind, first, _ in actions if kind == "stall" and first >= STALL_GAP]
+
+
+def mark_stalls(jobs, actions):
+    """Stall flags by the interface document's rule, set beside the model's own.
+    Returns the windows on which the two differ."""
+    starts = stall_starts(actions)
+    differ = []
+    for job in jobs:
+        job.desc.spans_stall = any(stall_spans(job.desc, n) for n in starts)
+        if MODEL_STALLS and bool(job.result.record.stall) != job.desc.spans_stall:
+            differ.append((job.carrier, job.desc.frame, job.desc.slot))
+    return differ
 
 
 def samples_for(frames):
@@ -344,9 +483,11 @@ def record_lines(job, required, truth, tables, cfg):
     rec = job.result.record
     desc = job.desc
     res = job.result
-    flags = rec.flags & ~(1 << 2)
+    flags = rec.flags & ~(1 << 2 | 1 << 6)
     if desc.window_clips:
         flags |= 1 << 2
+    if getattr(desc, "spans_stall", False):
+        flags |= 1 << 6
     sets = [[rec.timing, rec.timing, rec.snr, rec.cir, 0, rec.evm, 0, rec.freq_error, -1]]
     if res.chan is not None:
         sets = alternative_sets(job, truth, tables, cfg)
@@ -479,6 +620,8 @@ def generate(case, outdir, with_windows=False):
             f"drop_free {int(case.drop_free)}",
             f"rates {int(case.rates)}",
             f"tables {len(tables)}",
+            f"expect suppress {case.expect_suppress}",
+            f"expect stall_checks {int(case.stall_checks)}",
             f"segments {len(case.segments)}"]
     summary = []
     plans = [spec.plan if spec else None for spec in case.carriers]
@@ -491,7 +634,12 @@ def generate(case, outdir, with_windows=False):
         # The MON1 testbench commits again after the soft reset that starts a case but
         # not after one that cuts a segment.
         committed = k == 0 or case.segments[k - 1].end != "soft"
-        res = run_model(i_words + 1j * q_words, configs, cfg, tables[0], codes, committed)
+        res = run_model(i_words + 1j * q_words, configs, cfg, tables[0], codes, committed, case.commits,
+                        case.geometry)
+        actions = case.actions(k, res, fed) if case.actions else []
+        if stall_starts(actions) and MODEL_STALLS:
+            res = run_model(i_words + 1j * q_words, configs, cfg, tables[0], codes, committed, case.commits,
+                            case.geometry, stall_starts(actions))
         with open(os.path.join(outdir, f"seg{k}_ant0.hex"), "w") as f:
             for i, q in zip(i_words[0][:fed], q_words[0][:fed]):
                 f.write(f"{hexio.pack_iq(i, q, P.IN_IQ_BITS):08x}\n")
@@ -506,8 +654,15 @@ def generate(case, outdir, with_windows=False):
             events.append(f"event {k} {sample} {kind}")
             if kind == "bank":
                 switch = sample
+        differ = mark_stalls(res.jobs, actions)
+        if differ:
+            raise SystemExit(f"{case.name}: segment {k}: the model's stall flags differ from the interface "
+                             f"document's rule on {differ}")
+        for sample, kind, first, second in sorted(actions):
+            events.append(f"action {k} {sample} {kind} {first} {second}")
         lines = []
-        counts = dict(required=0, optional=0, no_burst=0, ambiguous=0, clipped=0, loose=0, model_errors=0, bits=0)
+        counts = dict(required=0, optional=0, no_burst=0, ambiguous=0, clipped=0, loose=0, model_errors=0, bits=0,
+                      stalled=0)
         for job in res.jobs:
             close = job.desc.close_sample
             if close >= fed:
@@ -524,6 +679,7 @@ def generate(case, outdir, with_windows=False):
             counts["ambiguous"] += int(rec.ambiguous)
             counts["clipped"] += int(job.desc.window_clips > 0)
             counts["loose"] += int(rec_lines[0].split()[FIELD_LOOSE] != "0")
+            counts["stalled"] += int(job.desc.spans_stall)
             if truth is not None and not truth.plan.empty and len(rec.soft) == len(truth.burst.bits):
                 counts["model_errors"] += int(np.sum(np.asarray(rec.hard_bits) != np.asarray(truth.burst.bits)))
                 counts["bits"] += len(rec.soft)
@@ -537,7 +693,7 @@ def generate(case, outdir, with_windows=False):
                        f"{counts['optional']} optional records, {counts['no_burst']} no-burst, "
                        f"{counts['ambiguous']} ambiguous, {counts['clipped']} clipped, {counts['loose']} marginal, "
                        f"model {counts['model_errors']} bit errors in {counts['bits']}, "
-                       f"{input_clips} clipped input samples")
+                       f"{counts['stalled']} spanning a stall, {input_clips} clipped input samples")
         worst = check_phase_rule(res.jobs, case.glob)
         if worst > 4.0:
             raise SystemExit(f"{case.name}: segment {k}: grid phase rule off by {worst:.1f}/256 sample")
