@@ -277,7 +277,7 @@ MON4 top-level tests
    * - ``mon4_aligned``
      - all 35 carriers at offset 256 on 32 odd bins and bins 10, 22 and 44, a random burst in every slot, nine carriers a ring on all four rings of 32 slots (one base above 4 GB), Eb/N0 20 dB, timing loop off, memory busy 30 %, 2.1 frames
      - a record for each of the 560 slots of the first two frames, ``DROP_COUNT`` 0, every record field, the records of one ring in window-close order with ties by carrier number, descriptors and AXI rules
-     - see below
+     - pass, 560 records (144, 144, 144 and 128 on rings 0 to 3), none dropped, block 162 and model 151 bit errors in 130,616 bits (limit 272)
    * - ``mon4_stall``
      - five carriers on four rings, Eb/N0 20 dB, antenna 2 alone held for 5,000 cycles in the middle of windows, then antennas 0 and 3 held for 20,000 cycles until the first word after the gap closes a window, 0.45 frame
      - stall flags against the generator's, ``STATUS.STALLED``, ``IRQ_STATUS.STALL``, ``irq`` and ``STALL_COUNT`` during and after each stall and with the input stopped at the end, as in ``top_stall``
@@ -286,6 +286,8 @@ MON4 top-level tests
 In ``mon4_interferer`` the block makes 1.21 times the model's errors. The comparison of loaded bursts below was made with an earlier model, when the counts were 53 and 45. ``make mon4-front`` runs the case with the back-end tap and compares every loaded burst with the model's window: 13 of 15 are equal within the derotator's rounding, one has a gain one code apart and one took the other side of a marginal TSC decision. The channel estimates agree to −55 dB. The excess sits on one 8PSK burst (carrier 34, frame 1360, slot 0), where the decision-directed combiner has a decision with no slicer margin. The model's combiner on the block's loaded burst and channel codes makes 12 errors there, the block 10 and the model on its own input 3. ``make top-front-random`` does the same for MON1: the sync decision and mid_start agree on 268 of 271 bursts, and by the equalizer's decisions the block makes 4,316 errors against the model's 4,287 on the same 266 bursts. The loaded samples there differ by up to 1.5 LSB on a part of each burst (median −44 dB), where the NCO word switches at a different bank frame.
 
 The descriptor sequence number continues across a soft reset, and dropped records are counted in ``RECORD_COUNT``.
+
+In ``mon4_aligned`` the windows of nine carriers on one ring close in the same bank frame, and the interface document orders their records by carrier number. The timing loop is off so that every carrier's grid phase stays at 0 and its windows close in the same bank frame as the model's, and the generator refuses the case if a grid phase moves. The simulation of 3.5 million cycles took 1,967 s, of which 877 s were CPU time, on a machine at a load of about 28 on 8 cores, and generating the case took about 4 minutes of CPU time (``make test-mon4_aligned``). Two frames are the least that gives a record for every slot of a frame twice, so the case was not made shorter.
 
 BER at the top level
 --------------------
