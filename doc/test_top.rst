@@ -287,7 +287,7 @@ In ``mon4_interferer`` the block makes 1.21 times the model's errors. The compar
 
 The descriptor sequence number continues across a soft reset, and dropped records are counted in ``RECORD_COUNT``.
 
-In ``mon4_aligned`` the windows of nine carriers on one ring close in the same bank frame, and the interface document orders their records by carrier number. The timing loop is off so that every carrier's grid phase stays at 0 and its windows close in the same bank frame as the model's, and the generator refuses the case if a grid phase moves. The simulation of 3.5 million cycles took 1,967 s, of which 877 s were CPU time, on a machine at a load of about 28 on 8 cores, and generating the case took about 4 minutes of CPU time (``make test-mon4_aligned``). Two frames are the least that gives a record for every slot of a frame twice, so the case was not made shorter.
+In ``mon4_aligned`` the windows of nine carriers on one ring close in the same bank frame, and the interface document orders their records by carrier number. The timing loop is off so that every carrier's grid phase stays at 0 and its windows close in the same bank frame as the model's, and the generator refuses the case if a grid phase moves. The simulation of 3.5 million cycles took 1,967 s, of which 877 s were CPU time, on a machine at a load of about 28 on 8 cores, and generating the case took about 4 minutes of CPU time (``make test-mon4_aligned``). The case runs 2.1 frames, the least that holds a record for every slot of two whole frames.
 
 BER at the top level
 --------------------
