@@ -10,7 +10,7 @@ How a test runs
 2. ``ID``, ``BUILD``, ``CTRL`` and ``STATUS`` are read. A table write to bank 0, which is active after reset, must return SLVERR. The case's tables go into bank 1 and ``CTRL.TABLE_BANK`` selects it.
 3. The prototype is written (first reset only) and read back in part. After a later ``rst_n`` it is only read back, because it survives the reset.
 4. The bus responses of the interface document are tried once: an unmapped read and write (DECERR, data 0), a write to ``ID`` (OKAY, ignored), a byte write of ``IRQ_ENABLE`` (only byte 0 changes) and a byte write to a table (SLVERR).
-5. Global registers that the case changes are written and read back, ``IRQ_ENABLE`` is set to ``DROP``, ``LATE``, ``RECORD`` and ``STALL``, and every carrier's ``SET_*`` registers are written, read back and committed. A disabled carrier's commit is decided at its frame boundary like any other, and its frame model moves only with the input, so zeros are fed until every commit is taken. That must happen within 70,000 samples, more than a frame, and ``ACT_*`` must then equal ``SET_*``.
+5. Global registers that the case changes are written and read back, ``IRQ_ENABLE`` is set to ``DROP``, ``LATE``, ``RECORD`` and ``STALL``, and every carrier's ``SET_*`` registers are written, read back and committed. A disabled carrier's commit is decided at its frame boundary like any other, and after ``rst_n`` its frame model runs at offset 0 and moves only with the input, so the first decision comes about 58,000 samples after the release. Zeros are therefore fed as fast as the block takes them until every commit is taken, which must happen within 70,000 samples, and ``ACT_*`` must then equal ``SET_*``.
 6. ``CTRL`` is written with ``ENABLE``, ``SOFT_RESET`` and the table bank. The frame models then restart from the active settings with the input count at 0, which is where the model starts. No sample may be taken until ``SOFT_RESET`` has read 0, and the input must be ready in the cycle after that read. Every carrier is then committed again with the same settings, because the soft reset clears the settings-changed flag of the commits made during set-up. The commit is taken at the carrier's first frame boundary, before its first window opens.
 7. The segment's stream is fed at 225 cycles per 8 samples (12.8 MS/s). Records are checked as they arrive. When the stream has been taken, the testbench waits for every required record and 160,000 cycles more, then checks the counters, ``IRQ_STATUS``, ``irq``, ``STATUS``, ``FRAME_NOW`` and ``NCO_NOW``.
 

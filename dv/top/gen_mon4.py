@@ -53,7 +53,10 @@ class Mon4Case:
     level: float = -30.0
     glob: P.GlobalConfig = field(default_factory=P.GlobalConfig)
     cadence: tuple = (225, 8)
-    preroll_cadence: tuple = (225, 8)
+    # After rst_n a carrier makes its first decision only at the decision point of a
+    # frame at offset 0, about 58,000 samples in, so the set-up feeds zeros as fast as
+    # the block takes them until the commits are taken.
+    preroll_cadence: tuple = (0, 1)
     mem_random: int = 0  # percent of cycles with a memory ready or response held back
     zero_errors: bool = True
     drop_free: bool = True

@@ -240,7 +240,10 @@ class Case:
     tables: list = None  # table images, first loaded before the run
     tsc_map: list = None  # TSC of the second table for each TSC of the first
     cadence: tuple = (225, 8)
-    preroll_cadence: tuple = (225, 8)
+    # After rst_n a carrier makes its first decision only at the decision point of a
+    # frame at offset 0, about 58,000 samples in, so the set-up feeds zeros as fast as
+    # the block takes them until the commits are taken.
+    preroll_cadence: tuple = (0, 1)
     sink_ready_low: int = 0  # percent
     zero_errors: bool = True  # a burst the model decodes perfectly must be perfect
     drop_free: bool = True
