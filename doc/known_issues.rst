@@ -22,12 +22,14 @@ Failing tests
      - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.9 % of 800 pairs (target 99.5 %).
    * - ``sync_cochannel_a1``
      - The same case with one antenna is flagged in 64.6 %, because the two bursts' cross term hides the weaker peak.
-   * - ``top_stall``, ``mon4_stall``
-     - The RTL of this tree has no input stall detection (``STALL_COUNT``, ``STATUS.STALLED``, the ``STALL`` interrupt and record flag 6 of the interface document).
+   * - ``top_stall``
+     - Not yet run to the end on the present RTL. The run on a loaded machine passed its 800-cycle gap and was still going at the time of writing.
+   * - ``mon4_stall``
+     - Not yet run to the end on the present RTL. A run was stopped in the set-up at 500,000 cycles (41,600 zero samples fed, commits still pending, no error) to leave the loaded machine to ``top_stall``. The case runs about 1.7 million cycles.
    * - ``top_enable``
-     - In the RTL of this tree a disabled carrier's words stop, so the window of slot 7 before a disable is closed without a record and counted in ``SUPPRESS_COUNT``, and the frame phase stops with the words, so the windows after an enable are not where the interface document puts them.
+     - Not yet run to the end on the present RTL. The case runs 3.45 frames after a set-up of about 58,000 samples, some 6 million cycles, which did not fit in the time left on a loaded machine. Its expected records from the reference model are the same as those of the testbench's own run of the interface document's enable rules (``top_model.run_with_changes``).
    * - ``top_geometry``
-     - The RTL of this tree does not follow the window geometry rules of the interface document, and a ``WINDOW`` change under a short disable can make a second commit decision in a frame.
+     - Not yet run to the end on the present RTL. A run was stopped at 500,000 cycles, before the ``WINDOW`` change at sample 59,967, with no error, to leave the loaded machine to the stall tests. The case runs about 2.9 million cycles.
 
 Missed targets and weaknesses
 -----------------------------
