@@ -243,7 +243,7 @@ Known problems
 Simulation speed
 ----------------
 
-Verilator runs the MON1 top at 11,800 cycles a second with an idle datapath and 8,000 to 17,000 cycles a second in the tests, so a TDMA frame (1.66 million cycles) takes two to three minutes. The scheduler's AGC, window and frame blocks and the memory models take about 40% of that time. We size every CI test at 1.6 frames or less, and start each case with a commit of disabled carriers, which is taken within a few thousand cycles, so no frame is spent before the first window.
+Verilator runs the MON1 top at 11,800 cycles a second with an idle datapath and 8,000 to 17,000 cycles a second in the tests, so a TDMA frame (1.66 million cycles) takes two to three minutes. The scheduler's AGC, window and frame blocks and the memory models take about 40% of that time. We size every CI test at 1.6 frames or less. Each case starts with a commit of disabled carriers, and after ``rst_n`` a carrier's first decision comes only at the decision point of a frame at offset 0, about 58,000 input samples after the release. The set-up therefore feeds zeros as fast as the block takes them. In ``top_stall`` the segment started about 235,000 cycles after the release, and in ``mon4_stall`` the MON4 channelizer had taken 41,600 samples in the first 500,000 cycles, so the set-up costs MON4 about 0.4 frame of simulation time.
 
 MON4 top-level tests
 ====================
@@ -281,7 +281,7 @@ MON4 top-level tests
    * - ``mon4_stall``
      - five carriers on four rings, Eb/N0 20 dB, antenna 2 alone held for 5,000 cycles in the middle of windows, then antennas 0 and 3 held for 20,000 cycles until the first word after the gap closes a window, 0.45 frame
      - stall flags against the generator's, ``STATUS.STALLED``, ``IRQ_STATUS.STALL``, ``irq`` and ``STALL_COUNT`` during and after each stall and with the input stopped at the end, as in ``top_stall``
-     - see below
+     - not yet run to the end (known issues)
 
 In ``mon4_interferer`` the block makes 1.21 times the model's errors. The comparison of loaded bursts below was made with an earlier model, when the counts were 53 and 45. ``make mon4-front`` runs the case with the back-end tap and compares every loaded burst with the model's window: 13 of 15 are equal within the derotator's rounding, one has a gain one code apart and one took the other side of a marginal TSC decision. The channel estimates agree to −55 dB. The excess sits on one 8PSK burst (carrier 34, frame 1360, slot 0), where the decision-directed combiner has a decision with no slicer margin. The model's combiner on the block's loaded burst and channel codes makes 12 errors there, the block 10 and the model on its own input 3. ``make top-front-random`` does the same for MON1: the sync decision and mid_start agree on 268 of 271 bursts, and by the equalizer's decisions the block makes 4,316 errors against the model's 4,287 on the same 266 bursts. The loaded samples there differ by up to 1.5 LSB on a part of each burst (median −44 dB), where the NCO word switches at a different bank frame.
 
