@@ -22,14 +22,12 @@ Failing tests
      - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.9 % of 800 pairs (target 99.5 %).
    * - ``sync_cochannel_a1``
      - The same case with one antenna is flagged in 64.6 %, because the two bursts' cross term hides the weaker peak.
-   * - ``top_stall``
-     - Not yet run to the end on the present RTL. The run on a loaded machine passed its 800-cycle gap and was still going at the time of writing.
    * - ``mon4_stall``
-     - Not yet run to the end on the present RTL. A run was stopped in the set-up at 500,000 cycles (41,600 zero samples fed, commits still pending, no error) to leave the loaded machine to ``top_stall``. The case runs about 1.7 million cycles.
+     - Not yet run to the end on the present RTL. A run was stopped in the set-up at 500,000 cycles (41,600 zero samples fed, commits still pending, no error) for lack of time on a loaded machine. The case runs about 1.7 million cycles.
    * - ``top_enable``
      - Not yet run to the end on the present RTL. The case runs 3.45 frames after a set-up of about 58,000 samples, some 6 million cycles, which did not fit in the time left on a loaded machine. Its expected records from the reference model are the same as those of the testbench's own run of the interface document's enable rules (``top_model.run_with_changes``).
    * - ``top_geometry``
-     - Not yet run to the end on the present RTL. A run was stopped at 500,000 cycles, before the ``WINDOW`` change at sample 59,967, with no error, to leave the loaded machine to the stall tests. The case runs about 2.9 million cycles.
+     - Not yet run to the end on the present RTL. The last run was stopped at 1,000,000 cycles (27,212 samples, 14 records, no error), before the ``WINDOW`` change at sample 59,967, for lack of time on a loaded machine. The case runs about 2.9 million cycles.
 
 Missed targets and weaknesses
 -----------------------------

@@ -228,6 +228,12 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
    * - ``top_directed_4state``
      - pass
      - 14 records, 4 field by field, 2,605 checks
+   * - ``top_stall``
+     - pass
+     - 40 records, 16 of them flagged as spanning a stall, 10 field by field, no bit error in 9,744 bits. Both stalls seen in ``STATUS``, ``IRQ_STATUS``, ``irq`` and ``STALL_COUNT`` and cleared after the input resumed, the 800-cycle gap not counted, ``STALL_COUNT`` 3 and ``STALLED`` 1 with the input stopped at the end. The simulation took 1,375 s, 386 s of it CPU time, at a load of about 30 on 8 cores.
+   * - ``top_enable``, ``top_geometry``
+     - not run to the end
+     - see the known issues
    * - ``top_gate``
      - pass
      - 33 records, 3,079 checks, flags, NCO words and burst positions as the model's, two marginal no-burst decisions on weak bursts taken the other way
