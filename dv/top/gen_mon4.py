@@ -53,11 +53,16 @@ class Mon4Case:
     level: float = -30.0
     glob: P.GlobalConfig = field(default_factory=P.GlobalConfig)
     cadence: tuple = (225, 8)
-    preroll_cadence: tuple = (225, 8)
+    # After rst_n a carrier makes its first decision only at the decision point of a
+    # frame at offset 0, about 58,000 samples in, so the set-up feeds zeros as fast as
+    # the block takes them until the commits are taken.
+    preroll_cadence: tuple = (0, 1)
     mem_random: int = 0  # percent of cycles with a memory ready or response held back
     zero_errors: bool = True
     drop_free: bool = True
     intent: list = field(default_factory=list)
+    actions: object = None  # input gaps placed from the model run, as in top_model.Case
+    stall_checks: bool = False
 
 
 def spec(number, bin_index, offset, slots, ring, freq_hz=0.0, nco_hz=0.0, frame_number=0, mask=0xFF, kp=2, ki=5):
@@ -167,9 +172,11 @@ def record_lines(job, required, truth, tables, cfg):
     rec = job.result.record
     desc = job.desc
     res = job.result
-    flags = rec.flags & ~(1 << 2)
+    flags = rec.flags & ~(1 << 2 | 1 << 6)
     if desc.window_clips:
         flags |= 1 << 2
+    if getattr(desc, "spans_stall", False):
+        flags |= 1 << 6
     em = truth_emitter(truth, rec)
     bits = em.burst.bits if em is not None else None
     sets = [[rec.timing, rec.timing, rec.snr, rec.cir, 0, rec.evm, 0, rec.freq_error, -1]]
@@ -329,6 +336,83 @@ def case_interferer():
                     intent=[decoded])
 
 
+# Gaps in cycles: one antenna held in the middle of windows, then two antennas held
+# until the first word after the gap closes a window.
+MID_GAP = 5000
+LONG_GAP = 20000
+
+
+def case_stall():
+    """Input stalls made by some of the antennas, with the windows that span them flagged."""
+    rng = np.random.default_rng(1701)
+    bins = sparse_bins(rng, 5)
+    plans = []
+    for k, number in enumerate((3, 11, 18, 26, 30)):
+        slots = random_slots(rng, 1, delay=float(rng.uniform(-0.1, 0.1)), angle=float(rng.uniform(-50, 50)))
+        plans.append((number, spec(number, bins[k], 160 + 140 * k, slots, ring=k % 4, frame_number=60 * number)))
+    rings = [Ring(0x0000_0000_D000_0000, 4), Ring(0x0000_0000_D010_0000, 4),
+             Ring(0x0000_0000_D020_0000, 4), Ring(0x0000_0000_D030_0000, 4)]
+    frame = M.samples_for(1.0)
+
+    def actions(k, res, fed):
+        job = min(res.jobs, key=lambda j: abs(j.desc.open_sample - int(0.15 * frame)))
+        middle = int(job.desc.newest[len(job.desc.newest) // 2]) * P.FRAME_ADVANCE
+        closing = None
+        for job in sorted(res.jobs, key=lambda j: abs(j.desc.close_sample - int(0.33 * frame))):
+            newest = job.desc.newest
+            if newest[-1] > newest[-2]:
+                closing = int(newest[-1]) * P.FRAME_ADVANCE
+                break
+        return [(middle, "stall", MID_GAP, 0b0100), (closing, "stall", LONG_GAP, 0b1001)]
+
+    def flagged(k, res, counts, c):
+        spans = {j.carrier for j in res.jobs if j.desc.spans_stall}
+        return len(spans) == 5, f"windows span a stall on carriers {sorted(spans)}"
+
+    return Mon4Case("stall", 1702, table_of(plans), [M.Segment(0.45)], rings, ebn0=20.0, mem_random=10,
+                    actions=actions, stall_checks=True, intent=[flagged])
+
+
+# Frames of the aligned case. The sixteenth window of a carrier at offset 256
+# closes near 2.06 frames, so the stream covers two whole frames of slots.
+ALIGNED_FRAMES = 2.1
+ALIGNED_SLOTS = 2 * P.SLOTS_PER_FRAME
+
+
+def case_aligned():
+    """All 35 carriers at one offset and every slot busy, over four rings with a busy memory."""
+    rng = np.random.default_rng(1601)
+    odd = [b for b in USABLE_BINS if b % 2 == 1]
+    bins = [int(b) for b in rng.permutation(odd + [10, 22, 44])[: P.NUM_CARRIERS]]
+    plans = []
+    for c in range(P.NUM_CARRIERS):
+        slots = random_slots(rng, int(np.ceil(ALIGNED_FRAMES)) + 1, timing=0.05, angle=float(rng.uniform(-50, 50)))
+        plans.append((c, spec(c, bins[c], 256, slots, ring=c % 4, frame_number=50 * c)))
+    rings = [Ring(0x0000_0000_C000_0000, 5), Ring(0x0000_0000_C010_0000, 5),
+             Ring(0x0000_0004_0000_0000, 5), Ring(0x0000_0000_C020_0000, 5)]
+
+    def every_slot(k, res, counts, c):
+        seen = {}
+        for job in res.jobs:
+            if job.desc.close_sample + M.END_MARGIN <= M.samples_for(ALIGNED_FRAMES):
+                seen.setdefault(job.carrier, []).append(job.slot.g)
+        for number in range(P.NUM_CARRIERS):
+            gs = seen.get(number, [])
+            if len(gs) < ALIGNED_SLOTS or gs != list(range(gs[0], gs[0] + len(gs))):
+                return False, f"carrier {number} has {len(gs)} required records, not {ALIGNED_SLOTS} in a row"
+        return True, "every carrier has a record for every slot"
+
+    # Ties on a ring leave by carrier number only if every carrier closes in the
+    # same bank frame, so the grid phase must stay at 0.
+    def loops_still(k, res, counts, c):
+        worst = max(abs(job.desc.grid_phase) for job in res.jobs)
+        return worst < 0.5, f"grid phase moved by {worst:.1f}/256 sample"
+
+    glob = P.GlobalConfig(timing_gain_shift=15)
+    return Mon4Case("aligned", 1602, table_of(plans), [M.Segment(ALIGNED_FRAMES)], rings, ebn0=20.0, glob=glob,
+                    mem_random=30, zero_errors=False, intent=[every_slot, loops_still])
+
+
 # Frames of the rates case. Staggered by 17 quarter symbols, the carriers of one
 # ring close their windows at least 68 quarter symbols apart, across slots too.
 RATES_FRAMES = 4.3
@@ -378,6 +462,8 @@ CASES = {
     "rings": case_rings,
     "reset": case_reset,
     "interferer": case_interferer,
+    "aligned": case_aligned,
+    "stall": case_stall,
     "rates": case_rates,
 }
 
@@ -423,6 +509,7 @@ def generate(case, outdir, with_records=False, with_windows=False):
             f"zero_errors {int(case.zero_errors)}",
             f"drop_free {int(case.drop_free)}",
             f"record_lag {RECORD_LAG}",
+            f"expect stall_checks {int(case.stall_checks)}",
             f"segments {len(case.segments)}"]
     summary = []
     plans = [s.plan if s else None for s in case.carriers]
@@ -433,6 +520,9 @@ def generate(case, outdir, with_records=False, with_windows=False):
                                               M.noise_dbfs(case), tables=tables)
         i_words, q_words, input_clips = stimulus.to_input_words(x)
         res = M.run_model(i_words + 1j * q_words, configs, cfg, tables, codes)
+        actions = case.actions(k, res, fed) if case.actions else []
+        if M.stall_starts(actions) and M.MODEL_STALLS:
+            res = M.run_model(i_words + 1j * q_words, configs, cfg, tables, codes, stalls=M.stall_starts(actions))
         with open(os.path.join(outdir, f"seg{k}_ant.hex"), "w") as f:
             for n in range(fed):
                 f.write(" ".join(f"{hexio.pack_iq(i_words[a][n], q_words[a][n], P.IN_IQ_BITS):08x}"
@@ -443,6 +533,12 @@ def generate(case, outdir, with_records=False, with_windows=False):
         events = []
         for pos, kind, ring in seg.events:
             events.append(f"event {k} {M.samples_for(pos)} {kind} {ring}")
+        differ = M.mark_stalls(res.jobs, actions)
+        if differ:
+            raise SystemExit(f"{case.name}: segment {k}: the model's stall flags differ from the interface "
+                             f"document's rule on {differ}")
+        for sample, kind, first, second in sorted(actions):
+            events.append(f"action {k} {sample} {kind} {first} {second}")
         lines = []
         replay = []
         counts = dict(required=0, optional=0, no_burst=0, ambiguous=0, clipped=0, loose=0, model_errors=0, bits=0,
@@ -503,18 +599,23 @@ def generate(case, outdir, with_records=False, with_windows=False):
 
 # The testbench takes the model's order on a ring to count the records dropped
 # before each descriptor, so no two records of a ring may close near together.
+# Records that close in the same bank frame on the same slot count leave by
+# carrier number, which is also the model's order, so such ties are allowed.
 ORDER_GAP = 256
 
 
 def _check_ring_order(case, k, res, configs):
     closes = {}
     for job in res.jobs:
-        closes.setdefault(configs[job.carrier].ring, []).append(job.desc.close_sample)
+        closes.setdefault(configs[job.carrier].ring, []).append((job.desc.close_sample, job.close_sample))
     for ring, values in closes.items():
         values.sort()
-        gaps = np.diff(values)
-        if len(gaps) and gaps.min() < ORDER_GAP:
-            raise SystemExit(f"{case.name}: segment {k}: two records of ring {ring} close {gaps.min()} samples apart")
+        for (close, last), (next_close, next_last) in zip(values, values[1:]):
+            if next_close == close and next_last == last:
+                continue
+            if next_close - close < ORDER_GAP:
+                raise SystemExit(f"{case.name}: segment {k}: two records of ring {ring} close "
+                                 f"{next_close - close} samples apart")
 
 
 def main():
