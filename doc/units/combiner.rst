@@ -530,7 +530,7 @@ We measured the stage in ``make test-comb_stage`` with the prefilter always free
 
 With L = 7 the recursion takes 142 updates at 17 cycles, 2,414 cycles, and the solve 1,120. The rest of the period, about 280 cycles, is the restart of the left half, the taps and residual of the trained weights, and the done latency after the training and at the end. The training has 27 − L updates, so shorter channels take about 17 cycles more per tap removed.
 
-A job that enters an empty stage is offered after its reference (393 cycles for L = 7), the recursion and the recombination of 180 entries (about 260 cycles), which is more than the budget of 4,000 cycles. The reference cannot start before the transfer, which brings the channel result, and the recombination needs the final weights.
+A job that enters an empty stage is offered after its reference (393 cycles for L = 7), the recursion and the recombination of 180 entries (about 260 cycles), which is more than the 4,000 cycles of a job in a stream. The reference cannot start before the transfer, which brings the channel result, and the recombination needs the final weights.
 
 The stage budget has two bounds. A job behind the previous one is offered at most 4,000 cycles after the previous job leaves, and the first job into an empty stage at most 4,500 cycles after its own transfer. The budget is there so that 35 carriers whose slots end together drain within a slot. With the first job at 4,466 cycles (``make test-combiner_flow``) and the others at 3,892 at most (``make test-comb_stage``) they take 4,466 + 34 × 3,892 = 136,794 cycles, and 140,500 at the bounds, of the 207,690 cycles of a slot. ``make test-combiner_flow`` holds both bounds on its bursts without backpressure.
 
