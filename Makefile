@@ -151,9 +151,11 @@ ci:
 	@mkdir -p $(BUILD)/ci
 	@for stage in $(CI_STAGES); do \
 	  echo "=== $$stage"; \
+	  start=$$(date +%s); \
 	  if $(MAKE) --no-print-directory $$stage MUTANT_BASELINE=reuse 2>&1 | tee $(BUILD)/ci/$$stage.log; \
 	  then echo "$$stage passed" >> $(BUILD)/ci/status; \
 	  else echo "$$stage FAILED" >> $(BUILD)/ci/status; fi; \
+	  echo "$$stage $$(( $$(date +%s) - start ))" >> $(BUILD)/ci/seconds; \
 	done
 	@$(ROOT)/dv/scripts/ci_summary.sh $(CI_STAGES)
 

@@ -21,6 +21,7 @@ key=$( { printf '%s\n' "$top" "$flists" "$VERILATOR" "$VL_TEST_FLAGS"
             -o -name '*.f' -o -name '*.vlt' \) | sort | xargs cat); } | md5sum | cut -c1-16)
 exe_dir=$BUILD/exe/$top-$key
 mkdir -p "$exe_dir"
+build_start=$(date +%s)
 (
   flock 9
   [ -x "$exe_dir/V$top" ] && exit 0
@@ -34,13 +35,20 @@ mkdir -p "$exe_dir"
   exit $status
 ) 9> "$exe_dir/lock"
 build_status=$?
+build_end=$(date +%s)
 cp "$exe_dir/build.log" "$dir/build.log" 2> /dev/null
 if [ $build_status -ne 0 ] || [ ! -x "$exe_dir/V$top" ]; then
   record FAIL build "build, see $dir/build.log"
   exit 1
 fi
-(cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "$exe_dir/V$top" $VL_RUN_FLAGS +casedir="$dir" $runargs) > "$dir/run.log" 2>&1
+# Wall and processor seconds of the build (a wait for a shared build included) and of the run
+TIMEFORMAT='%R %U %S'
+{ time (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "$exe_dir/V$top" $VL_RUN_FLAGS +casedir="$dir" $runargs) \
+    > "$dir/run.log" 2>&1; } 2> "$dir/run.time"
 status=$?
+read -r run_wall run_user run_system < "$dir/run.time"
+printf 'build_wall %s\nrun_wall %s\nrun_cpu %s\n' "$((build_end - build_start))" "$run_wall" \
+  "$(awk -v u="$run_user" -v s="$run_system" 'BEGIN { print u + s }')" > "$dir/times"
 if [ $status -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -q '%Error' "$dir/run.log"; then
   record PASS pass "$(grep -m1 '^TEST PASSED' "$dir/run.log" | cut -c13-)"
 elif [ $status -eq 124 ]; then
