@@ -43,8 +43,8 @@ if [ $build_status -ne 0 ] || [ ! -x "$exe_dir/V$top" ]; then
 fi
 # Wall and processor seconds of the build (a wait for a shared build included) and of the run
 TIMEFORMAT='%R %U %S'
-{ time (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "$exe_dir/V$top" $VL_RUN_FLAGS +casedir="$dir" $runargs) \
-    > "$dir/run.log" 2>&1; } 2> "$dir/run.time"
+{ time { (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "$exe_dir/V$top" $VL_RUN_FLAGS +casedir="$dir" $runargs) \
+    > "$dir/run.log" 2>&1; }; } 2> "$dir/run.time"
 status=$?
 read -r run_wall run_user run_system < "$dir/run.time"
 printf 'build_wall %s\nrun_wall %s\nrun_cpu %s\n' "$((build_end - build_start))" "$run_wall" \
