@@ -85,11 +85,29 @@ check_lists = $(subst $(comma), ,$(call check_field,$(1),3))
 check_rtl_lists = $(filter-out %chk.f %/sim.f sim.f,$(call check_lists,$(1)))
 
 # vl_test: name, top module, file lists, run arguments, prerequisite targets
+# Every testbench and file-list set is built once by a target of its own, so that
+# no job slot waits on a build that another test has started. With REUSE_CASES=1
+# the prerequisites are skipped, for a case folder that is already written.
+empty :=
+space := $(empty) $(empty)
+vl_build_target = vl-build-$(1)@$(subst /,.,$(subst $(space),+,$(strip $(2))))
+
+define vl_build
+ifndef $(1)_defined
+$(1)_defined := 1
+.PHONY: $(1)
+$(1):
+	@$(ROOT)/dv/scripts/build_tb.sh $(2) "$(3)" > /dev/null || true
+endif
+endef
+
 define vl_test
+$(eval $(call vl_build,$(call vl_build_target,$(2),$(3)),$(2),$(3)))
 .PHONY: test-$(1)
-test-$(1): $(5)
+test-$(1): $(if $(filter 1,$(REUSE_CASES)),,$(5)) $(call vl_build_target,$(2),$(3))
 	@$(ROOT)/dv/scripts/run_test.sh $(1) $(2) "$(3)" "$(4)"
 TEST_TARGETS += test-$(1)
+test-$(1)_build := $(call vl_build_target,$(2),$(3))
 endef
 
 # Team tool steps (elab, synth, the second simulator) come first, so that the
@@ -124,9 +142,15 @@ list:
 	@echo "checked designs: $(CHECK_NAMES)"
 
 # TESTS
+# The top-level tests are the longest, so they and their builds start first.
+TEST_FIRST ?= test-mon4_% test-top_%
+TEST_ORDER  = $(sort $(foreach t,$(filter $(TEST_FIRST),$(TEST_TARGETS)),$($(t)_build))) \
+  $(filter $(TEST_FIRST),$(TEST_TARGETS)) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
+
 test:
 	@rm -rf $(BUILD)/results
-	@$(if $(TEST_TARGETS),$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_TARGETS) || true,echo "no tests are registered")
+	@rm -f $(BUILD)/exe/*/failed
+	@$(if $(TEST_TARGETS),$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_ORDER) || true,echo "no tests are registered")
 	@$(ROOT)/dv/scripts/summary.sh $(TEST_TARGETS:test-%=%)
 
 # LINT

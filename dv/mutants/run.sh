@@ -9,7 +9,8 @@ JOBS=${JOBS:-$(nproc)}
 PYTHON=${PYTHON:-python3}
 MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-300}
 MUTANT_BASELINE=${MUTANT_BASELINE:-run}
-export ROOT BUILD JOBS PYTHON MUTANT_TIMEOUT
+CCACHE_DIR=${CCACHE_DIR:-$BUILD/ccache}
+export ROOT BUILD JOBS PYTHON MUTANT_TIMEOUT CCACHE_DIR
 table=$ROOT/dv/mutants/mutants.tsv
 out=$BUILD/mutants
 
@@ -58,8 +59,18 @@ EOF
   fi
   (cd "$dir/tree" && diff -u "$ROOT/$file" "$file" > "$dir/mutant.diff")
 
+  # The case folder of the passing run on the product is copied in, since no
+  # generator reads the RTL. The build options are those of make test, so that
+  # the compiler cache holds every object that the mutant leaves unchanged.
+  case_dir=$(cat "$out/case-$test" 2> /dev/null)
+  reuse=0
+  if [ -n "$case_dir" ] && [ -d "$case_dir" ]; then
+    mkdir -p "$dir/build/tests/$test"
+    tar -C "$case_dir" --exclude=run.log --exclude=run.time --exclude=times --exclude=outcome \
+      --exclude=coverage.dat --exclude=build.log -cf - . | tar -C "$dir/build/tests/$test" -xf - && reuse=1
+  fi
   (cd "$dir/tree" && timeout $((MUTANT_TIMEOUT * 3)) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-    TEST_TIMEOUT="$MUTANT_TIMEOUT" JOBS=1 make --no-print-directory "test-$test" BUILD="$dir/build" VL_COVERAGE=0) \
+    TEST_TIMEOUT="$MUTANT_TIMEOUT" JOBS=1 make --no-print-directory "test-$test" BUILD="$dir/build" REUSE_CASES=$reuse) \
     > "$dir/make.log" 2>&1
   status=$?
   outcome=$(cat "$dir/build/tests/$test/outcome" 2>/dev/null || echo none)
@@ -70,7 +81,7 @@ EOF
     *) [ $status -eq 124 ] && result=timeout || result=no-build ;;
   esac
   echo "$result" > "$dir/result"
-  rm -rf "$dir/tree" "$dir"/build/tests/*/obj
+  rm -rf "$dir/tree" "$dir/build/exe"
   exit 0
 fi
 
@@ -108,12 +119,15 @@ fi
 bad_tests=()
 for test in $(for id in $rows; do row_field "$id" 8; done | sort -u); do
   if [ "$MUTANT_BASELINE" = reuse ] && [ "$(cat "$BUILD/results/$test" 2>/dev/null)" = PASS ]; then
+    echo "$BUILD/tests/$test" > "$out/case-$test"
     continue
   fi
-  if ! child_make -C "$ROOT" "test-$test" BUILD="$out/baseline" VL_COVERAGE=0 > "$out/baseline-$test.log" 2>&1 \
+  if ! child_make -C "$ROOT" "test-$test" BUILD="$out/baseline" > "$out/baseline-$test.log" 2>&1 \
      || [ "$(cat "$out/baseline/results/$test" 2>/dev/null)" != PASS ]; then
     echo "mutants: test $test fails on the product, see $out/baseline-$test.log"
     bad_tests+=("$test")
+  else
+    echo "$out/baseline/tests/$test" > "$out/case-$test"
   fi
 done
 

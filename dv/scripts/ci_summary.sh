@@ -14,7 +14,10 @@ for stage in "$@"; do
   pass=$((pass + stage_pass)) fail=$((fail + stage_fail))
 done
 echo "=== stages"
-cat "$BUILD/ci/status"
+while read -r stage result; do
+  seconds=$(awk -v stage="$stage" '$1 == stage { print $2 }' "$BUILD/ci/seconds" 2> /dev/null)
+  printf '%-10s %-8s %6s s\n' "$stage" "$result" "${seconds:-?}"
+done < "$BUILD/ci/status"
 echo "$known known failures, listed in doc/known_issues.rst"
 echo "$pass passed, $fail failed"
 ! grep -q FAILED "$BUILD/ci/status"

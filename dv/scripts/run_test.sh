@@ -6,49 +6,44 @@ set -u
 name=$1 top=$2 flists=$3 runargs=${4:-}
 dir=$BUILD/tests/$name
 mkdir -p "$dir" "$BUILD/results"
-rm -f "$dir/outcome" "$dir/coverage.dat"
-fargs=()
-for f in $flists; do fargs+=(-f "$ROOT/$f"); done
+rm -f "$dir/outcome" "$dir/coverage.dat" "$dir/times"
 record() {
   echo "$1" > "$BUILD/results/$name"
   echo "$2" > "$dir/outcome"
   printf '%-28s %s\n' "$name" "$1${3:+ ($3)}"
 }
-# Tests with the same testbench, file lists and sources share one executable.
-# The key covers every source file, so an edit anywhere rebuilds.
-key=$( { printf '%s\n' "$top" "$flists" "$VERILATOR" "$VL_TEST_FLAGS"
-         (cd "$ROOT" && find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.v' \
-            -o -name '*.f' -o -name '*.vlt' \) | sort | xargs cat); } | md5sum | cut -c1-16)
-exe_dir=$BUILD/exe/$top-$key
-mkdir -p "$exe_dir"
+
+# BUILD
+# make test has normally built the testbench already, and then this only finds it.
 build_start=$(date +%s)
-(
-  flock 9
-  [ -x "$exe_dir/V$top" ] && exit 0
-  rm -rf "$exe_dir/obj"
-  (cd "$ROOT" && $VERILATOR $VL_TEST_FLAGS --top-module "$top" -Mdir "$exe_dir/obj" -o "V$top" "${fargs[@]}") \
-    > "$exe_dir/build.log" 2>&1
-  status=$?
-  [ $status -eq 0 ] && mv "$exe_dir/obj/V$top" "$exe_dir/V$top"
-  # Keep only the executable: the object files of a hundred builds fill the disk.
-  rm -rf "$exe_dir/obj"
-  exit $status
-) 9> "$exe_dir/lock"
+exe=$("$ROOT/dv/scripts/build_tb.sh" "$top" "$flists")
 build_status=$?
-build_end=$(date +%s)
+build_wait=$(( $(date +%s) - build_start ))
+exe_dir=$(dirname "$exe")
 cp "$exe_dir/build.log" "$dir/build.log" 2> /dev/null
-if [ $build_status -ne 0 ] || [ ! -x "$exe_dir/V$top" ]; then
+if [ $build_status -ne 0 ] || [ ! -x "$exe" ]; then
   record FAIL build "build, see $dir/build.log"
   exit 1
 fi
-# Wall and processor seconds of the build (a wait for a shared build included) and of the run
+
+# RUN
 TIMEFORMAT='%R %U %S'
-{ time { (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "$exe_dir/V$top" $VL_RUN_FLAGS +casedir="$dir" $runargs) \
+{ time { (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "$exe" $VL_RUN_FLAGS +casedir="$dir" $runargs) \
     > "$dir/run.log" 2>&1; }; } 2> "$dir/run.time"
 status=$?
-read -r run_wall run_user run_system < "$dir/run.time"
-printf 'build_wall %s\nrun_wall %s\nrun_cpu %s\n' "$((build_end - build_start))" "$run_wall" \
-  "$(awk -v u="$run_user" -v s="$run_system" 'BEGIN { print u + s }')" > "$dir/times"
+
+# Wall and processor seconds of the shared build, of this test's wait for it, and of the run
+build_wall=? build_user=0 build_system=0 run_wall=? run_user=0 run_system=0
+read -r build_wall build_user build_system < "$exe_dir/build.time" 2> /dev/null
+read -r run_wall run_user run_system < "$dir/run.time" 2> /dev/null
+{
+  echo "build_wall $build_wall"
+  echo "build_cpu $(awk -v u="$build_user" -v s="$build_system" 'BEGIN { print u + s }')"
+  echo "build_wait $build_wait"
+  echo "run_wall $run_wall"
+  echo "run_cpu $(awk -v u="$run_user" -v s="$run_system" 'BEGIN { print u + s }')"
+} > "$dir/times"
+
 if [ $status -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -q '%Error' "$dir/run.log"; then
   record PASS pass "$(grep -m1 '^TEST PASSED' "$dir/run.log" | cut -c13-)"
 elif [ $status -eq 124 ]; then
