@@ -142,10 +142,19 @@ list:
 	@echo "checked designs: $(CHECK_NAMES)"
 
 # TESTS
-# The top-level tests are the longest, so they and their builds start first.
-TEST_FIRST ?= test-mon4_% test-top_%
-TEST_ORDER  = $(sort $(foreach t,$(filter $(TEST_FIRST),$(TEST_TARGETS)),$($(t)_build))) \
-  $(filter $(TEST_FIRST),$(TEST_TARGETS)) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
+# The top-level tests are the longest, so their builds start first, then the
+# tests in the order of TEST_FIRST, then the unit tests.
+TEST_FIRST  ?= test-mon4_ber test-mon4_reset test-mon4_rings test-mon4_% test-top_agc test-top_reset test-top_%
+first_unique = $(if $(1),$(firstword $(1)) $(call first_unique,$(filter-out $(firstword $(1)),$(1))))
+TEST_LEAD    = $(call first_unique,$(foreach p,$(TEST_FIRST),$(filter $(p),$(TEST_TARGETS))))
+TEST_ORDER   = $(call first_unique,$(foreach t,$(TEST_LEAD),$($(t)_build))) \
+  $(TEST_LEAD) $(filter-out $(TEST_LEAD),$(TEST_TARGETS))
+
+# test-mon4_ber runs the MON4 testbench from its own recipe, so it waits for the
+# shared build here rather than in a job slot.
+ifneq ($(filter test-mon4_ber,$(TEST_TARGETS)),)
+test-mon4_ber: $(call vl_build_target,tb_mon4,$(MON4_FLISTS))
+endif
 
 test:
 	@rm -rf $(BUILD)/results

@@ -56,9 +56,13 @@ A unit registers a test with ``vl_test`` and, for a four-state run from random s
 - A test passes only if it builds, exits 0, prints a line starting ``TEST PASSED`` and reports no error.
 - Every test runs from random initial state (``+verilator+rand+reset+2``) with assertions on. ``SEED`` (default 1) sets the seed for the whole run.
 - Each run is stopped after ``TEST_TIMEOUT`` seconds (default 900) and then counts as failed.
-- ``build/tests/<test>/outcome`` reads ``pass``, ``fail``, ``build`` or ``timeout``.
+- ``build/tests/<test>/outcome`` reads ``pass``, ``fail``, ``build`` or ``timeout``, and ``build/tests/<test>/times`` gives the wall and processor seconds of the test's build and run.
 - A test listed in ``dv/known_failures.txt`` is counted as failed but does not fail the run. Every such line must also stand in the known-issues list with its reason.
 - ``make test`` with no registered test fails and says so, as do ``make lint`` and ``make elab`` with nothing to check.
+
+The tests of one testbench and set of file lists share one Verilator build, which ``dv/scripts/build_tb.sh`` makes as a target of its own, so that no job waits on a build that another test has started. The build is kept in ``build/exe/<testbench>-<key>``, where the key is a hash of the testbench, its file lists, the Verilator options and version, and the text of every ``.sv``, ``.svh``, ``.v``, ``.f`` and ``.vlt`` file under ``rtl/`` and ``dv/``. An edit to any source therefore rebuilds every testbench. A build that fails is marked, and the other tests of that testbench fail as ``build`` without building again. ``make test`` clears the marks when it starts.
+
+``make test`` starts the builds of the top-level testbenches first, then the top-level tests (``TEST_FIRST``, by default every ``top_*`` and ``mon4_*`` test), then the unit tests, because the top-level tests are the longest and would otherwise end the run alone on one core.
 
 Mutants
 ~~~~~~~
@@ -69,7 +73,9 @@ The mutant table ``dv/mutants/mutants.tsv`` holds deliberate one-line faults. Th
 - ``dv/mutants/draw.py UNIT TEST`` draws the unit's rows. It collects the lines of the unit's RTL that one of the fixed operators can change, shuffles them with ``shuf`` from a stream seeded by the unit name, so a draw repeats, and takes lines until half of the whole table is control logic. Each line gets one operator, chosen from its hash. In TEST, ``{name}`` stands for the file name without ``pyr_`` and ``.sv``, so ``common_{name}`` sends a fault in ``pyr_fifo.sv`` to ``common_fifo``. ``--dry-run`` prints the rows without writing them.
 - The table is committed before any run. A row leaves only if it does not build or its line is gone, and later draws only add rows.
 - A unit joins ``dv/mutants/active.txt`` in the landing where its own tests first pass.
-- ``run.sh`` first runs each named test on the product. In CI it reuses the result of ``make test``. Each mutant is then applied to a fresh copy of the tree and its test is run there with a limit of ``MUTANT_TIMEOUT`` seconds (default 300). The copies share one compiler cache (``build/ccache``) when ccache is installed.
+- ``run.sh`` first runs each named test on the product. In CI it reuses the result of ``make test``. Each mutant is then applied to a fresh copy of the tree and its test is run there with a limit of ``MUTANT_TIMEOUT`` seconds (default 300).
+- The copy takes the case folder of the product's passing run of that test instead of running the case generator again (``REUSE_CASES=1``), because no generator reads the RTL.
+- The copies are built with the options of ``make test`` and share its compiler cache (``build/ccache``) when ccache is installed. The sources are named by paths relative to the tree, so only the C++ files that the mutant changes are compiled again. A mutant build takes seconds instead of one to two minutes.
 
 .. list-table::
    :header-rows: 1
