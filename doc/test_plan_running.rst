@@ -62,6 +62,8 @@ A unit registers a test with ``vl_test`` and, for a four-state run from random s
 
 The tests of one testbench and set of file lists share one Verilator build, which ``dv/scripts/build_tb.sh`` makes as a target of its own, so that no job waits on a build that another test has started. The build is kept in ``build/exe/<testbench>-<key>``, where the key is a hash of the testbench, its file lists, the Verilator options and version, and the text of every ``.sv``, ``.svh``, ``.v``, ``.f`` and ``.vlt`` file under ``rtl/`` and ``dv/``. An edit to any source therefore rebuilds every testbench. A build that fails is marked, and the other tests of that testbench fail as ``build`` without building again. ``make test`` clears the marks when it starts.
 
+The four-state runs of the proofs' properties (``regions_*_4state`` and ``eqbanks_flow_4state``) copy the case folders of the scheduler and equalizer tests that the generators write with the same arguments, instead of generating them again.
+
 ``make test`` starts the builds of the top-level testbenches first, then the top-level tests (``TEST_FIRST``, by default every ``top_*`` and ``mon4_*`` test), then the unit tests, because the top-level tests are the longest and would otherwise end the run alone on one core.
 
 Mutants

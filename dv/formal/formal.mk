@@ -31,10 +31,18 @@ formal-planted:
 # equalizer tests and run in the four-state simulator.
 FORMAL_SCHED_FLISTS = $(SCHED_FLISTS) dv/formal/sched_chk.f
 
-formal-gen-%:
+# These tests take the cases of the unit tests of the same name, which the generators
+# write with the same arguments, and copy them instead of generating them again. The
+# unit test may already be running beside them, so its own results are left out.
+FORMAL_CASE_COPY = tar -C $(1) --exclude=run.log --exclude=run.time --exclude=times --exclude=outcome \
+  --exclude=coverage.dat --exclude=build.log -cf - . | tar -C $(2) -xf -
+
+FORMAL_REGIONS := frame aligned reset backlog
+
+$(FORMAL_REGIONS:%=formal-gen-%): formal-gen-%: scheduler-gen-%
+	@rm -rf $(BUILD)/tests/regions_$*_4state
 	@mkdir -p $(BUILD)/tests/regions_$*_4state
-	@cd $(ROOT)/dv/unit/scheduler && PYTHONDONTWRITEBYTECODE=1 $(PYTHON) gen_sched.py $* \
-	  $(BUILD)/tests/regions_$*_4state > $(BUILD)/tests/regions_$*_4state/gen.log
+	@$(call FORMAL_CASE_COPY,$(BUILD)/tests/scheduler_$*,$(BUILD)/tests/regions_$*_4state)
 
 $(eval $(call fourstate_test,regions_frame_4state,tb_scheduler,$(FORMAL_SCHED_FLISTS),+load_prob=90,formal-gen-frame,))
 $(eval $(call fourstate_test,regions_aligned_4state,tb_scheduler,$(FORMAL_SCHED_FLISTS),+load_prob=95 +est_prob=90 +sync_prob=90 +ready_prob=90 +pair_releases +expect_dual_release,formal-gen-aligned,))
@@ -43,8 +51,9 @@ $(eval $(call fourstate_test,regions_backlog_4state,tb_scheduler,$(FORMAL_SCHED_
 
 FORMAL_EQ_FLISTS = $(EQ_FLISTS) dv/formal/eq_chk.f
 
-formal-gen-eqbanks:
+formal-gen-eqbanks: equalizer-gen-flow
+	@rm -rf $(BUILD)/tests/eqbanks_flow_4state
 	@mkdir -p $(BUILD)/tests/eqbanks_flow_4state
-	@$(EQ_GEN) flow $(BUILD)/tests/eqbanks_flow_4state
+	@$(call FORMAL_CASE_COPY,$(BUILD)/tests/equalizer_flow,$(BUILD)/tests/eqbanks_flow_4state)
 
 $(eval $(call fourstate_test,eqbanks_flow_4state,tb_equalizer,$(FORMAL_EQ_FLISTS),,formal-gen-eqbanks,))
