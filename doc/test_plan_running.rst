@@ -37,7 +37,30 @@ Every check starts from the Makefile at the repository root and writes only belo
      - synthesis of ``SYNTH_TOP`` from ``SYNTH_FLIST`` (MON1 by default) at the slow corner and 360 MHz
      - ``build/synth/``
 
-CI runs ``.ci/run``. It installs its Debian packages, checks that every tool it needs is present, runs ``make ci`` on all cores and ends with one line ``N passed, N failed``, the sum over all six stages. It fails if any stage fails. Each stage prints its own count first. The last full run on a clean clone with an empty HOME took 30 minutes on eight cores while other work shared the machine. It counted 273 passed and 0 failed, with 6 known failures apart, and line and branch coverage of 99.0 % and 97.9 %. Tests named in ``dv/known_failures.txt`` are counted apart as known failures and do not fail the run, and every one of them is listed in the known issues.
+CI runs ``.ci/run``. It installs its Debian packages, checks that every tool it needs is present, runs ``make ci`` with as many jobs as ``nproc`` gives and ends with one line ``N passed, N failed``, the sum over all six stages. It fails if any stage fails. Each stage prints its own count first, and the summary ends with the wall seconds of each stage. Tests named in ``dv/known_failures.txt`` are counted apart as known failures and do not fail the run, and every one of them is listed in the known issues.
+
+We ran ``.ci/run`` on a clean clone of commit b419104 with an empty HOME on two cores (``taskset -c 0,1``, so ``nproc`` gave 2), while other work kept the machine's other six cores busy and shared its memory bandwidth. The stages took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - Result
+   * - lint
+     - 34 s
+     - passed
+   * - elab
+     - 8 s
+     - passed
+   * - test
+     - 80 min 48 s
+     - 148 passed, 0 failed, 6 known failures
+   * - coverage
+     - 6 s
+     - lines 99.0 %, branches 97.9 %, every cover point hit
+
+The test stage alone is well past the half hour that CI aims at. Its processor time was about 85 minutes in the Verilator runs, 73 of them in the 13 top-level runs, and 41 minutes in the 41 Verilator builds, of which ``tb_mon4`` took 7 and ``tb_mon1`` 5.5. The rest went to the case generators and the four-state runs. The longest runs were ``top_agc`` (492 s), ``top_reset`` (444 s) and ``mon4_reset`` (431 s), each on one core and under the 900 s limit. The copy of the scheduler and equalizer cases for the four-state property runs came after this run and was not timed on two cores.
 
 Designs under lint and elab
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -64,7 +87,7 @@ The tests of one testbench and set of file lists share one Verilator build, whic
 
 The four-state runs of the proofs' properties (``regions_*_4state`` and ``eqbanks_flow_4state``) copy the case folders of the scheduler and equalizer tests that the generators write with the same arguments, instead of generating them again.
 
-``make test`` starts the builds of the top-level testbenches first, then the top-level tests (``TEST_FIRST``, by default every ``top_*`` and ``mon4_*`` test), then the unit tests, because the top-level tests are the longest and would otherwise end the run alone on one core.
+``make test`` lists the builds of the top-level testbenches first, then the top-level tests in the order of ``TEST_FIRST``, then the unit tests. Make starts the case generators and builds in that order and takes up the runs as their inputs are ready, so the two longest builds start at once and the top-level runs, which are the longest, start ahead of the unit runs instead of ending the stage alone on one core.
 
 Mutants
 ~~~~~~~
