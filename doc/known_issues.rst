@@ -53,7 +53,7 @@ Missed targets and weaknesses
 - **Carrier without words while enabled.** An enabled carrier whose words stop for more than 2,048 cycles keeps its windows open across the gap. Only windows of disabled carriers are closed at the idle tick.
 - **Short disable with a geometry change.** Changing ``WINDOW`` or ``GUARD`` with ``ENABLE`` low for less than a frame can make a second commit decision in one frame and count up to 7 suppressions that did not happen, because the rule asks for ``ENABLE`` low but not for how long.
 - **Frame phase after re-enable.** A re-enabled carrier resumes its frame phase from its word count, so its frame timing is behind the air by the time it was disabled.
-- **CI time on two cores.** ``.ci/run`` on two cores spent 81 minutes in the test stage alone (running note), against the half hour that CI aims at. The 13 top-level runs take 73 minutes of processor time and the 41 Verilator builds 41, and the lengths of the top-level cases are set in their generators, so sharing builds and reusing cases cannot bring the stage much lower.
+- **CI time on two cores.** ``.ci/run`` took 94 minutes on two cores, 81 of them in the test stage (running note), against the half hour that CI aims at. The 13 top-level runs take 73 minutes of processor time and the 41 Verilator builds 41, and the lengths of the top-level cases are set in their generators, so sharing builds and reusing cases cannot bring the stage much lower.
 - **Formal sizes and progress.** The DMA ring proof runs on two rings of two slots and the dispatch proof on two carriers. Larger rings, rings 2 and 3, and 35 carriers at dispatch rest on the unit tests. The proofs are safety properties, so that a queued job or record eventually leaves rests on simulation. The DMA cover run takes about 4 minutes and is outside the formal stage (``make formal-dma_rings-cover``).
 - **Dispatch checker in simulation.** It has not been seen failing on a deliberate bug in simulation, because the scheduler's own checker fires first.
 - **Timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 14 ps to spare and MON4 with 48 ps (``make synth``). No latest path starts at ``rst_n`` any more. Synthesis draws its cells anew on any change of the text, and one MON4 run of the tree before the recursion's gain shift was moved missed by 195 ps on a register that the estimate launched 444 ps into its clock tree. Neither build has been placed and routed whole.

@@ -59,8 +59,14 @@ We ran ``.ci/run`` on a clean clone of commit b419104 with an empty HOME on two 
    * - coverage
      - 6 s
      - lines 99.0 %, branches 97.9 %, every cover point hit
+   * - formal
+     - 4 min 18 s
+     - 10 passed, the longest ``sched_window-prove`` (238 s)
+   * - mutants
+     - 7 min 45 s
+     - 30 passed (27 killed, 2 waived survivors, 1 proved equivalent)
 
-The test stage alone is well past the half hour that CI aims at. Its processor time was about 85 minutes in the Verilator runs, 73 of them in the 13 top-level runs, and 41 minutes in the 41 Verilator builds, of which ``tb_mon4`` took 7 and ``tb_mon1`` 5.5. The rest went to the case generators and the four-state runs. The longest runs were ``top_agc`` (492 s), ``top_reset`` (444 s) and ``mon4_reset`` (431 s), each on one core and under the 900 s limit. The copy of the scheduler and equalizer cases for the four-state property runs came after this run and was not timed on two cores.
+The whole run took 93 minutes 45 seconds and counted 273 passed and 0 failed, with 6 known failures apart. The test stage alone is well past the half hour that CI aims at. Its processor time was about 85 minutes in the Verilator runs, 73 of them in the 13 top-level runs, and 41 minutes in the 41 Verilator builds, of which ``tb_mon4`` took 7 and ``tb_mon1`` 5.5. The rest went to the case generators and the four-state runs. The longest runs were ``top_agc`` (492 s), ``top_reset`` (444 s) and ``mon4_reset`` (431 s), each on one core and under the 900 s limit. The copy of the scheduler and equalizer cases for the four-state property runs came after this run and was not timed on two cores.
 
 Designs under lint and elab
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
