@@ -57,6 +57,7 @@ Missed targets and weaknesses
 - **C/I and same-midamble interferers.** An interferer with the same midamble within the tap span is fitted into the taps and is not seen by C/I in either build (MON1 reads 27.7 dB at SNR 30 dB and a true C/I of 0 dB). MON4 C/I reads about 7 dB above SNR with no interferer. MON1 C/I is C/(I+N) and equals the SNR.
 - **Filter memory after an input stall.** The stall flag marks windows that hold words from both sides of a stall. The first words after a stall are still computed partly from samples before it, for about 33 words (24 bank frames), and a window that opens among them is not flagged.
 - **Window lost to a geometry change.** A write to ``WINDOW`` or ``GUARD`` that moves a window's opening point from ahead of its carrier to behind it loses that window, at most one per carrier, and counts it only if it was due at the late opening. With ``ENABLE`` low around the change nothing is counted.
+- **CI time on two cores.** ``.ci/run`` took 94 minutes on two cores, 81 of them in the test stage (running note), against the half hour that CI aims at. The 13 top-level runs take 73 minutes of processor time and the 41 Verilator builds 41, and the lengths of the top-level cases are set in their generators, so sharing builds and reusing cases cannot bring the stage much lower.
 - **Formal sizes and progress.** The DMA ring proof runs on two rings of two slots and the dispatch proof on two carriers. Larger rings, rings 2 and 3, and 35 carriers at dispatch rest on the unit tests. The proofs are safety properties, so that a queued job or record eventually leaves rests on simulation. The DMA cover run takes about 4 minutes and is outside the formal stage (``make formal-dma_rings-cover``).
 - **Dispatch checker in simulation.** It has not been seen failing on a deliberate bug in simulation, because the scheduler's own checker fires first.
 - **Timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 14 ps to spare and MON4 with 48 ps (``make synth``). No latest path starts at ``rst_n`` any more. Synthesis draws its cells anew on any change of the text, and one MON4 run of the tree before the recursion's gain shift was moved missed by 195 ps on a register that the estimate launched 444 ps into its clock tree. Neither build has been placed and routed whole.

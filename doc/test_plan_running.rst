@@ -37,7 +37,36 @@ Every check starts from the Makefile at the repository root and writes only belo
      - synthesis of ``SYNTH_TOP`` from ``SYNTH_FLIST`` (MON1 by default) at the slow corner and 360 MHz
      - ``build/synth/``
 
-CI runs ``.ci/run``. It installs its Debian packages, checks that every tool it needs is present, runs ``make ci`` on all cores and ends with one line ``N passed, N failed``, the sum over all six stages. It fails if any stage fails. Each stage prints its own count first. The last full run on a clean clone with an empty HOME took 30 minutes on eight cores while other work shared the machine. It counted 273 passed and 0 failed, with 6 known failures apart, and line and branch coverage of 99.0 % and 97.9 %. Tests named in ``dv/known_failures.txt`` are counted apart as known failures and do not fail the run, and every one of them is listed in the known issues.
+CI runs ``.ci/run``. It installs its Debian packages, checks that every tool it needs is present, runs ``make ci`` with as many jobs as ``nproc`` gives and ends with one line ``N passed, N failed``, the sum over all six stages. It fails if any stage fails. Each stage prints its own count first, and the summary ends with the wall seconds of each stage. Tests named in ``dv/known_failures.txt`` are counted apart as known failures and do not fail the run, and every one of them is listed in the known issues.
+
+We ran ``.ci/run`` on a clean clone of commit b419104 with an empty HOME on two cores (``taskset -c 0,1``, so ``nproc`` gave 2), while other work kept the machine's other six cores busy and shared its memory bandwidth. The stages took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - Result
+   * - lint
+     - 34 s
+     - passed
+   * - elab
+     - 8 s
+     - passed
+   * - test
+     - 80 min 48 s
+     - 148 passed, 0 failed, 6 known failures
+   * - coverage
+     - 6 s
+     - lines 99.0 %, branches 97.9 %, every cover point hit
+   * - formal
+     - 4 min 18 s
+     - 10 passed, the longest ``sched_window-prove`` (238 s)
+   * - mutants
+     - 7 min 45 s
+     - 30 passed (27 killed, 2 waived survivors, 1 proved equivalent)
+
+The whole run took 93 minutes 45 seconds and counted 273 passed and 0 failed, with 6 known failures apart. The test stage alone is well past the half hour that CI aims at. Its processor time was about 85 minutes in the Verilator runs, 73 of them in the 13 top-level runs, and 41 minutes in the 41 Verilator builds, of which ``tb_mon4`` took 7 and ``tb_mon1`` 5.5. The rest went to the case generators and the four-state runs. The longest runs were ``top_agc`` (492 s), ``top_reset`` (444 s) and ``mon4_reset`` (431 s), each on one core and under the 900 s limit. The copy of the scheduler and equalizer cases for the four-state property runs came after this run and was not timed on two cores.
 
 Designs under lint and elab
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -56,9 +85,15 @@ A unit registers a test with ``vl_test`` and, for a four-state run from random s
 - A test passes only if it builds, exits 0, prints a line starting ``TEST PASSED`` and reports no error.
 - Every test runs from random initial state (``+verilator+rand+reset+2``) with assertions on. ``SEED`` (default 1) sets the seed for the whole run.
 - Each run is stopped after ``TEST_TIMEOUT`` seconds (default 900) and then counts as failed.
-- ``build/tests/<test>/outcome`` reads ``pass``, ``fail``, ``build`` or ``timeout``.
+- ``build/tests/<test>/outcome`` reads ``pass``, ``fail``, ``build`` or ``timeout``, and ``build/tests/<test>/times`` gives the wall and processor seconds of the test's build and run.
 - A test listed in ``dv/known_failures.txt`` is counted as failed but does not fail the run. Every such line must also stand in the known-issues list with its reason.
 - ``make test`` with no registered test fails and says so, as do ``make lint`` and ``make elab`` with nothing to check.
+
+The tests of one testbench and set of file lists share one Verilator build, which ``dv/scripts/build_tb.sh`` makes as a target of its own, so that no job waits on a build that another test has started. The build is kept in ``build/exe/<testbench>-<key>``, where the key is a hash of the testbench, its file lists, the Verilator options and version, and the text of every ``.sv``, ``.svh``, ``.v``, ``.f`` and ``.vlt`` file under ``rtl/`` and ``dv/``. An edit to any source therefore rebuilds every testbench. A build that fails is marked, and the other tests of that testbench fail as ``build`` without building again. ``make test`` clears the marks when it starts.
+
+The four-state runs of the proofs' properties (``regions_*_4state`` and ``eqbanks_flow_4state``) copy the case folders of the scheduler and equalizer tests that the generators write with the same arguments, instead of generating them again.
+
+``make test`` lists the builds of the top-level testbenches first, then the top-level tests in the order of ``TEST_FIRST``, then the unit tests. Make starts the case generators and builds in that order and takes up the runs as their inputs are ready, so the two longest builds start at once and the top-level runs, which are the longest, start ahead of the unit runs instead of ending the stage alone on one core.
 
 Mutants
 ~~~~~~~
@@ -69,7 +104,9 @@ The mutant table ``dv/mutants/mutants.tsv`` holds deliberate one-line faults. Th
 - ``dv/mutants/draw.py UNIT TEST`` draws the unit's rows. It collects the lines of the unit's RTL that one of the fixed operators can change, shuffles them with ``shuf`` from a stream seeded by the unit name, so a draw repeats, and takes lines until half of the whole table is control logic. Each line gets one operator, chosen from its hash. In TEST, ``{name}`` stands for the file name without ``pyr_`` and ``.sv``, so ``common_{name}`` sends a fault in ``pyr_fifo.sv`` to ``common_fifo``. ``--dry-run`` prints the rows without writing them.
 - The table is committed before any run. A row leaves only if it does not build or its line is gone, and later draws only add rows.
 - A unit joins ``dv/mutants/active.txt`` in the landing where its own tests first pass.
-- ``run.sh`` first runs each named test on the product. In CI it reuses the result of ``make test``. Each mutant is then applied to a fresh copy of the tree and its test is run there with a limit of ``MUTANT_TIMEOUT`` seconds (default 300). The copies share one compiler cache (``build/ccache``) when ccache is installed.
+- ``run.sh`` first runs each named test on the product. In CI it reuses the result of ``make test``. Each mutant is then applied to a fresh copy of the tree and its test is run there with a limit of ``MUTANT_TIMEOUT`` seconds (default 300).
+- The copy takes the case folder of the product's passing run of that test instead of running the case generator again (``REUSE_CASES=1``), because no generator reads the RTL.
+- The copies are built with the options of ``make test`` and share its compiler cache (``build/ccache``) when ccache is installed. The sources are named by paths relative to the tree, so only the C++ files that the mutant changes are compiled again. A mutant build takes seconds instead of one to two minutes.
 
 .. list-table::
    :header-rows: 1
