@@ -1,6 +1,6 @@
 """Back end of the receiver: one capture window in, one record out."""
 
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import numpy as np
 
@@ -82,8 +82,16 @@ def process(samples, job, tables, cfg):
     if sres.no_burst:
         return BurstResult(record=rec, sync=sres)
 
-    # CHANNEL ESTIMATE
+    # CHANNEL ESTIMATE AND PRESENCE
+    # A job found empty leaves like one that sync rejected.
     ch = chanest.estimate(samples, sres, tables, cfg)
+    found, limit = chanest.presence(sres, ch, cfg)
+    sres = replace(sres, noburst_limit=limit)
+    if not found:
+        sres = replace(sres, no_burst=True, ambiguous=False, found_empty=True)
+        rec.no_burst = True
+        rec.ambiguous = False
+        return BurstResult(record=rec, sync=sres)
     rec.snr = chanest.db_code(ch.snr_db)
     rec.cir = chanest.db_code(ch.cir_db)
     rec.freq_error = ch.freq_word

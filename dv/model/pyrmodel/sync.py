@@ -35,16 +35,17 @@ class SyncResult:
     excess_metric: np.ndarray  # windows of excess energy, modulation x TSC x start
     lag_energy: np.ndarray  # modulation x TSC x lag
     noburst_limit: float = None  # best excess window at or below this is no burst
+    found_empty: bool = False  # passed by sync, found empty by the channel estimator
 
 
 # The floor under the lag energies is a fixed multiple of the mean lag energy of a
 # wrong hypothesis (26/96 of the region energy per lag), by antenna count, and the
-# no-burst comparison carries a factor by antenna count too. Both are the sync
+# no-burst pre-screen carries a factor by antenna count too. Both are the sync
 # unit's constants: floor E_R * gain / 2^10 and 2^shift W* <= ratio E_R on lag
-# energies scaled by 1/16.
+# energies scaled by 1/16. The channel estimator makes the final decision.
 FLOOR_GAIN = {1: 69, 4: 35}
 FAR_LAGS = 14
-NOBURST_SHIFT = {1: 6, 4: 7}
+NOBURST_SHIFT = {1: 8, 4: 9}
 
 
 def region_start(nominal, tables, cfg):

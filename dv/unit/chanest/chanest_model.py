@@ -308,6 +308,55 @@ def estimate(window_i, window_q, mid_start, modulation, num_taps, midamble, pinv
     }
 
 
+# PRESENCE DECISION
+# A job that sync passed holds a burst when its best excess window M* beats the region energy
+# at a strict shift, or beats the residual noise of the fit by the build's gain.
+STRICT_SHIFT = {1: 5, 4: 7}
+PRESENCE_GAIN = {1: 48, 4: 64}
+
+
+def present(peak_energy, region_energy, noise_total, ratio, num_ant):
+    strict = (int(peak_energy) << STRICT_SHIFT[num_ant]) > ratio * int(region_energy)
+    fitted = int(peak_energy) * PRESENCE_GAIN[num_ant] > ratio * int(noise_total)
+    return strict or fitted
+
+
+def residual_noise(window_i, window_q, mid_start, modulation, num_taps, midamble, pinv_table, num_ant):
+    """The sum of noise[s] over the streams, as estimate() forms it, in array arithmetic.
+
+    pinv_table: taps x (27 - taps) array of the job's pseudo-inverse entries.
+    """
+    taps = taps_used(num_taps)
+    n_obs = 27 - taps
+    streams = 2 * num_ant
+    j = np.arange(2 * n_obs)
+    addr = (mid_start + 2 * (taps - 1) + j) & ADDR_MASK
+    phase = (-(addr * ROT_STEP[modulation])) & 31
+    c = np.array(ROT_COS, dtype=np.int64)[phase]
+    sn = np.array(ROT_SIN, dtype=np.int64)[phase]
+    yi = np.zeros((streams, n_obs), dtype=np.int64)
+    yq = np.zeros((streams, n_obs), dtype=np.int64)
+    for a in range(num_ant):
+        wi = np.asarray(window_i[a], dtype=np.int64)[addr]
+        wq = np.asarray(window_q[a], dtype=np.int64)[addr]
+        yi[2 * a + (j & 1), j >> 1] = (wi * c - wq * sn + 1024) >> 11
+        yq[2 * a + (j & 1), j >> 1] = (wi * sn + wq * c + 1024) >> 11
+    pinv = np.asarray(pinv_table, dtype=np.int64)[:taps, :n_obs]
+    half_lsb = 1 << (PINV_SHIFT - 1)
+    h_i = np.clip((yi @ pinv.T + half_lsb) >> PINV_SHIFT, CH_MIN, CH_MAX)
+    h_q = np.clip((yq @ pinv.T + half_lsb) >> PINV_SHIFT, CH_MIN, CH_MAX)
+    train = np.array([1 - 2 * ((midamble >> b) & 1) for b in range(MIDAMBLE_LEN)], dtype=np.int64)
+    basis = np.array([[train[taps - 1 + n - k] for k in range(taps)] for n in range(n_obs)], dtype=np.int64)
+    e_i = np.clip(yi - h_i @ basis.T, CH_MIN, CH_MAX)
+    e_q = np.clip(yq - h_q @ basis.T, CH_MIN, CH_MAX)
+    recip = recip_dof(taps)
+    total = 0
+    for s in range(streams):
+        re = int(np.dot(e_i[s], e_i[s]) + np.dot(e_q[s], e_q[s]))
+        total += sat((re * recip + (1 << (RECIP_SHIFT - 1))) >> RECIP_SHIFT, 0, NOISE_MAX)
+    return total
+
+
 def no_burst_result():
     return {
         "taps": 0,

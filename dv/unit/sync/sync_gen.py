@@ -13,6 +13,10 @@ import numpy as np
 import sync_model as model
 import sync_signal as sig
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir, "chanest"))
+import chanest_model as est_model  # noqa: E402
+from gen_chanest import pinv_table  # noqa: E402
+
 # CATEGORY KINDS
 KIND_NONE = 0  # bit-exact checks only
 KIND_BURST = 1  # timing within half a sample, modulation and TSC right, not no-burst
@@ -62,6 +66,9 @@ class Setup:
 
     def tables(self):
         return model.Tables(self.words, list(TRAINING_STARTS), self.num_taps)
+
+    def pinv(self, bank, tsc):
+        return pinv_table(self.words[bank][tsc], model.window_len(self.num_taps[bank]) // 2)
 
     def category(self, name, kind, threshold):
         self.categories.append((name, kind, threshold))
@@ -266,6 +273,31 @@ def sample_words(case, antennas, start, length):
     return lines
 
 
+def final_decision(setup, case, r):
+    """No-burst and ambiguous flags after the channel estimator's presence decision."""
+    if r["no_burst"]:
+        return 1, 0
+    taps = model.window_len(setup.num_taps[case.bank]) // 2
+    noise_total = est_model.residual_noise(case.window_i, case.window_q, r["mid_start"] - 2 * (taps - 1),
+                                           r["modulation"], taps, setup.words[case.bank][r["tsc"]],
+                                           setup.pinv(case.bank, r["tsc"]), setup.antennas)
+    found = est_model.present(r["peak_energy"], r["region_energy"], noise_total, setup.ratios[0], setup.antennas)
+    return (0, r["ambiguous"]) if found else (1, 0)
+
+
+def write_pinv(setup, casedir):
+    """The pseudo-inverse memory, {bank, tsc, tap, index}, with each bank at its own L."""
+    mem = np.zeros(4096, dtype=np.int64)
+    for bank in range(2):
+        for tsc in range(8):
+            table = setup.pinv(bank, tsc)
+            for k in range(table.shape[0]):
+                for n in range(table.shape[1]):
+                    mem[(bank << 11) | (tsc << 8) | (k << 5) | n] = table[k, n]
+    with open(os.path.join(casedir, "pinv.hex"), "w") as f:
+        f.write("".join(f"{int(v) & 0xFFFF:04x}\n" for v in mem))
+
+
 def write_case(setup, casedir, events):
     tables = setup.tables()
     nb, amb = setup.ratios
@@ -282,6 +314,7 @@ def write_case(setup, casedir, events):
         for k, case in enumerate(setup.cases):
             job = model.Job(case.nominal, case.half, case.bank, case.window_i, case.window_q)
             r = model.decide(job, tables, nb, amb, setup.antennas)
+            final_no_burst, final_ambiguous = final_decision(setup, case, r)
             region = k % NUM_REGIONS
             carrier = region % 35
             buffer = region // 35
@@ -292,7 +325,9 @@ def write_case(setup, casedir, events):
             truth = int(round(case.truth * 256))
             fe.write(f"{k} {r['no_burst']} {r['ambiguous']} {r['modulation']} {r['tsc']} {r['mid_start']} "
                      f"{r['timing']} {r['peak_energy']:x} {r['region_energy']:x} "
-                     f"{int(case.present)} {case.modulation} {case.tsc} {truth}\n")
+                     f"{int(case.present)} {case.modulation} {case.tsc} {truth} "
+                     f"{final_no_burst} {final_ambiguous}\n")
+    write_pinv(setup, casedir)
 
 
 def main():
