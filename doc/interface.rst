@@ -246,7 +246,7 @@ Global registers
    * - 0x04C
      - ``SYNC``
      - RW
-     - [7:0] no-burst ratio, a job has no burst when 64 (MON1) or 128 (MON4) times its best excess window is at most this ratio times its region energy (reset 11), [15:8] ambiguity ratio Q0.8 of the far excess against the best excess window (reset 112), [23:16] loop quality, minimum SNR in 0.25 dB (reset 24)
+     - [7:0] no-burst ratio ρ (reset 11). A job has no burst when 256 (MON1) or 512 (MON4) times its best excess window M* is at most ρ times its region energy E_R, or else when both 2^A · M* ≤ ρ · E_R and Q · M* ≤ ρ · N_tot hold, with N_tot the residual noise of the channel estimate and A, Q as the channel estimator's section Presence decision gives them per build, [15:8] ambiguity ratio Q0.8 of the far excess against the best excess window (reset 112), [23:16] loop quality, minimum SNR in 0.25 dB (reset 24)
    * - 0x050
      - ``TIMING_LOOP``
      - RW
@@ -576,4 +576,4 @@ Where requests meet
 - **Counter increment and clear in the same cycle.** The counter reads 1 after them.
 - **Soft reset during a record.** The record being sent on the stream is finished, including ``tlast``. Records not yet started are discarded without output.
 - **Soft reset and the settings-changed flag.** Only a commit sets the flag. The soft reset clears every flag still pending, so the first record after a soft reset carries it only if a commit is taken after the soft reset and before that record's window opens. Software sees the restart from ``sequence`` 0.
-- **Two releases of burst memory in the same cycle** (sync for a no-burst job and the loader for another job) are both taken.
+- **Two releases of burst memory in the same cycle** (the channel estimator for a no-burst job and the loader for another job) are both taken. The channel estimator sends at most one release per cycle, the sync unit's first when both have one.

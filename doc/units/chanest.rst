@@ -1,7 +1,7 @@
 Channel estimator
 =================
 
-The channel estimator takes one job at a time from sync, reads the midamble region of every antenna from burst memory through the shared derotator, and forms a least-squares (LS) estimate of L taps for every stream. A stream is one antenna at one T/2 phase (stream 2a + p), so MON4 has 8 streams and MON1 has 2. From the residual of the fit we form the stream covariance, the noise per stream, SNR and C/I, and from the correlation of the samples with the reconstructed training signal we estimate the burst's frequency error. The job leaves with its descriptor, the sync result and a ``chan_result_t``, and a burst that may steer the carrier loop also sends one ``freq_estimate_t`` to the NCO.
+The channel estimator takes one job at a time from sync, reads the midamble region of every antenna from burst memory through the shared derotator, and forms a least-squares (LS) estimate of L taps for every stream. A stream is one antenna at one T/2 phase (stream 2a + p), so MON4 has 8 streams and MON1 has 2. From the residual of the fit we form the stream covariance, the noise per stream, SNR and C/I, and from the correlation of the samples with the reconstructed training signal we estimate the burst's frequency error. The estimator also makes the final decision whether the window holds a burst, from the sync unit's decision metric against the residual of the fit. The job leaves with its descriptor, the sync result and a ``chan_result_t``, and a burst that may steer the carrier loop also sends one ``freq_estimate_t`` to the NCO.
 
 The datapath has one lane per stream. A lane holds its taps, rebuilds the training signal from them, forms the residual and owns one complex multiplier with an accumulator. A sequencer issues one op per cycle to all lanes together, in passes over a small sample RAM: the LS pass, the tap energy pass, the frequency pass and one covariance pass per stream, then three refinements of the frequency estimate. A refinement derotates the samples in the RAM by the estimate so far, fits the taps again and measures the rotation that is left. Only the refinements wait, each for the step of the pass before, so the length of a job depends only on L and the stream count.
 
@@ -12,7 +12,8 @@ The unit is ``pyr_chanest #(NumAnt)`` in ``rtl/chanest``. It contains:
 - ``pyr_chanest_lane``, one per stream,
 - ``pyr_chanest_sum``, the sums over lanes for the tap energy and the half correlations,
 - ``pyr_chanest_cov``, the reciprocal scaling of the covariance rows, the noise and the C/I pairs,
-- ``pyr_chanest_post``, the normalizer, ``pyr_cordic_vec``, ``pyr_log2db`` and the final SNR, C/I and frequency.
+- ``pyr_chanest_post``, the normalizer, ``pyr_cordic_vec``, ``pyr_log2db`` and the final SNR, C/I and frequency,
+- ``pyr_chanest_presence``, the presence decision and the region releases.
 
 ``pyr_derotator`` and its package come from ``rtl/sync`` and must be compiled before ``rtl/chanest/rtl.f``. Two ``pyr_nco_sincos`` (with ``pyr_nco_sincos_rom``) come from ``rtl/nco`` and give the refinements' rotation. ``rtl/chanest/deps.f`` lists them.
 
@@ -38,7 +39,7 @@ Ports
    * - ``regs_est_cfg``
      - in
      - ``global_config_t``
-     - only ``loop_quality`` is used
+     - ``loop_quality`` and ``noburst_ratio`` are used
    * - ``regs_est_midambles``
      - in
      - [2][8][26]
@@ -78,11 +79,19 @@ Ports
    * - ``est_load_job_desc``, ``est_load_job_sync``, ``est_load_job_chan``
      - out
      - ``job_desc_t``, ``sync_result_t``, ``chan_result_t``
-     - job payload, descriptor and sync result unchanged
+     - job payload, descriptor unchanged, sync result unchanged but for a job found empty
    * - ``est_nco_freq_valid``, ``est_nco_freq``
      - out
      - 1, ``freq_estimate_t``
      - one-cycle loop estimate for a good burst
+   * - ``sync_est_release_valid``, ``sync_est_release_region``
+     - in
+     - 1, ``region_t``
+     - one-cycle release of a job that the sync unit rejected
+   * - ``est_sched_release_valid``, ``est_sched_release_region``
+     - out
+     - 1, ``region_t``
+     - releases to the scheduler, at most one per cycle
 
 Operation
 ---------
@@ -92,9 +101,9 @@ Job flow
 
 ``sync_est_job_ready`` is high only while the unit is idle, which is after the previous job has left. The accepted descriptor and sync result are held until the job leaves, together with L and the job's training word ``regs_est_midambles[table_bank][tsc]``. L is the descriptor's ``num_taps``, and a value of 0 is taken as 7.
 
-A burst job runs the fetch, the passes and the measurements, and then shows ``est_load_job_valid``. Its results stay in the output registers until ``est_load_job_ready`` takes them. A no-burst job reads nothing and goes straight to the output with the floor result given under `Special cases`_. An ambiguous burst is processed in full.
+A burst job runs the fetch, the passes, the measurements and the presence decision, and then shows ``est_load_job_valid``. Its results stay in the output registers until ``est_load_job_ready`` takes them. A no-burst job reads nothing and goes straight to the output with the floor result given under `Special cases`_. An ambiguous burst is processed in full.
 
-In the first cycle of the output, a good burst pulses ``est_nco_freq_valid`` with the carrier, frame and slot of the descriptor and the frequency error. A burst is good when it is neither no-burst nor ambiguous and ``snr_db`` ≥ 16 · ``loop_quality`` (1/64 dB against 1/4 dB).
+In the first cycle of the output, a good burst pulses ``est_nco_freq_valid`` with the carrier, frame and slot of the descriptor and the frequency error. A burst is good when it is neither no-burst nor ambiguous after the presence decision and ``snr_db`` ≥ 16 · ``loop_quality`` (1/64 dB against 1/4 dB).
 
 Samples
 ~~~~~~~
@@ -343,10 +352,159 @@ We measured a double-precision form of the method on bursts from our generator (
 
 The mean error is inside the standard deviation in every cell. Each refinement divides what it measures by the fraction that it sees, so the noise of the estimate grows. At 1 kHz and 3 dB SNR the standard deviation grows from 246 to 283 Hz (4 antennas, L = 5) and from 243 to 362 Hz (4 antennas, L = 7), and the loop gains see this noise.
 
+Presence decision
+-----------------
+
+The sync unit rejects only the windows that are clearly empty (Sync and detection, Rules). At the reset ratio it passes about 68 % of empty windows in MON1 and 79 % in MON4, and no single-path burst of the study below. The estimator decides whether a window that sync passed holds a burst. With ρ = ``noburst_ratio``, M* the best excess window (``peak_energy`` of the sync result), E_R the region energy (``region_energy``) and N_tot the sum of ``noise`` over the streams, the job holds a burst when either of these holds:
+
+- ``2^A · M* > ρ · E_R``, the sync unit's own statistic at a strict threshold,
+- ``Q · M* > ρ · N_tot``, the same metric against the residual noise of the fit.
+
+Otherwise the job is found empty. A and Q are constants of the build, like the sync unit's floor gain and pre-screen shift, so one register value serves both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - A
+     - Q
+     - sync pre-screen k
+   * - MON1
+     - 5
+     - 48
+     - 8
+   * - MON4
+     - 7
+     - 64
+     - 9
+
+Every term is an exact integer (M* below 2\ :sup:`38`, E_R below 2\ :sup:`32`, N_tot below 2\ :sup:`35`), so the model predicts the decision bit for bit.
+
+The residual of the fit holds the noise but not the burst, while the region energy holds both. At Eb/N0 3 dB a burst's own data energy is about that of the noise, so M*/E_R of a burst lies closer to that of an empty window than M*/N_tot does, and the second test is the sharper one. It fails where a second burst lies on the carrier: an equal-power burst with the same midamble outside the fitted span goes into the residual, and the first test keeps such pairs from being lost. An ambiguous job is decided by the same rule, because most empty windows that pass the pre-screen are flagged ambiguous as well.
+
+A job found empty leaves as a no-burst job. ``no_burst`` is set and ``ambiguous`` cleared in the sync result that goes on, the channel result is the floor result of `Special cases`_, no loop estimate is sent, and the region is released. Its record reads like that of a job the sync unit rejected.
+
+The two products ρ · E_R and ρ · N_tot are formed by shift and add over the eight ratio bits, in halves with the carry registered, in the cycles after the passes while the measurements finish. N_tot is final once the covariance scaler is idle, which is where the products start. The decision is ready before the logarithms are, so it adds no cycles to a job.
+
+Region release
+~~~~~~~~~~~~~~
+
+The sync unit's releases for the jobs it rejects pass through the estimator, which sends at most one release per cycle on ``est_sched_release_valid``. Both sources are registered. When both come in the same cycle, the sync unit's goes first and the estimator's follows in the next cycle. Neither source sends more than one release per job, and the sync unit's jobs are at least 1,683 cycles apart, so a release waits at most one cycle. The estimator releases a job found empty in the first cycle of its output, after every read of its samples. The loader then sees a no-burst job and releases nothing. Either reset drops a release that is registered or waiting, as it drops every job in flight.
+
+Study
+~~~~~
+
+We compared presence statistics on the model at Eb/N0 3 dB (``make sync-timing-study``: the sync unit's bit-exact model, the integer LS fit of this document, L = 7, reset ratio, single path, delay within ±8 symbols, offset within ±1 kHz, every TSC, both modulations, and empty windows with the noise of a 3 dB burst). The misses are single-path bursts found empty at the threshold that gives the false-alarm rate shown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - statistic
+     - one antenna, 1 % false alarms
+     - one antenna, 0.5 % false alarms
+   * - M* against E_R (the sync unit's)
+     - 0.50 %
+     - 0.85 %
+   * - M* against N_tot
+     - 0.03 %
+     - 0.12 %
+   * - energy of the three taps around the strongest against the residual
+     - 0.33 %
+     - 0.60 %
+   * - energy of all taps against the residual
+     - 4.25 %
+     - 7.58 %
+
+With four antennas no statistic missed a burst of 2,000 at either rate. The rule above, after the pre-screen and at the reset ratio, gave these figures. The co-channel pairs are equal-power bursts with the same midamble 8 to 16 symbols apart at Eb/N0 10 dB, as in the sync unit's tests, and the figure is the share found empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - MON1 (A = 5, Q = 48)
+     - MON4 (A = 7, Q = 64)
+     - sync unit alone (k = 6, 7)
+   * - empty windows reported as bursts
+     - 0.47 % of 10,000
+     - 0.23 % of 6,000
+     - 0.86 %, 0.23 %
+   * - single-path bursts found empty
+     - 0.12 % of 6,000
+     - 0 of 2,000
+     - 0.60 %, 0
+   * - urban6 bursts found empty
+     - 14.4 % of 1,000
+     - 0.8 % of 600
+     - 29.6 %, 0.8 %
+   * - co-channel pairs found empty
+     - 20.5 % of 1,000
+     - 0 of 600
+     - 18.6 %, 0
+
+Raising Q to 56 in MON1 halves the co-channel loss (12.3 %) but brings false alarms to 0.96 %, too close to the limit. In MON4 the fit test alone would lose 1.8 % of urban6 bursts, because part of a long channel falls outside the fitted span and into the residual, so the strict test at the shift that the sync unit used alone keeps MON4 where it was.
+
+Timing from the LS taps
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The record and the timing loop take the sync unit's timing (Sync and detection, Timing). We studied refining it here from the LS taps, which are fitted at full precision over the whole training sequence, and kept the sync unit's value because no estimator from the taps did better. The taps of stream 2a + p at tap k stand for the T/2 position j = 2k + p, and their energies summed over antennas give 2L position energies. The study is the one above (L = 7, 6,000 single-path bursts with one antenna and 2,000 with four, and 1,500 and 800 for the pulse fit). The table gives the bias and the standard deviation of the timing error in 1/256 sample over the bursts with modulation and TSC right, leaving out errors beyond one sample (0.05 % of GMSK bursts with one antenna, none with four), and the share of bursts beyond half a sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - estimator
+     - 1 antenna GMSK
+     - 1 antenna 8PSK
+     - 4 antennas GMSK
+     - 4 antennas 8PSK
+   * - sync unit, log parabola on lag energies (kept)
+     - −1.0, 48.7, 1.01 %
+     - −0.6, 30.1, 0
+     - −0.2, 25.2, 0
+     - 0.3, 18.3, 0
+   * - log parabola around the strongest tap position
+     - −0.5, 58.2, 3.82 %
+     - −0.5, 34.3, 0.03 %
+     - 0.1, 30.5, 0
+     - 0.6, 18.9, 0
+   * - log parabola around the sync unit's peak
+     - −0.6, 56.6, 3.25 %
+     - −0.6, 33.6, 0.03 %
+     - 0.0, 30.0, 0
+     - 0.6, 18.7, 0
+   * - parabola on the tap energies
+     - −0.7, 59.5, 3.86 %
+     - −0.5, 35.8, 0.03 %
+     - 0.3, 32.1, 0.10 %
+     - 0.2, 20.6, 0
+   * - log parabola of the pulse's own curvature, strongest tap
+     - −0.1, 58.7, 3.49 %
+     - −0.5, 34.7, 0.07 %
+     - 0.2, 31.0, 0
+     - 0.5, 19.5, 0
+   * - the same on the sync unit's lag energies
+     - −1.1, 49.3, 1.24 %
+     - −0.3, 31.6, 0
+     - −0.2, 25.9, 0
+     - 0.2, 19.8, 0
+   * - known pulse fitted over all 2L taps
+     - −2.6, 56.4, 2.09 % (sync unit on the same bursts 49.1, 1.83 %)
+     - 0.7, 33.2, 0
+     - −0.3, 28.3, 0 (sync unit 25.7)
+     - 1.8, 18.6, 0
+   * - mean of the sync unit's and the strongest-tap estimates
+     - −0.7, 51.2, 1.51 %
+     - −0.6, 30.2, 0
+     - −0.0, 26.5, 0
+     - 0.5, 17.2, 0
+
+Each cell gives the bias, the standard deviation and the share beyond half a sample. Taking the noise level from the residual off the energies before the logarithm changed nothing, because the correlator's peak stands about 17 dB above its noise at this Eb/N0.
+
+The LS fit spends L − 1 training symbols on the channel's memory and has 2L free taps, so each tap carries the noise of 27 − L observations, while each lag of the correlator sums all 26 training symbols. The tap energies are therefore noisier than the lag energies they replace, and fitting the pulse's shape over all 2L taps adds the noise of the taps away from the peak. Averaging the two estimates does not help either, because their errors come mostly from the same noise.
+
 Special cases
 -------------
 
-- A no-burst job has every tap, noise and covariance entry 0, ``snr_db`` and ``cir_db`` at the floor −32768, and ``freq_error`` 0. It reads neither burst memory nor the pseudo-inverse and sends no loop estimate.
+- A no-burst job has every tap, noise and covariance entry 0, ``snr_db`` and ``cir_db`` at the floor −32768, and ``freq_error`` 0, and it sends no loop estimate. A job that the sync unit rejected reads neither burst memory nor the pseudo-inverse. A job found empty by the presence decision gets the same result after its passes.
 - If E is 0, ``snr_db`` and ``cir_db`` are −32768. Otherwise a zero N\ :sub:`tot` gives ``snr_db`` = 32767 and a zero I gives ``cir_db`` = 32767 (with one antenna, ``cir_db`` follows ``snr_db``).
 - Saturation of y − r, of r for the frequency pass and of the taps is defined above. It only occurs for windows that are far from the model, such as a wrong placement or a full-scale square wave.
 
