@@ -28,7 +28,11 @@ module pyr_chanest
     output sync_result_t                                                est_load_job_sync,
     output chan_result_t                                                est_load_job_chan,
     output logic                                                        est_nco_freq_valid,
-    output freq_estimate_t                                              est_nco_freq
+    output freq_estimate_t                                              est_nco_freq,
+    input  logic                                                        sync_est_release_valid,
+    input  region_t                                                     sync_est_release_region,
+    output logic                                                        est_sched_release_valid,
+    output region_t                                                     est_sched_release_region
 );
 
   localparam int unsigned NumStreams = 2 * NumAnt;
@@ -74,6 +78,11 @@ module pyr_chanest
   logic seq_start;
   logic seq_done;
   logic post_done;
+  logic post_seen_q;
+  logic pres_done;
+  logic pres_seen_q;
+  logic pres_found;
+  logic finish_done;
   logic loop_good;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -102,7 +111,7 @@ module pyr_chanest
           end
         end
         ST_FINISH: begin
-          if (post_done) begin
+          if (finish_done) begin
             state_q <= ST_OUT;
           end
         end
@@ -119,6 +128,22 @@ module pyr_chanest
   end
 
   assign seq_start = (state_q == ST_FETCH) && fetch_done;
+
+  // The measurements and the presence decision finish in either order.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_seen_q <= 1'b0;
+      pres_seen_q <= 1'b0;
+    end else if (regs_dp_clear || job_fire) begin
+      post_seen_q <= 1'b0;
+      pres_seen_q <= 1'b0;
+    end else begin
+      if (post_done) post_seen_q <= 1'b1;
+      if (pres_done) pres_seen_q <= 1'b1;
+    end
+  end
+
+  assign finish_done = (post_done || post_seen_q) && (pres_done || pres_seen_q);
 
   // OP PIPELINE STATE
   logic    [      Stages:1] valid_q;
@@ -423,10 +448,11 @@ module pyr_chanest
   // MEASUREMENTS
   logic post_busy;
   logic post_collide;
+  logic pres_busy;
 
   // Status of the parts, read only by the bound checker
   logic unused_status;
-  assign unused_status = ^{fetch_busy, seq_busy, cov_overrun, post_busy, post_collide};
+  assign unused_status = ^{fetch_busy, seq_busy, cov_overrun, post_busy, post_collide, pres_busy};
   logic signed [ DbW-1:0] snr_db;
   logic signed [ DbW-1:0] cir_db;
   logic signed [NcoW-1:0] freq_error;
@@ -460,22 +486,82 @@ module pyr_chanest
       .post_seq_freq_step    (freq_step)
   );
 
+  // PRESENCE DECISION
+  // It starts once the passes have left the pipeline and the covariance scaler, when the
+  // residual noise is final.
+  logic pres_start;
+  logic pres_started_q;
+  logic pres_release;
+  logic empty_q;  // found empty, the job leaves as a no-burst job
+
+  assign pres_start   = (state_q == ST_FINISH) && !pres_started_q && !(|valid_q) && !cov_busy;
+  assign pres_release = (state_q == ST_FINISH) && finish_done && !pres_found;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pres_started_q <= 1'b0;
+      empty_q        <= 1'b0;
+    end else if (regs_dp_clear || job_fire) begin
+      pres_started_q <= 1'b0;
+      empty_q        <= 1'b0;
+    end else begin
+      if (pres_start) pres_started_q <= 1'b1;
+      if ((state_q == ST_FINISH) && finish_done) empty_q <= !pres_found;
+    end
+  end
+
+  pyr_chanest_presence #(
+      .NumAnt(NumAnt)
+  ) u_presence (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_dp_clear           (regs_dp_clear),
+      .ctl_pres_start          (pres_start),
+      .ctl_pres_ratio          (regs_est_cfg.noburst_ratio),
+      .ctl_pres_ambiguous      (job_sync_q.ambiguous),
+      .ctl_pres_peak           (job_sync_q.peak_energy),
+      .ctl_pres_region         (job_sync_q.region_energy),
+      .ctl_pres_noise          (noise_total),
+      .pres_ctl_busy           (pres_busy),
+      .pres_ctl_done           (pres_done),
+      .pres_ctl_found          (pres_found),
+      .ctl_pres_release_valid  (pres_release),
+      .ctl_pres_release_region (job_desc_q.region),
+      .sync_est_release_valid  (sync_est_release_valid),
+      .sync_est_release_region (sync_est_release_region),
+      .est_sched_release_valid (est_sched_release_valid),
+      .est_sched_release_region(est_sched_release_region)
+  );
+
   // OUTPUT
+  // A job found empty leaves with the floor result of a no-burst job.
   always_comb begin
     est_load_job_chan = '0;
-    for (int unsigned lane = 0; lane < NumStreams; lane++) begin
-      est_load_job_chan.h[lane] = lane_taps[lane];
+    if (empty_q) begin
+      est_load_job_chan.snr_db = DbFloor;
+      est_load_job_chan.cir_db = DbFloor;
+    end else begin
+      for (int unsigned lane = 0; lane < NumStreams; lane++) begin
+        est_load_job_chan.h[lane] = lane_taps[lane];
+      end
+      est_load_job_chan.noise      = cov_noise;
+      est_load_job_chan.covariance = cov_entries;
+      est_load_job_chan.snr_db     = snr_db;
+      est_load_job_chan.cir_db     = cir_db;
+      est_load_job_chan.freq_error = freq_error;
     end
-    est_load_job_chan.noise      = cov_noise;
-    est_load_job_chan.covariance = cov_entries;
-    est_load_job_chan.snr_db     = snr_db;
-    est_load_job_chan.cir_db     = cir_db;
-    est_load_job_chan.freq_error = freq_error;
+  end
+
+  always_comb begin
+    est_load_job_sync = job_sync_q;
+    if (empty_q) begin
+      est_load_job_sync.no_burst  = 1'b1;
+      est_load_job_sync.ambiguous = 1'b0;
+    end
   end
 
   assign est_load_job_valid = (state_q == ST_OUT) && !regs_dp_clear;
   assign est_load_job_desc  = job_desc_q;
-  assign est_load_job_sync  = job_sync_q;
 
   // LOOP ESTIMATE
   // loop_quality is in 1/4 dB and the SNR in 1/64 dB.
@@ -485,11 +571,12 @@ module pyr_chanest
 
   assign quality_db = $signed({4'b0, regs_est_cfg.loop_quality, 4'b0});
 
-  // Only the loop quality of the global settings is used here.
+  // Only the loop quality and the no-burst ratio of the global settings are used here.
   logic unused_cfg;
 
   assign unused_cfg = ^regs_est_cfg;
-  assign loop_good  = !job_sync_q.no_burst && !job_sync_q.ambiguous && (snr_db >= quality_db);
+  assign loop_good  = !job_sync_q.no_burst && !job_sync_q.ambiguous && pres_found &&
+      (snr_db >= quality_db);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -497,12 +584,12 @@ module pyr_chanest
     end else if (regs_dp_clear) begin
       nco_valid_q <= 1'b0;
     end else begin
-      nco_valid_q <= (state_q == ST_FINISH) && post_done && loop_good;
+      nco_valid_q <= (state_q == ST_FINISH) && finish_done && loop_good;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((state_q == ST_FINISH) && post_done) begin
+    if ((state_q == ST_FINISH) && finish_done) begin
       nco_freq_q.carrier <= job_desc_q.carrier;
       nco_freq_q.frame   <= job_desc_q.frame;
       nco_freq_q.slot    <= job_desc_q.slot;

@@ -29,6 +29,7 @@ package pyr_chanest_pkg;
   localparam int unsigned MagSumW = 48;
   localparam int unsigned LogInW = 48;
   localparam int unsigned LogLatency = 6;
+  localparam int unsigned PresRatioW = 8;  // no-burst ratio of the global settings
 
   // SCALING
   localparam int unsigned LsShift = 15;  // Q1.15 pseudo-inverse

@@ -4,5 +4,6 @@ rtl/chanest/pyr_chanest_seq.sv
 rtl/chanest/pyr_chanest_sum.sv
 rtl/chanest/pyr_chanest_cov.sv
 rtl/chanest/pyr_chanest_post.sv
+rtl/chanest/pyr_chanest_presence.sv
 rtl/chanest/pyr_chanest_fetch.sv
 rtl/chanest/pyr_chanest.sv

@@ -29,8 +29,8 @@ module pyr_sync
     output job_desc_t                                                 sync_est_job_desc,
     output sync_result_t                                              sync_est_job_result,
     // RELEASE AND TIMING
-    output logic                                                      sync_sched_release_valid,
-    output region_t                                                   sync_sched_release_region,
+    output logic                                                      sync_est_release_valid,
+    output region_t                                                   sync_est_release_region,
     output logic                                                      sync_resamp_timing_valid,
     output timing_estimate_t                                          sync_resamp_timing
 );
@@ -249,10 +249,10 @@ module pyr_sync
     end
   end
 
-  assign sync_sched_release_valid  = release_valid_q;
-  assign sync_sched_release_region = release_region_q;
-  assign sync_resamp_timing_valid  = timing_valid_q;
-  assign sync_resamp_timing        = timing_q;
+  assign sync_est_release_valid   = release_valid_q;
+  assign sync_est_release_region  = release_region_q;
+  assign sync_resamp_timing_valid = timing_valid_q;
+  assign sync_resamp_timing       = timing_q;
 
   // Settings and layout fields that belong to other units.
   logic unused_cfg;

@@ -16,7 +16,7 @@ module pyr_sync_chk
     input logic                     sync_est_job_ready,
     input job_desc_t                sync_est_job_desc,
     input sync_result_t             sync_est_job_result,
-    input logic                     sync_sched_release_valid,
+    input logic                     sync_est_release_valid,
     input logic                     sync_resamp_timing_valid,
     input logic signed  [TimeW-1:0] sync_resamp_timing_error,
     input logic                     sync_start,
@@ -56,7 +56,7 @@ module pyr_sync_chk
   // RELEASE AND TIMING
   a_release_no_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sync_sched_release_valid |-> sync_est_job_valid && sync_est_job_result.no_burst);
+    sync_est_release_valid |-> sync_est_job_valid && sync_est_job_result.no_burst);
 
   a_timing_good :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -66,7 +66,7 @@ module pyr_sync_chk
 
   a_pulse_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sync_sched_release_valid || sync_resamp_timing_valid |=> !sync_sched_release_valid
+    sync_est_release_valid || sync_resamp_timing_valid |=> !sync_est_release_valid
         && !sync_resamp_timing_valid);
 
   // JOB CONTROL
@@ -99,7 +99,7 @@ module pyr_sync_chk
   assert property (@(posedge clk) !rst_n && $past(
       !rst_n
   ) |-> !sched_sync_job_ready && !sync_bmem_rd_valid && !sync_est_job_valid &&
-      !sync_sched_release_valid && !sync_resamp_timing_valid);
+      !sync_est_release_valid && !sync_resamp_timing_valid);
 
 endmodule
 
@@ -117,7 +117,7 @@ bind pyr_sync pyr_sync_chk u_pyr_sync_chk (
     .sync_est_job_ready      (sync_est_job_ready),
     .sync_est_job_desc       (sync_est_job_desc),
     .sync_est_job_result     (sync_est_job_result),
-    .sync_sched_release_valid(sync_sched_release_valid),
+    .sync_est_release_valid  (sync_est_release_valid),
     .sync_resamp_timing_valid(sync_resamp_timing_valid),
     .sync_resamp_timing_error(sync_resamp_timing.error),
     .sync_start              (sync_start),

@@ -29,13 +29,13 @@ module pyr_sync_decide
 
   localparam logic [LagW-1:0] LagLast = LagW'(NumLags - 1);
   localparam logic [PassW-1:0] PassLast = PassW'(NumPasses - 1);
-  // Floor gain and no-burst shift of a build, chosen in the reference model for a false-alarm
-  // rate under 1% of empty windows at the common reset ratio.
+  // Floor gain of a build and the shift of its no-burst pre-screen, which passes every burst of
+  // the detection target to the channel estimator for the final decision.
   localparam int unsigned FloorGain = (NumAnt == 1) ? 69 : 35;
   localparam int unsigned FloorGainW = 7;
   localparam int unsigned FloorProdW = RegionEnergyW + FloorGainW;
-  localparam int unsigned NoBurstShift = (NumAnt == 1) ? 6 : 7;
-  localparam int unsigned NoBurstW = WinEnergyW + 7;  // 45, holds either shift
+  localparam int unsigned NoBurstShift = (NumAnt == 1) ? 8 : 9;
+  localparam int unsigned NoBurstW = WinEnergyW + 9;  // 47, holds either shift
   localparam int unsigned AmbigW = FarEnergyW + RatioW;  // 48
 
   localparam logic signed [FracW-1:0] FracZero = '0;

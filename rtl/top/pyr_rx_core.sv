@@ -134,8 +134,10 @@ module pyr_rx_core
   bmem_read_t                                           load_bmem_rd_req;
   logic                                                 bmem_load_rd_valid;
   ant_iq_t                                              bmem_load_rd_data;
-  logic                                                 sync_sched_release_valid;
-  region_t                                              sync_sched_release_region;
+  logic                                                 sync_est_release_valid;
+  region_t                                              sync_est_release_region;
+  logic                                                 est_sched_release_valid;
+  region_t                                              est_sched_release_region;
   logic                                                 load_sched_release_valid;
   region_t                                              load_sched_release_region;
 
@@ -390,8 +392,8 @@ module pyr_rx_core
       .sched_sync_job_valid        (sched_sync_job_valid),
       .sched_sync_job_ready        (sched_sync_job_ready),
       .sched_sync_job_desc         (sched_sync_job_desc),
-      .sync_sched_release_valid    (sync_sched_release_valid),
-      .sync_sched_release_region   (sync_sched_release_region),
+      .sync_sched_release_valid    (est_sched_release_valid),
+      .sync_sched_release_region   (est_sched_release_region),
       .load_sched_release_valid    (load_sched_release_valid),
       .load_sched_release_region   (load_sched_release_region),
       .sync_bmem_rd_valid          (sync_bmem_rd_valid),
@@ -415,65 +417,69 @@ module pyr_rx_core
   pyr_sync #(
       .NumAnt(NumAnt)
   ) u_sync (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .regs_dp_clear            (regs_dp_clear),
-      .regs_sync_cfg            (regs_cfg),
-      .regs_sync_midambles      (regs_midambles),
-      .regs_sync_layout         (regs_layout),
-      .regs_sync_num_taps       (regs_num_taps),
-      .sched_sync_job_valid     (sched_sync_job_valid),
-      .sched_sync_job_ready     (sched_sync_job_ready),
-      .sched_sync_job_desc      (sched_sync_job_desc),
-      .sync_bmem_rd_valid       (sync_bmem_rd_valid),
-      .sync_bmem_rd_ready       (sync_bmem_rd_ready),
-      .sync_bmem_rd_req         (sync_bmem_rd_req),
-      .bmem_sync_rd_valid       (bmem_sync_rd_valid),
-      .bmem_sync_rd_data        (bmem_sync_rd_data),
-      .sync_est_job_valid       (sync_est_job_valid),
-      .sync_est_job_ready       (sync_est_job_ready),
-      .sync_est_job_desc        (sync_est_job_desc),
-      .sync_est_job_result      (sync_est_job_result),
-      .sync_sched_release_valid (sync_sched_release_valid),
-      .sync_sched_release_region(sync_sched_release_region),
-      .sync_resamp_timing_valid (sync_resamp_timing_valid),
-      .sync_resamp_timing       (sync_resamp_timing)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_dp_clear           (regs_dp_clear),
+      .regs_sync_cfg           (regs_cfg),
+      .regs_sync_midambles     (regs_midambles),
+      .regs_sync_layout        (regs_layout),
+      .regs_sync_num_taps      (regs_num_taps),
+      .sched_sync_job_valid    (sched_sync_job_valid),
+      .sched_sync_job_ready    (sched_sync_job_ready),
+      .sched_sync_job_desc     (sched_sync_job_desc),
+      .sync_bmem_rd_valid      (sync_bmem_rd_valid),
+      .sync_bmem_rd_ready      (sync_bmem_rd_ready),
+      .sync_bmem_rd_req        (sync_bmem_rd_req),
+      .bmem_sync_rd_valid      (bmem_sync_rd_valid),
+      .bmem_sync_rd_data       (bmem_sync_rd_data),
+      .sync_est_job_valid      (sync_est_job_valid),
+      .sync_est_job_ready      (sync_est_job_ready),
+      .sync_est_job_desc       (sync_est_job_desc),
+      .sync_est_job_result     (sync_est_job_result),
+      .sync_est_release_valid  (sync_est_release_valid),
+      .sync_est_release_region (sync_est_release_region),
+      .sync_resamp_timing_valid(sync_resamp_timing_valid),
+      .sync_resamp_timing      (sync_resamp_timing)
   );
 
   // CHANNEL ESTIMATOR
   pyr_chanest #(
       .NumAnt(NumAnt)
   ) u_chanest (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .regs_dp_clear        (regs_dp_clear),
-      .regs_est_cfg         (regs_cfg),
-      .regs_est_midambles   (regs_midambles),
-      .est_regs_pinv_rd_en  (est_regs_pinv_rd_en),
-      .est_regs_pinv_rd_addr(est_regs_pinv_rd_addr),
-      .regs_est_pinv_rd_data(regs_est_pinv_rd_data),
-      .sync_est_job_valid   (sync_est_job_valid),
-      .sync_est_job_ready   (sync_est_job_ready),
-      .sync_est_job_desc    (sync_est_job_desc),
-      .sync_est_job_sync    (sync_est_job_result),
-      .est_bmem_rd_valid    (est_bmem_rd_valid),
-      .est_bmem_rd_ready    (est_bmem_rd_ready),
-      .est_bmem_rd_req      (est_bmem_rd_req),
-      .bmem_est_rd_valid    (bmem_est_rd_valid),
-      .bmem_est_rd_data     (bmem_est_rd_data),
-      .est_load_job_valid   (est_load_job_valid),
-      .est_load_job_ready   (est_load_job_ready),
-      .est_load_job_desc    (est_load_job_desc),
-      .est_load_job_sync    (est_load_job_sync),
-      .est_load_job_chan    (est_load_job_chan),
-      .est_nco_freq_valid   (est_nco_freq_valid),
-      .est_nco_freq         (est_nco_freq)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_dp_clear           (regs_dp_clear),
+      .regs_est_cfg            (regs_cfg),
+      .regs_est_midambles      (regs_midambles),
+      .est_regs_pinv_rd_en     (est_regs_pinv_rd_en),
+      .est_regs_pinv_rd_addr   (est_regs_pinv_rd_addr),
+      .regs_est_pinv_rd_data   (regs_est_pinv_rd_data),
+      .sync_est_job_valid      (sync_est_job_valid),
+      .sync_est_job_ready      (sync_est_job_ready),
+      .sync_est_job_desc       (sync_est_job_desc),
+      .sync_est_job_sync       (sync_est_job_result),
+      .est_bmem_rd_valid       (est_bmem_rd_valid),
+      .est_bmem_rd_ready       (est_bmem_rd_ready),
+      .est_bmem_rd_req         (est_bmem_rd_req),
+      .bmem_est_rd_valid       (bmem_est_rd_valid),
+      .bmem_est_rd_data        (bmem_est_rd_data),
+      .est_load_job_valid      (est_load_job_valid),
+      .est_load_job_ready      (est_load_job_ready),
+      .est_load_job_desc       (est_load_job_desc),
+      .est_load_job_sync       (est_load_job_sync),
+      .est_load_job_chan       (est_load_job_chan),
+      .est_nco_freq_valid      (est_nco_freq_valid),
+      .est_nco_freq            (est_nco_freq),
+      .sync_est_release_valid  (sync_est_release_valid),
+      .sync_est_release_region (sync_est_release_region),
+      .est_sched_release_valid (est_sched_release_valid),
+      .est_sched_release_region(est_sched_release_region)
   );
 
   // TIMING LOOP ESTIMATE
   // The timing of a burst goes to the resampler with its frequency estimate, so that both
-  // loops pass the channel estimator's quality gate. The estimator holds the job's sync result
-  // until the job leaves it, which is after the frequency pulse.
+  // loops pass the channel estimator's quality and presence gates. The estimator holds the
+  // job's sync result until the job leaves it, which is after the frequency pulse.
   assign est_resamp_timing_valid   = est_nco_freq_valid;
   assign est_resamp_timing.carrier = est_nco_freq.carrier;
   assign est_resamp_timing.frame   = est_nco_freq.frame;
