@@ -8,7 +8,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from pyrmodel import channelizer, combiner, fixed, hexio, receiver, stimulus, sync, timing, toplevel
+from pyrmodel import chanest, channelizer, combiner, fixed, hexio, receiver, stimulus, sync, timing, toplevel
 from pyrmodel import params as P
 from pyrmodel.tables import Tables
 
@@ -205,6 +205,10 @@ def loose_bits(res, cfg, window_clips):
         bits |= LOOSE_DETECT
     limit = s.noburst_limit
     if (limit > 0.0 and limit / THRESHOLD_MARGIN < best < limit * THRESHOLD_MARGIN) or (best <= limit) != s.no_burst:
+        bits |= LOOSE_NOBURST
+    # The fit test rests on the residual noise, which a record not in step can move by 1.5 dB.
+    fit = s.fit_limit
+    if fit is not None and fit > 0.0 and fit / chanest.FIT_MARGIN < best < fit * chanest.FIT_MARGIN:
         bits |= LOOSE_NOBURST
     if best > 0.0:
         ratio = s.far_excess / best

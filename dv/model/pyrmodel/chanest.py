@@ -89,7 +89,9 @@ def refined_frequency(y, h, pinv, midamble, num_taps):
 # The units' constants: a job that sync passed holds a burst when 2^A M* > ratio E_R or
 # Q M* > ratio N_tot, with M* on lag energies scaled by 1/16 and N_tot in 1/64 LSB^2.
 STRICT_SHIFT = {1: 5, 4: 7}
+AMBIGUOUS_SHIFT = {1: 6, 4: 7}
 PRESENCE_GAIN = {1: 48, 4: 64}
+FIT_MARGIN = 1.41  # 1.5 dB, the doubt of a residual noise in a record not in step
 LAG_SCALE = 16.0
 NOISE_SCALE = 64.0
 
@@ -104,19 +106,23 @@ def presence(sres, chan, cfg):
 
         peak = int(sres.peak_energy)
         noise_total = int(chan.noise_codes.sum())
-        found = fixed.chanest_unit.present(peak, int(sres.region_energy), noise_total, ratio, antennas)
-        strict_limit = ratio * float(sres.region_energy) / (1 << fixed.chanest_unit.STRICT_SHIFT[antennas])
+        found = fixed.chanest_unit.present(peak, int(sres.region_energy), noise_total, ratio, antennas,
+                                           sres.ambiguous)
+        shift = fixed.chanest_unit.strict_shift(antennas, sres.ambiguous)
+        strict_limit = ratio * float(sres.region_energy) / (1 << shift)
         fitted_limit = ratio * float(noise_total) / fixed.chanest_unit.PRESENCE_GAIN[antennas]
     else:
         peak = sres.peak_energy / LAG_SCALE
         noise_total = NOISE_SCALE * float(np.sum(chan.noise))
-        strict_limit = ratio * sres.region_energy / (1 << STRICT_SHIFT[antennas])
+        shift = AMBIGUOUS_SHIFT[antennas] if sres.ambiguous else STRICT_SHIFT[antennas]
+        strict_limit = ratio * sres.region_energy / (1 << shift)
         fitted_limit = ratio * noise_total / PRESENCE_GAIN[antennas]
         found = peak > strict_limit or peak > fitted_limit
-    # On the scale of the sync result's own limit
+    # On the scale of the sync result's own limit. The fit test's limit goes with it for the
+    # wider margin that a record not in step gets on that test.
     scale = 1.0 if chan.noise_codes is not None else LAG_SCALE
     limit = max(sres.noburst_limit, scale * min(strict_limit, fitted_limit))
-    return bool(found), limit
+    return bool(found), limit, scale * fitted_limit
 
 
 def estimate(samples, sync, tables, cfg, quantized_pinv=False):

@@ -85,8 +85,8 @@ def process(samples, job, tables, cfg):
     # CHANNEL ESTIMATE AND PRESENCE
     # A job found empty leaves like one that sync rejected.
     ch = chanest.estimate(samples, sres, tables, cfg)
-    found, limit = chanest.presence(sres, ch, cfg)
-    sres = replace(sres, noburst_limit=limit)
+    found, limit, fit_limit = chanest.presence(sres, ch, cfg)
+    sres = replace(sres, noburst_limit=limit, fit_limit=fit_limit)
     if not found:
         sres = replace(sres, no_burst=True, ambiguous=False, found_empty=True)
         rec.no_burst = True

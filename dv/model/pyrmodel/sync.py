@@ -36,6 +36,7 @@ class SyncResult:
     lag_energy: np.ndarray  # modulation x TSC x lag
     noburst_limit: float = None  # best excess window at or below this is no burst
     found_empty: bool = False  # passed by sync, found empty by the channel estimator
+    fit_limit: float = None  # the channel estimator's fit test, on the scale of noburst_limit
 
 
 # The floor under the lag energies is a fixed multiple of the mean lag energy of a

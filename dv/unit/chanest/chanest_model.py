@@ -310,13 +310,20 @@ def estimate(window_i, window_q, mid_start, modulation, num_taps, midamble, pinv
 
 # PRESENCE DECISION
 # A job that sync passed holds a burst when its best excess window M* beats the region energy
-# at a strict shift, or beats the residual noise of the fit by the build's gain.
+# at a strict shift, or beats the residual noise of the fit by the build's gain. A job that
+# sync flagged ambiguous gets the sync unit's former shift, since its second burst inflates
+# both the region energy and the residual.
 STRICT_SHIFT = {1: 5, 4: 7}
+AMBIGUOUS_SHIFT = {1: 6, 4: 7}
 PRESENCE_GAIN = {1: 48, 4: 64}
 
 
-def present(peak_energy, region_energy, noise_total, ratio, num_ant):
-    strict = (int(peak_energy) << STRICT_SHIFT[num_ant]) > ratio * int(region_energy)
+def strict_shift(num_ant, ambiguous):
+    return AMBIGUOUS_SHIFT[num_ant] if ambiguous else STRICT_SHIFT[num_ant]
+
+
+def present(peak_energy, region_energy, noise_total, ratio, num_ant, ambiguous=False):
+    strict = (int(peak_energy) << strict_shift(num_ant, ambiguous)) > ratio * int(region_energy)
     fitted = int(peak_energy) * PRESENCE_GAIN[num_ant] > ratio * int(noise_total)
     return strict or fitted
 

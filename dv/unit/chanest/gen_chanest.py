@@ -19,6 +19,7 @@ SYMBOL_RATE = 1625000.0 / 6.0
 NCO_HZ = 400e3 / 2.0**32  # Hz per NCO word step
 ROTATION = (math.pi / 2, 3 * math.pi / 8)
 LOOP_QUALITY = 40  # 10 dB in 1/4 dB
+NOBURST_RATIO = 11
 FREQ_LOW_SNR_DB = 3.0
 CIR_SNR_DB = 30.0
 CIR_INTERFERER_DB = 10.0
@@ -217,8 +218,9 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
     job.no_burst = 0
     job.ambiguous = 0
     job.timing = int(rng.integers(-2000, 2000))
-    job.peak = int(rng.integers(0, 1 << 40))
-    job.region_energy = int(rng.integers(0, 1 << 40))
+    job.peak = int(rng.integers(1 << 30, 1 << 38))
+    job.region_energy = int(rng.integers(0, 1 << 32))
+    job.found_empty = 0
     job.desc_fill = int(rng.integers(0, 1 << 62))
     job.freq_true = None
     job.freq_low = None
@@ -295,10 +297,39 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
         p = tables.full[(job.bank, job.tsc, taps)]
         job.result = M.estimate(wi, wq, job.mid_start, job.modulation, job.num_taps, word,
                                 lambda k, n: p[k, n], num_ant)
+        presence_edges(rng, job, num_ant)
+        if not M.present(job.peak, job.region_energy, sum(job.result["noise"]), NOBURST_RATIO, num_ant,
+                         job.ambiguous):
+            job.found_empty = 1
+            job.result = M.no_burst_result()
     return job
 
 
-KINDS = ["plain"] * 10 + ["interferer"] * 3 + ["misplaced", "nob", "amb", "weak", "strong"]
+def presence_edges(rng, job, num_ant):
+    """Best excess window and region energy on either side of one presence test, exactly."""
+    noise_total = sum(job.result["noise"])
+    strict, gain = M.strict_shift(num_ant, job.ambiguous), M.PRESENCE_GAIN[num_ant]
+    step = int(rng.integers(-1, 2))
+    if job.kind in ("freq", "freqlow", "clean", "cochannel", "samemid"):
+        # Bursts held to their true offset or C/I are always present.
+        job.peak = (1 << 38) - 1
+    elif job.kind in ("fit_edge", "nob_fit"):
+        # Region test far below, fit test at its threshold
+        job.peak = max((NOBURST_RATIO * noise_total) // gain + step, 0)
+        job.region_energy = min(((job.peak << strict) // NOBURST_RATIO) + 1 + int(rng.integers(0, 1 << 20)),
+                                (1 << 40) - 1)
+        if job.kind == "nob_fit":
+            job.peak = (NOBURST_RATIO * noise_total) // gain
+    elif job.kind == "strict_edge":
+        # Fit test far below, region test at its threshold
+        job.region_energy = int(rng.integers(1 << 24, 1 << 32))
+        job.peak = max((NOBURST_RATIO * job.region_energy >> strict) + step, 0)
+        if job.peak * gain > NOBURST_RATIO * noise_total:
+            job.peak = (NOBURST_RATIO * noise_total) // gain
+
+
+KINDS = (["plain"] * 10 + ["interferer"] * 3 + ["misplaced", "nob", "amb", "weak", "strong"]
+         + ["fit_edge"] * 2 + ["strict_edge", "nob_fit"])
 
 
 def job_plan(case, num_ant, rng):
@@ -331,7 +362,7 @@ def job_plan(case, num_ant, rng):
 def loop_expect(job, num_ant):
     """1 if a loop estimate must be sent, 0 if not, 2 if the SNR is too close to the limit to say."""
     r = job.result
-    if job.no_burst or job.ambiguous:
+    if job.no_burst or job.ambiguous or job.found_empty:
         return 0
     limit = 16 * LOOP_QUALITY
     if r["snr"] >= limit + r["snr_tol"] + 0.5:
@@ -350,7 +381,7 @@ def write_case(case, folder):
     case = case.split("_")[0]
     num_ant = 1 if case.endswith("1") else 4
     seed = {"mon4": 4101, "mon1": 4102, "freq4": 4201, "freq1": 4202, "reset4": 4301, "reset1": 4302,
-            "budget4": 4401, "cir1": 4501}[case]
+            "budget4": 4401, "cir1": 4501, "release1": 4601}[case]
     rng = np.random.default_rng(seed)
     streams = 2 * num_ant
 
@@ -368,7 +399,7 @@ def write_case(case, folder):
 
     folder.mkdir(parents=True, exist_ok=True)
     with open(folder / "meta.txt", "w") as f:
-        f.write("%d %d %d\n" % (len(jobs), num_ant, LOOP_QUALITY))
+        f.write("%d %d %d %d\n" % (len(jobs), num_ant, LOOP_QUALITY, NOBURST_RATIO))
     with open(folder / "midambles.hex", "w") as f:
         for bank in range(2):
             for tsc in range(8):
@@ -405,8 +436,8 @@ def write_case(case, folder):
             if job.cir_true is not None:
                 cir_truth = int(round(job.cir_true * 64))
                 cir_truth_tol = int(round(CIR_BOUND_DB * 64))
-            f.write("%d %d %d %s %d %s %d %s %d %d %d %d\n" % (
-                job.index, loop_expect(job, num_ant),
+            f.write("%d %d %d %d %s %d %s %d %s %d %d %d %d\n" % (
+                job.index, job.found_empty, loop_expect(job, num_ant),
                 int(round(r["snr"])) if r["snr_tol"] else int(r["snr"]), fmt_tol(r["snr_tol"]),
                 int(round(r["cir"])) if r["cir_tol"] else int(r["cir"]), fmt_tol(r["cir_tol"]),
                 int(round(r["freq"])), fmt_tol(r["freq_tol"]), truth, truth_tol, cir_truth, cir_truth_tol))

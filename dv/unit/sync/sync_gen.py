@@ -281,7 +281,8 @@ def final_decision(setup, case, r):
     noise_total = est_model.residual_noise(case.window_i, case.window_q, r["mid_start"] - 2 * (taps - 1),
                                            r["modulation"], taps, setup.words[case.bank][r["tsc"]],
                                            setup.pinv(case.bank, r["tsc"]), setup.antennas)
-    found = est_model.present(r["peak_energy"], r["region_energy"], noise_total, setup.ratios[0], setup.antennas)
+    found = est_model.present(r["peak_energy"], r["region_energy"], noise_total, setup.ratios[0], setup.antennas,
+                              r["ambiguous"])
     return (0, r["ambiguous"]) if found else (1, 0)
 
 

@@ -206,7 +206,7 @@ def chosen_rule(row, antennas, gain=None):
     if (row["best_win"] << model.NOBURST_SHIFT[antennas]) <= ratio * row["region"]:
         return False
     gain = est_model.PRESENCE_GAIN[antennas] if gain is None else gain
-    strict = (row["best_win"] << est_model.STRICT_SHIFT[antennas]) > ratio * row["region"]
+    strict = (row["best_win"] << est_model.strict_shift(antennas, row["ambiguous"])) > ratio * row["region"]
     return strict or row["best_win"] * gain > ratio * row["noise_total"]
 
 
@@ -225,11 +225,11 @@ def lower_bound(k, n, z=1.6449):
     return (centre - z * math.sqrt(p * (1 - p) / n + z * z / (4 * n * n))) / den
 
 
-def report(antennas, rows, taps):
+def report(antennas, rows, taps, profile="single"):
     bursts = [r for r in rows if r["present"]]
     empties = [r for r in rows if not r["present"]]
     print(f"== {antennas} antenna(s), L = {taps}, {len(bursts)} bursts, {len(empties)} empty windows")
-    names = list(bursts[0]["est"].keys())
+    names = list(bursts[0]["est"].keys()) if profile != "cochannel" else []
     for name in names:
         for mod, label in ((0, "GMSK"), (1, "8PSK")):
             sel = [r for r in bursts if r["mod"] == mod and r["right"] and not math.isnan(r["est"][name])]
@@ -293,7 +293,7 @@ def main():
             np.savez(f"{args.dump}_a{ant}.npz", **{k: np.array([r[k] for r in rows], dtype=object) for k in keys},
                      est=np.array([[r["est"][n] for n in rows[0]["est"]] for r in rows], dtype=float),
                      est_names=np.array(list(rows[0]["est"].keys())))
-        report(ant, rows, args.taps)
+        report(ant, rows, args.taps, args.profile)
     return 0
 
 
