@@ -43,40 +43,49 @@ module tb_chanest
   chan_result_t                                                est_load_job_chan;
   logic                                                        est_nco_freq_valid;
   freq_estimate_t                                              est_nco_freq;
+  logic                                                        sync_est_release_valid = 1'b0;
+  region_t                                                     sync_est_release_region;
+  logic                                                        est_sched_release_valid;
+  region_t                                                     est_sched_release_region;
 
   pyr_chanest #(
       .NumAnt(NumAnt)
   ) dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .regs_dp_clear        (regs_dp_clear),
-      .regs_est_cfg         (regs_est_cfg),
-      .regs_est_midambles   (regs_est_midambles),
-      .est_regs_pinv_rd_en  (est_regs_pinv_rd_en),
-      .est_regs_pinv_rd_addr(est_regs_pinv_rd_addr),
-      .regs_est_pinv_rd_data(regs_est_pinv_rd_data),
-      .sync_est_job_valid   (sync_est_job_valid),
-      .sync_est_job_ready   (sync_est_job_ready),
-      .sync_est_job_desc    (sync_est_job_desc),
-      .sync_est_job_sync    (sync_est_job_sync),
-      .est_bmem_rd_valid    (est_bmem_rd_valid),
-      .est_bmem_rd_ready    (est_bmem_rd_ready),
-      .est_bmem_rd_req      (est_bmem_rd_req),
-      .bmem_est_rd_valid    (bmem_est_rd_valid),
-      .bmem_est_rd_data     (bmem_est_rd_data),
-      .est_load_job_valid   (est_load_job_valid),
-      .est_load_job_ready   (est_load_job_ready),
-      .est_load_job_desc    (est_load_job_desc),
-      .est_load_job_sync    (est_load_job_sync),
-      .est_load_job_chan    (est_load_job_chan),
-      .est_nco_freq_valid   (est_nco_freq_valid),
-      .est_nco_freq         (est_nco_freq)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_dp_clear           (regs_dp_clear),
+      .regs_est_cfg            (regs_est_cfg),
+      .regs_est_midambles      (regs_est_midambles),
+      .est_regs_pinv_rd_en     (est_regs_pinv_rd_en),
+      .est_regs_pinv_rd_addr   (est_regs_pinv_rd_addr),
+      .regs_est_pinv_rd_data   (regs_est_pinv_rd_data),
+      .sync_est_job_valid      (sync_est_job_valid),
+      .sync_est_job_ready      (sync_est_job_ready),
+      .sync_est_job_desc       (sync_est_job_desc),
+      .sync_est_job_sync       (sync_est_job_sync),
+      .est_bmem_rd_valid       (est_bmem_rd_valid),
+      .est_bmem_rd_ready       (est_bmem_rd_ready),
+      .est_bmem_rd_req         (est_bmem_rd_req),
+      .bmem_est_rd_valid       (bmem_est_rd_valid),
+      .bmem_est_rd_data        (bmem_est_rd_data),
+      .est_load_job_valid      (est_load_job_valid),
+      .est_load_job_ready      (est_load_job_ready),
+      .est_load_job_desc       (est_load_job_desc),
+      .est_load_job_sync       (est_load_job_sync),
+      .est_load_job_chan       (est_load_job_chan),
+      .est_nco_freq_valid      (est_nco_freq_valid),
+      .est_nco_freq            (est_nco_freq),
+      .sync_est_release_valid  (sync_est_release_valid),
+      .sync_est_release_region (sync_est_release_region),
+      .est_sched_release_valid (est_sched_release_valid),
+      .est_sched_release_region(est_sched_release_region)
   );
 
   // CASE DATA
   string casedir;
   int unsigned num_jobs;
   int unsigned loop_quality;
+  int unsigned noburst_ratio;
   logic [MidambleLen-1:0] midamble_mem[2*NumTsc];
   logic [PinvW-1:0] pinv_mem[7*4096];
   logic [WordW-1:0] window_mem[MaxJobs*Buffer];
@@ -98,6 +107,7 @@ module tb_chanest
   longint job_fill[MaxJobs];
 
   int exp_loop[MaxJobs];
+  int exp_empty[MaxJobs];
   int exp_snr[MaxJobs];
   int exp_snr_tol[MaxJobs];
   int exp_cir[MaxJobs];
@@ -124,7 +134,7 @@ module tb_chanest
     end
     fd = $fopen({casedir, "/meta.txt"}, "r");
     if (fd == 0) $fatal(1, "tb_chanest: no meta.txt in %s", casedir);
-    void'($fscanf(fd, "%d %d %d", num_jobs, unused_index, loop_quality));
+    void'($fscanf(fd, "%d %d %d %d", num_jobs, unused_index, loop_quality, noburst_ratio));
     $fclose(fd);
     if (unused_index != NumAnt) $fatal(1, "tb_chanest: case is for %0d antennas", unused_index);
     if (num_jobs > MaxJobs) $fatal(1, "tb_chanest: too many jobs");
@@ -161,8 +171,9 @@ module tb_chanest
     for (int j = 0; j < num_jobs; j++) begin
       void'($fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d",
           unused_index,
+          exp_empty[j],
           loop_exp,
           exp_snr[j],
           exp_snr_tol[j],
@@ -317,6 +328,7 @@ module tb_chanest
     end
     regs_est_cfg = '0;
     regs_est_cfg.loop_quality = 8'(loop_quality);
+    regs_est_cfg.noburst_ratio = 8'(noburst_ratio);
   end
 
   function automatic int taps_used(input int num_taps);
@@ -408,13 +420,22 @@ module tb_chanest
 
   task automatic check_output(input int job);
     chan_result_t chan;
+    sync_result_t want_sync;
     int taps;
     chan = est_load_job_chan;
     taps = taps_used(job_taps[job]);
+    want_sync = job_sync[job];
+    if (exp_empty[job] != 0) begin
+      want_sync.no_burst  = 1'b1;
+      want_sync.ambiguous = 1'b0;
+    end
     checks++;
     if (est_load_job_desc != job_desc[job]) fail($sformatf("job %0d descriptor changed", job));
     checks++;
-    if (est_load_job_sync != job_sync[job]) fail($sformatf("job %0d sync result changed", job));
+    if (est_load_job_sync != want_sync) begin
+      fail($sformatf(
+           "job %0d sync result is not the one expected (found empty %0d)", job, exp_empty[job]));
+    end
     for (int s = 0; s < MaxStreams; s++) begin
       for (int k = 0; k < MaxTaps; k++) begin
         check_value($sformatf("h[%0d][%0d].i", s, k), job, longint'(chan.h[s][k].i),
@@ -509,6 +530,77 @@ module tb_chanest
     end
   end
 
+  // REGION RELEASES
+  // Sync releases arrive at random, never in two cycles running, and must come out in the
+  // next cycle. A job found empty must release its region once, from the first cycle of its
+  // output, in that cycle or the next if a sync release took the port.
+  int unsigned     release_gap_max;
+  int unsigned     release_gap = 0;
+  int unsigned     sync_releases = 0;
+  int unsigned     own_releases = 0;
+  int unsigned     collisions = 0;
+  bit              sync_due = 1'b0;
+  region_t         sync_due_region;
+  int              own_job = -1;
+  longint unsigned own_since;
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      sync_est_release_valid <= 1'b0;
+      sync_due = 1'b0;
+      own_job  = -1;
+      if (est_sched_release_valid && !rst_n) fail("release while in reset");
+    end else begin
+      // A job found empty enters its output
+      if (est_load_job_valid && !prev_out_valid && accepted_queue.size() > 0 &&
+          exp_empty[accepted_queue[0]] != 0) begin
+        own_job   = accepted_queue[0];
+        own_since = cycle;
+        if (sync_due) collisions++;
+      end
+      // Output side
+      if (est_sched_release_valid) begin
+        checks++;
+        if (sync_due && est_sched_release_region == sync_due_region) begin
+          sync_due = 1'b0;
+        end else if (own_job >= 0 &&
+                     est_sched_release_region.carrier == CarrierW'(job_carrier[own_job]) &&
+                     est_sched_release_region.buffer == job_buffer[own_job][0]) begin
+          own_job = -1;
+          own_releases++;
+        end else begin
+          fail($sformatf(
+               "release of region %0d/%0d not due",
+               est_sched_release_region.buffer,
+               est_sched_release_region.carrier
+               ));
+        end
+      end
+      checks++;
+      if (sync_due) fail("a sync release did not come out in the next cycle");
+      sync_due = 1'b0;
+      if (own_job >= 0 && cycle > own_since) begin
+        fail($sformatf("job %0d found empty released no region", own_job));
+        own_job = -1;
+      end
+      // Input side
+      if (sync_est_release_valid) begin
+        sync_due = 1'b1;
+        sync_due_region = sync_est_release_region;
+      end
+      if (release_gap_max > 0 && !sync_est_release_valid && release_gap == 0) begin
+        sync_est_release_valid <= 1'b1;
+        sync_est_release_region.buffer <= 1'($urandom);
+        sync_est_release_region.carrier <= CarrierW'($urandom_range(34, 0));
+        sync_releases++;
+        release_gap = $urandom_range(release_gap_max, 1);
+      end else begin
+        sync_est_release_valid <= 1'b0;
+        if (release_gap > 0) release_gap--;
+      end
+    end
+  end
+
   // RESETS IN MID-JOB
   // A reset hits a job in flight at a random point. Jobs accepted and not yet delivered are
   // dropped from the expected queue, and the next job is offered in the first cycle after.
@@ -586,6 +678,7 @@ module tb_chanest
     if (!$value$plusargs("job_gap_max=%d", job_gap_max)) job_gap_max = 40;
     if (!$value$plusargs("resets=%d", resets_wanted)) resets_wanted = 0;
     if (!$value$plusargs("tb_seed=%d", tb_seed)) tb_seed = 7;
+    if (!$value$plusargs("release_gap_max=%d", release_gap_max)) release_gap_max = 0;
     void'($urandom(tb_seed));
     if (mem_latency < 1) mem_latency = 1;
     rst_n = 1'b0;
@@ -631,6 +724,8 @@ module tb_chanest
 
     $display("jobs %0d, outputs %0d, aborted %0d, loop estimates %0d, resets %0d", num_jobs,
              outputs, aborted, pulses, resets_done);
+    $display("releases: %0d from sync, %0d of jobs found empty, %0d met a sync release",
+             sync_releases, own_releases, collisions);
     $display("cycles per burst job: max %0d, max with L = 7: %0d (budget %0d)", latency_max,
              latency_max_l7, Budget);
     if (checks == 0) fail("no checks were made");

@@ -10,11 +10,12 @@ chanest-gen-%:
 	@cd $(ROOT)/dv/unit/chanest && $(PYTHON) gen_chanest.py $* $(BUILD)/tests/chanest_$* \
 	  > $(BUILD)/tests/chanest_$*/gen.log
 
-$(eval $(call vl_test,chanest_mon4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=3 +mem_ready_pct=70 +out_ready_pct=60,chanest-gen-mon4))
-$(eval $(call vl_test,chanest_mon1,tb_chanest_mon1,$(CHANEST_TEST_FLISTS),+mem_latency=6 +mem_ready_pct=50 +out_ready_pct=40,chanest-gen-mon1))
+$(eval $(call vl_test,chanest_mon4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=3 +mem_ready_pct=70 +out_ready_pct=60 +release_gap_max=40,chanest-gen-mon4))
+$(eval $(call vl_test,chanest_mon1,tb_chanest_mon1,$(CHANEST_TEST_FLISTS),+mem_latency=6 +mem_ready_pct=50 +out_ready_pct=40 +release_gap_max=40,chanest-gen-mon1))
+$(eval $(call vl_test,chanest_release1,tb_chanest_mon1,$(CHANEST_TEST_FLISTS),+mem_latency=2 +mem_ready_pct=90 +out_ready_pct=70 +release_gap_max=3,chanest-gen-release1))
 $(eval $(call vl_test,chanest_freq4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=3 +mem_ready_pct=100 +out_ready_pct=100 +job_gap_max=0,chanest-gen-freq4))
 $(eval $(call vl_test,chanest_freq1,tb_chanest_mon1,$(CHANEST_TEST_FLISTS),+mem_latency=3 +mem_ready_pct=100 +out_ready_pct=100 +job_gap_max=0,chanest-gen-freq1))
-$(eval $(call vl_test,chanest_reset4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=4 +mem_ready_pct=60 +out_ready_pct=30 +resets=12,chanest-gen-reset4))
+$(eval $(call vl_test,chanest_reset4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=4 +mem_ready_pct=60 +out_ready_pct=30 +resets=12 +release_gap_max=20,chanest-gen-reset4))
 $(eval $(call vl_test,chanest_reset1,tb_chanest_mon1,$(CHANEST_TEST_FLISTS),+mem_latency=2 +mem_ready_pct=80 +out_ready_pct=30 +resets=12,chanest-gen-reset1))
 $(eval $(call vl_test,chanest_cir1,tb_chanest_mon1,$(CHANEST_TEST_FLISTS),+mem_latency=3 +mem_ready_pct=80 +out_ready_pct=80,chanest-gen-cir1))
 $(eval $(call vl_test,chanest_budget4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=8 +mem_ready_pct=25 +out_ready_pct=100 +job_gap_max=0,chanest-gen-budget4))

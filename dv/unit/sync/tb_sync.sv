@@ -1,8 +1,9 @@
-// Testbench of the sync unit: job driver, burst-memory model, output and pulse monitors.
+// Testbench of the sync unit, alone or ahead of the channel estimator.
 module tb_sync
   import pyr_pkg::*;
 #(
-    parameter int unsigned NumAnt = 4
+    parameter int unsigned NumAnt  = 4,
+    parameter bit          WithEst = 1'b0  // rates after the estimator's presence decision
 );
 
   localparam int unsigned MaxCats = 16;
@@ -55,29 +56,29 @@ module tb_sync
   pyr_sync #(
       .NumAnt(NumAnt)
   ) dut (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .regs_dp_clear            (regs_dp_clear),
-      .regs_sync_cfg            (cfg),
-      .regs_sync_midambles      (midambles),
-      .regs_sync_layout         (layout),
-      .regs_sync_num_taps       (num_taps),
-      .sched_sync_job_valid     (job_valid),
-      .sched_sync_job_ready     (job_ready),
-      .sched_sync_job_desc      (job_desc),
-      .sync_bmem_rd_valid       (rd_valid),
-      .sync_bmem_rd_ready       (rd_ready),
-      .sync_bmem_rd_req         (rd_req),
-      .bmem_sync_rd_valid       (resp_valid),
-      .bmem_sync_rd_data        (resp_data),
-      .sync_est_job_valid       (est_valid),
-      .sync_est_job_ready       (est_ready),
-      .sync_est_job_desc        (est_desc),
-      .sync_est_job_result      (est_result),
-      .sync_sched_release_valid (release_valid),
-      .sync_sched_release_region(release_region),
-      .sync_resamp_timing_valid (timing_valid),
-      .sync_resamp_timing       (timing)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_dp_clear           (regs_dp_clear),
+      .regs_sync_cfg           (cfg),
+      .regs_sync_midambles     (midambles),
+      .regs_sync_layout        (layout),
+      .regs_sync_num_taps      (num_taps),
+      .sched_sync_job_valid    (job_valid),
+      .sched_sync_job_ready    (job_ready),
+      .sched_sync_job_desc     (job_desc),
+      .sync_bmem_rd_valid      (rd_valid),
+      .sync_bmem_rd_ready      (rd_ready),
+      .sync_bmem_rd_req        (rd_req),
+      .bmem_sync_rd_valid      (resp_valid),
+      .bmem_sync_rd_data       (resp_data),
+      .sync_est_job_valid      (est_valid),
+      .sync_est_job_ready      (est_ready),
+      .sync_est_job_desc       (est_desc),
+      .sync_est_job_result     (est_result),
+      .sync_est_release_valid  (release_valid),
+      .sync_est_release_region (release_region),
+      .sync_resamp_timing_valid(timing_valid),
+      .sync_resamp_timing      (timing)
   );
 
   // CASE DATA
@@ -111,6 +112,8 @@ module tb_sync
   int                        truth_mod    [       ];
   int                        truth_tsc    [       ];
   int                        truth_timing [       ];
+  int                        exp_final_nb [       ];
+  int                        exp_final_amb[       ];
 
   task automatic read_case();
     int fd;
@@ -208,12 +211,14 @@ module tb_sync
     truth_mod = new[num_jobs];
     truth_tsc = new[num_jobs];
     truth_timing = new[num_jobs];
+    exp_final_nb = new[num_jobs];
+    exp_final_amb = new[num_jobs];
     fd = $fopen({casedir, "/expect.txt"}, "r");
     if (fd == 0) $fatal(1, "no expect.txt in %s", casedir);
     for (int j = 0; j < num_jobs; j++) begin
       n = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %h %h %d %d %d %d",
+          "%d %d %d %d %d %d %d %h %h %d %d %d %d %d %d",
           idx,
           exp_no_burst[j],
           exp_ambiguous[j],
@@ -226,9 +231,11 @@ module tb_sync
           truth_present[j],
           truth_mod[j],
           truth_tsc[j],
-          truth_timing[j]
+          truth_timing[j],
+          exp_final_nb[j],
+          exp_final_amb[j]
       );
-      if (n != 13 || idx != j) $fatal(1, "expect.txt: bad line for job %0d", j);
+      if (n != 15 || idx != j) $fatal(1, "expect.txt: bad line for job %0d", j);
       exp_peak[j]   = h0;
       exp_region[j] = h1;
     end
@@ -296,6 +303,115 @@ module tb_sync
     end
   end
 
+  // The channel estimator reads through a second port of the same model.
+  logic    est_rd_valid;
+  logic    est_rd_ready;
+  bmem_read_t est_rd_req;
+  logic    est_resp_valid;
+  ant_iq_t est_resp_data;
+  resp_t   est_resp_queue[$];
+
+  always_ff @(posedge clk) begin
+    est_rd_ready <= ($urandom_range(99) < bmem_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || regs_dp_clear) begin
+      est_resp_queue.delete();
+    end else if (est_rd_valid && est_rd_ready) begin
+      resp_t r;
+      int region;
+      region = int'(est_rd_req.region.buffer) * 35 + int'(est_rd_req.region.carrier);
+      r.due  = cycle + bmem_latency;
+      r.data = bmem[region][est_rd_req.addr];
+      est_resp_queue.push_back(r);
+      bmem_reads++;
+    end
+  end
+
+  always @(posedge clk) begin
+    est_resp_valid <= 1'b0;
+    if (rst_n && !regs_dp_clear && est_resp_queue.size() > 0 && est_resp_queue[0].due <= cycle) begin
+      resp_t r;
+      r = est_resp_queue.pop_front();
+      est_resp_valid <= 1'b1;
+      for (int a = 0; a < MaxAnt; a++) begin
+        est_resp_data[a] <= (a < NumAnt) ? iq_t'(r.data[a*24+:24]) : '0;
+      end
+    end
+  end
+
+  // PSEUDO-INVERSE MEMORY
+  logic [    PinvW-1:0] pinv_mem     [4096];
+  logic                 pinv_rd_en;
+  logic [PinvAddrW-1:0] pinv_rd_addr;
+  logic [    PinvW-1:0] pinv_rd_data;
+
+  always @(posedge clk) begin
+    if (pinv_rd_en) pinv_rd_data <= pinv_mem[pinv_rd_addr];
+  end
+
+  // CHANNEL ESTIMATOR
+  logic           fin_valid;
+  logic           fin_ready;
+  job_desc_t      fin_desc;
+  sync_result_t   fin_result;
+  chan_result_t   fin_chan;
+  logic           fin_freq_valid;
+  freq_estimate_t fin_freq;
+  logic           sched_release_valid;
+  region_t        sched_release_region;
+
+  if (WithEst) begin : g_est
+    pyr_chanest #(
+        .NumAnt(NumAnt)
+    ) u_est (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .regs_dp_clear           (regs_dp_clear),
+        .regs_est_cfg            (cfg),
+        .regs_est_midambles      (midambles),
+        .est_regs_pinv_rd_en     (pinv_rd_en),
+        .est_regs_pinv_rd_addr   (pinv_rd_addr),
+        .regs_est_pinv_rd_data   (pinv_rd_data),
+        .sync_est_job_valid      (est_valid),
+        .sync_est_job_ready      (est_ready),
+        .sync_est_job_desc       (est_desc),
+        .sync_est_job_sync       (est_result),
+        .est_bmem_rd_valid       (est_rd_valid),
+        .est_bmem_rd_ready       (est_rd_ready),
+        .est_bmem_rd_req         (est_rd_req),
+        .bmem_est_rd_valid       (est_resp_valid),
+        .bmem_est_rd_data        (est_resp_data),
+        .est_load_job_valid      (fin_valid),
+        .est_load_job_ready      (fin_ready),
+        .est_load_job_desc       (fin_desc),
+        .est_load_job_sync       (fin_result),
+        .est_load_job_chan       (fin_chan),
+        .est_nco_freq_valid      (fin_freq_valid),
+        .est_nco_freq            (fin_freq),
+        .sync_est_release_valid  (release_valid),
+        .sync_est_release_region (release_region),
+        .est_sched_release_valid (sched_release_valid),
+        .est_sched_release_region(sched_release_region)
+    );
+    assign fin_ready = out_ready;
+  end else begin : g_sync_alone
+    assign fin_valid            = 1'b0;
+    assign fin_desc             = '0;
+    assign fin_result           = '0;
+    assign fin_chan             = '0;
+    assign fin_freq_valid       = 1'b0;
+    assign fin_freq             = '0;
+    assign est_ready            = out_ready;
+    assign pinv_rd_en           = 1'b0;
+    assign pinv_rd_addr         = '0;
+    assign est_rd_valid         = 1'b0;
+    assign est_rd_req           = '0;
+    assign sched_release_valid  = 1'b0;
+    assign sched_release_region = '0;
+  end
+
   // SCOREBOARD STATE
   int     checks;
   int     errors;
@@ -348,8 +464,10 @@ module tb_sync
   end
 
   // OUTPUT MONITOR
+  logic out_ready;
+
   always_ff @(posedge clk) begin
-    est_ready <= ($urandom_range(99) < out_ready_pct);
+    out_ready <= ($urandom_range(99) < out_ready_pct);
   end
 
   int rate_total[MaxCats];
@@ -360,21 +478,21 @@ module tb_sync
   int rate_modtsc[MaxCats];
   int cat_permille[MaxCats];
 
-  task automatic score_rates(int j);
+  task automatic score_rates(int j, sync_result_t result);
     int c;
     int err;
     c = job_cat[j];
     rate_total[c]++;
-    if (est_result.no_burst) rate_miss[c]++;
-    if (est_result.ambiguous) rate_flag[c]++;
-    if (!est_result.ambiguous && !est_result.no_burst) rate_clean[c]++;
-    if (!est_result.no_burst && (int'(est_result.modulation) == truth_mod[j]) &&
-        (int'(est_result.tsc) == truth_tsc[j])) begin
+    if (result.no_burst) rate_miss[c]++;
+    if (result.ambiguous) rate_flag[c]++;
+    if (!result.ambiguous && !result.no_burst) rate_clean[c]++;
+    if (!result.no_burst && (int'(result.modulation) == truth_mod[j]) &&
+        (int'(result.tsc) == truth_tsc[j])) begin
       rate_modtsc[c]++;
     end
-    err = int'(est_result.timing) - truth_timing[j];
-    if (!est_result.no_burst && (err <= 128) && (err >= -128) &&
-        (int'(est_result.modulation) == truth_mod[j]) && (int'(est_result.tsc) == truth_tsc[j])) begin
+    err = int'(result.timing) - truth_timing[j];
+    if (!result.no_burst && (err <= 128) && (err >= -128) &&
+        (int'(result.modulation) == truth_mod[j]) && (int'(result.tsc) == truth_tsc[j])) begin
       rate_good[c]++;
     end
   endtask
@@ -393,8 +511,72 @@ module tb_sync
     check_int("region_energy", j, est_result.region_energy, exp_region[j]);
     check_int("release pulses", j, release_seen[j], exp_no_burst[j]);
     check_int("timing pulses", j, timing_seen[j], !exp_no_burst[j] && !exp_ambiguous[j]);
-    score_rates(j);
+    if (!WithEst) score_rates(j, est_result);
   endtask
+
+  // FINAL OUTPUT MONITOR
+  // Behind the estimator the sync result goes on unchanged but for the two flags of a job
+  // found empty, and the releases of sync and estimator come out one at a time.
+  int next_final;
+  int final_outputs;
+  int released[];
+  int final_rejects;
+
+  task automatic check_final(int j);
+    check_int("final carrier", j, fin_desc.carrier, job_descs[j].carrier);
+    check_int("final timestamp", j, fin_desc.timestamp, job_descs[j].timestamp);
+    check_int("final no_burst", j, fin_result.no_burst, exp_final_nb[j]);
+    check_int("final ambiguous", j, fin_result.ambiguous, exp_final_amb[j]);
+    check_int("final modulation", j, fin_result.modulation, exp_mod[j]);
+    check_int("final tsc", j, fin_result.tsc, exp_tsc[j]);
+    check_int("final mid_start", j, fin_result.mid_start, exp_mid[j]);
+    check_int("final timing", j, fin_result.timing, exp_timing[j]);
+    check_int("final peak_energy", j, fin_result.peak_energy, exp_peak[j]);
+    if (exp_final_nb[j] && !exp_no_burst[j]) final_rejects++;
+    score_rates(j, fin_result);
+  endtask
+
+  if (WithEst) begin : g_final_monitor
+    always @(posedge clk) begin
+      if (rst_n && !regs_dp_clear) begin
+        // A job found empty releases its region in its first output cycle, so the release
+        // is matched before the output moves on.
+        if (sched_release_valid) begin
+          int match;
+          match = -1;
+          // A release held behind a sync release comes after the job has left.
+          for (
+              int j = (next_final > 0) ? next_final - 1 : 0; j < next_present && match < 0; j++
+          ) begin
+            if (exp_final_nb[j] && released[j] == 0 &&
+                sched_release_region.buffer == job_descs[j].region.buffer &&
+                sched_release_region.carrier == job_descs[j].region.carrier) begin
+              match = j;
+            end
+          end
+          checks++;
+          if (match < 0) begin
+            fail($sformatf(
+                 "release of region %0d/%0d matches no job due for one",
+                 sched_release_region.buffer,
+                 sched_release_region.carrier
+                 ));
+          end else begin
+            released[match]++;
+          end
+        end
+        if (fin_valid && fin_ready) begin
+          if (next_final >= next_output) begin
+            fail("estimator output ahead of the sync output");
+          end else begin
+            check_final(next_final);
+            final_outputs++;
+            next_final++;
+          end
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && !regs_dp_clear) begin
@@ -464,8 +646,9 @@ module tb_sync
       repeat (length) @(negedge clk);
       rst_n = 1'b1;
     end
-    for (int j = next_output; j < next_present; j++) dropped[j] = 1;
+    for (int j = (WithEst ? next_final : next_output); j < next_present; j++) dropped[j] = 1;
     next_output = next_present;
+    next_final = next_present;
     last_take = cycle;
     gap = 0;
   endtask
@@ -488,14 +671,19 @@ module tb_sync
   always @(posedge clk) begin
     if (!rst_n) begin
       checks++;
-      if (job_ready || est_valid || rd_valid || release_valid || timing_valid) begin
+      if (job_ready || est_valid || rd_valid || release_valid || timing_valid || fin_valid ||
+          est_rd_valid || sched_release_valid || fin_freq_valid) begin
         fail($sformatf(
-             "a valid or ready output is high in reset: %b%b%b%b%b",
+             "a valid or ready output is high in reset: %b%b%b%b%b %b%b%b%b",
              job_ready,
              est_valid,
              rd_valid,
              release_valid,
-             timing_valid
+             timing_valid,
+             fin_valid,
+             est_rd_valid,
+             sched_release_valid,
+             fin_freq_valid
              ));
       end
     end
@@ -510,7 +698,12 @@ module tb_sync
     if (!$value$plusargs("job_gap_max=%d", job_gap_max)) job_gap_max = 40;
     if (!$value$plusargs("timeout_cycles=%d", timeout_cycles)) timeout_cycles = 0;
     read_case();
+    if (WithEst) $readmemh({casedir, "/pinv.hex"}, pinv_mem);
     case_loaded = 1'b1;
+    released = new[num_jobs];
+    next_final = 0;
+    final_outputs = 0;
+    final_rejects = 0;
     accept_cycle = new[num_jobs];
     valid_cycle = new[num_jobs];
     take_cycle = new[num_jobs];
@@ -541,7 +734,8 @@ module tb_sync
     rst_n = 1'b1;
 
     fork
-      wait (next_output >= num_jobs && resets_done >= num_events);
+      wait (next_output >= num_jobs && (!WithEst || next_final >= num_jobs) &&
+            resets_done >= num_events);
       repeat (timeout_cycles) @(posedge clk);
     join_any
     repeat (20) @(posedge clk);
@@ -559,6 +753,20 @@ module tb_sync
     if (outputs + dropped_count != num_jobs) begin
       fail($sformatf(
            "%0d outputs and %0d dropped jobs for %0d jobs", outputs, dropped_count, num_jobs));
+    end
+    if (WithEst) begin
+      if (final_outputs + dropped_count != num_jobs) begin
+        fail($sformatf(
+             "%0d estimator outputs and %0d dropped jobs for %0d jobs",
+             final_outputs,
+             dropped_count,
+             num_jobs
+             ));
+      end
+      foreach (released[j]) begin
+        if (!dropped[j]) check_int("releases", j, released[j], exp_final_nb[j]);
+      end
+      $display("found empty by the estimator: %0d jobs", final_rejects);
     end
     rate_fail = 0;
     for (int c = 0; c < num_cats; c++) begin

@@ -37,6 +37,11 @@ $(eval $(call sync_case,long_multi_a4,rate,4,$(SYNC_RATE_COUNT),$(SYNC_MULTI)))
 $(eval $(call sync_case,long_multi_a1,rate,1,$(SYNC_RATE_COUNT),$(SYNC_MULTI)))
 
 SYNC_A1 := $(SYNC_FLISTS) dv/unit/sync/tb_ant1.f
+
+# Rate runs measure the decisions after the channel estimator's presence decision, so
+# the estimator sits behind the unit in the same testbench.
+SYNC_EST    := $(SYNC_FLISTS) dv/unit/sync/tb_est.f
+SYNC_EST_A1 := $(SYNC_EST) dv/unit/sync/tb_ant1.f
 DEROT_FLISTS := rtl/common/common.f dv/unit/sync/tb_derot.f
 
 .PHONY: sync-gen-derot
@@ -50,14 +55,14 @@ $(eval $(call vl_test,sync_exact_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=60 +o
 $(eval $(call vl_test,sync_exact_a1,tb_sync,$(SYNC_A1),+bmem_ready_pct=60 +out_ready_pct=50 +bmem_latency=5,sync-gen-exact_a1))
 SYNC_RATE_ARGS := +bmem_ready_pct=90 +out_ready_pct=100 +job_gap_max=0
 
-$(eval $(call vl_test,sync_rate_single_a4,tb_sync,$(SYNC_FLISTS),$(SYNC_RATE_ARGS),sync-gen-rate_single_a4))
-$(eval $(call vl_test,sync_rate_single_a1,tb_sync,$(SYNC_A1),$(SYNC_RATE_ARGS),sync-gen-rate_single_a1))
-$(eval $(call vl_test,sync_rate_multi_a4,tb_sync,$(SYNC_FLISTS),$(SYNC_RATE_ARGS),sync-gen-rate_multi_a4))
-$(eval $(call vl_test,sync_rate_multi_a1,tb_sync,$(SYNC_A1),$(SYNC_RATE_ARGS),sync-gen-rate_multi_a1))
+$(eval $(call vl_test,sync_rate_single_a4,tb_sync,$(SYNC_EST),$(SYNC_RATE_ARGS),sync-gen-rate_single_a4))
+$(eval $(call vl_test,sync_rate_single_a1,tb_sync,$(SYNC_EST_A1),$(SYNC_RATE_ARGS),sync-gen-rate_single_a1))
+$(eval $(call vl_test,sync_rate_multi_a4,tb_sync,$(SYNC_EST),$(SYNC_RATE_ARGS),sync-gen-rate_multi_a4))
+$(eval $(call vl_test,sync_rate_multi_a1,tb_sync,$(SYNC_EST_A1),$(SYNC_RATE_ARGS),sync-gen-rate_multi_a1))
 $(eval $(call vl_test,sync_corner_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-corner_a4))
 $(eval $(call vl_test,sync_corner_a1,tb_sync,$(SYNC_A1),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-corner_a1))
-$(eval $(call vl_test,sync_cochannel_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-cochannel_a4))
-$(eval $(call vl_test,sync_cochannel_a1,tb_sync,$(SYNC_A1),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-cochannel_a1))
+$(eval $(call vl_test,sync_cochannel_a4,tb_sync,$(SYNC_EST),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-cochannel_a4))
+$(eval $(call vl_test,sync_cochannel_a1,tb_sync,$(SYNC_EST_A1),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-cochannel_a1))
 $(eval $(call vl_test,sync_reset_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=50 +out_ready_pct=40,sync-gen-reset_a4))
 $(eval $(call vl_test,sync_reset_a1,tb_sync,$(SYNC_A1),+bmem_ready_pct=50 +out_ready_pct=40 +bmem_latency=2,sync-gen-reset_a1))
 $(eval $(call vl_test,sync_cycles_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=25 +out_ready_pct=100 +job_gap_max=0 +bmem_latency=8,sync-gen-cycles_a4))
@@ -66,16 +71,27 @@ $(eval $(call vl_test,sync_cycles_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=25 +
 $(eval $(call fourstate_test,sync_reset_a4_4state,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=50 +out_ready_pct=40,sync-gen-reset_a4_4state,pyr_sync))
 
 # LONG RATE RUNS
-# Outside CI: SYNC_RATE_COUNT bursts per run, each run printing its rates per profile.
+# Outside CI: SYNC_RATE_COUNT bursts per run through sync and the channel estimator, each run
+# printing its rates per profile.
 SYNC_LONG := long_single_a4 long_single_a1 long_multi_a4 long_multi_a1
 
-$(eval $(call vl_test,sync_long_single_a4,tb_sync,$(SYNC_FLISTS),$(SYNC_RATE_ARGS),sync-gen-long_single_a4))
-$(eval $(call vl_test,sync_long_single_a1,tb_sync,$(SYNC_A1),$(SYNC_RATE_ARGS),sync-gen-long_single_a1))
-$(eval $(call vl_test,sync_long_multi_a4,tb_sync,$(SYNC_FLISTS),$(SYNC_RATE_ARGS),sync-gen-long_multi_a4))
-$(eval $(call vl_test,sync_long_multi_a1,tb_sync,$(SYNC_A1),$(SYNC_RATE_ARGS),sync-gen-long_multi_a1))
+$(eval $(call vl_test,sync_long_single_a4,tb_sync,$(SYNC_EST),$(SYNC_RATE_ARGS),sync-gen-long_single_a4))
+$(eval $(call vl_test,sync_long_single_a1,tb_sync,$(SYNC_EST_A1),$(SYNC_RATE_ARGS),sync-gen-long_single_a1))
+$(eval $(call vl_test,sync_long_multi_a4,tb_sync,$(SYNC_EST),$(SYNC_RATE_ARGS),sync-gen-long_multi_a4))
+$(eval $(call vl_test,sync_long_multi_a1,tb_sync,$(SYNC_EST_A1),$(SYNC_RATE_ARGS),sync-gen-long_multi_a1))
 TEST_TARGETS := $(filter-out $(SYNC_LONG:%=test-sync_%),$(TEST_TARGETS))
 
 .PHONY: sync-rates
 sync-rates:
 	@$(MAKE) --no-print-directory -k $(SYNC_LONG:%=test-sync_%) || true
-	@for t in $(SYNC_LONG); do echo "== sync_$$t"; grep -h '^rate\|^cycles\|^TEST' $(BUILD)/tests/sync_$$t/run.log; done
+	@for t in $(SYNC_LONG); do echo "== sync_$$t"; grep -h '^rate\|^cycles\|^found\|^TEST' $(BUILD)/tests/sync_$$t/run.log; done
+
+# MODEL STUDY
+# Timing and presence estimators from the LS taps, on the model only.
+SYNC_STUDY_COUNT ?= 6000
+.PHONY: sync-timing-study
+sync-timing-study:
+	@cd $(ROOT)/dv/unit/sync && $(PYTHON) timing_study.py --antennas 1,4 --count $(SYNC_STUDY_COUNT) \
+	  --empty $(SYNC_STUDY_COUNT) --pulse-count 1500
+	@cd $(ROOT)/dv/unit/sync && for p in urban6 cochannel; do \
+	  $(PYTHON) timing_study.py --antennas 1,4 --count 1000 --empty 0 --profile $$p --seed 13; done
