@@ -212,6 +212,31 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - low
      - Corrected.
      - Document only
+   * - SYNC-10
+     - Two equal-power bursts with the same midamble 10 symbols apart, MON1, Eb/N0 10 dB: the second burst goes into the fit's residual and into the region energy, and a region test at 2\ :sup:`5` is stricter than the sync unit's former 2\ :sup:`6`, so pairs that sync used to keep (and flag ambiguous) are found empty (20.5 % against 18.6 %).
+     - medium
+     - A job that sync flagged ambiguous gets the former shift in the region test. The model finds 15.1 % of such pairs empty, with no change in false alarms, because no empty window that passes the pre-screen is flagged ambiguous.
+     - ``sync_cochannel_a1`` (listed as failing), ``chanest_mon1`` and ``chanest_release1`` (ambiguous jobs at the region threshold), ``make sync-timing-study``
+   * - SYNC-11
+     - The single-path target with one antenna: the kept timing fit lands 1.0 to 1.2 % of GMSK bursts beyond half a sample, so with the presence decision's misses MON1 stays under 99.5 %, and the timing from the LS taps that the change set out to add is not in the design.
+     - medium
+     - None found. Every estimator from the LS taps was worse than the sync unit's fit. ``sync_rate_single_a1`` stays in the suite against 99.5 % and in the known-issues list with its figures.
+     - ``sync_rate_single_a1``, ``make sync-rates``, ``make top-rates``
+   * - SYNC-12
+     - The multipath rate was moved beside the target while the same notes report 14.4 % of MON1 urban6 bursts lost, and the test plan kept the 99.5 % limit, so a verifier had two pass criteria for one run.
+     - medium
+     - The target's condition is the project's decision and stays. The multipath and co-channel tests keep their 99.5 % limits as their only pass criteria, the notes say so once, and every case that misses them is in the known-issues list.
+     - ``sync_rate_multi_a1``, ``sync_rate_multi_a4``, ``sync_cochannel_*``
+   * - SYNC-13
+     - ``noburst_ratio`` written while a job is between sync and the estimator: the two units may judge the job with different ratios, which the model cannot follow.
+     - low
+     - None in the logic. The register takes effect as written, like ``loop_quality``, which the estimator also reads at the end of a job. The channel estimator's note says so, and the tests write the global settings only with no job in flight.
+     - Document only
+   * - SYNC-14
+     - A top-level record not in step with the model: a residual noise 0.8 dB off, within the record tolerance, flips the fit test although the check accepts the other side only within a factor of 1.1.
+     - low
+     - The top-level checks accept the other side of the fit test within a factor of 1.41 (1.5 dB). The region tests keep 1.1.
+     - ``top_*`` and ``mon4_*`` tests, ``make top-rates``, ``make top-rates-mon4``
    * - COMB-1
      - A recursion load of 2P scales with the interferer's power, so a strong interferer swamps the nulling (model: 11 dB from Wiener with the interferer 20 dB above the desired signal at SNR 20 dB).
      - high

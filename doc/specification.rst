@@ -270,7 +270,7 @@ A record is in step with the model when its gain equals the model's, neither the
      - Σ over the four passes of d · K[L] / 8 NCO words, with d = a\ :sub:`1` + a\ :sub:`2` + 1 steps for the last pass and twice that for the first three, where a is 1 + 3,687 / \|z\| for each angle. About 93,000 words (8.7 Hz) on a strong burst
      - the CORDIC angles are specified by their bound, the model takes the exact angle rounded to a step, and a different step also moves the samples that the next pass sees
 
-A record that is not in step sees samples that differ from the model's by an LSB or two, because a loop estimate that the CORDIC bound let differ has moved its NCO. The model's decisions can then be marginal, and its fields are compared with tolerances that cover a differing sample. For each such record the test also accepts any window start whose window metric is within 1/1.03 of the best, any lag within 1/1.05 of the window's strongest and the other T/2 phase where the two phases' tap energies are within 5 %. It accepts the other side of a decision that is within a factor of 1.1 of its threshold (detection, the sync unit's no-burst pre-screen, either of the channel estimator's presence tests, ambiguous), of a low-quality decision within 1.5 dB, and of a clipped flag where the model counts 1 to 3 clipped samples.
+A record that is not in step sees samples that differ from the model's by an LSB or two, because a loop estimate that the CORDIC bound let differ has moved its NCO. The model's decisions can then be marginal, and its fields are compared with tolerances that cover a differing sample. For each such record the test also accepts any window start whose window metric is within 1/1.03 of the best, any lag within 1/1.05 of the window's strongest and the other T/2 phase where the two phases' tap energies are within 5 %. It accepts the other side of a decision that is within a factor of 1.1 of its threshold (detection, the sync unit's no-burst pre-screen, the channel estimator's region test, ambiguous) or, for the estimator's fit test, within a factor of 1.41 (1.5 dB, as the residual noise of such a record may move), of a low-quality decision within 1.5 dB, and of a clipped flag where the model counts 1 to 3 clipped samples.
 
 .. list-table:: Record not in step, and fields that are never exact
    :header-rows: 1

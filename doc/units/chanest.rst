@@ -360,7 +360,7 @@ The sync unit rejects only the windows that are clearly empty (Sync and detectio
 - ``2^A · M* > ρ · E_R``, the sync unit's own statistic at a strict threshold,
 - ``Q · M* > ρ · N_tot``, the same metric against the residual noise of the fit.
 
-Otherwise the job is found empty. A and Q are constants of the build, like the sync unit's floor gain and pre-screen shift, so one register value serves both builds.
+Otherwise the job is found empty. A and Q are constants of the build, like the sync unit's floor gain and pre-screen shift, so one register value serves both builds. For a job that sync flagged ambiguous, A is the sync unit's former no-burst shift, so that such a job is kept at least as readily as when sync decided alone.
 
 .. list-table::
    :header-rows: 1
@@ -370,7 +370,7 @@ Otherwise the job is found empty. A and Q are constants of the build, like the s
      - Q
      - sync pre-screen k
    * - MON1
-     - 5
+     - 5, and 6 for an ambiguous job
      - 48
      - 8
    * - MON4
@@ -380,7 +380,9 @@ Otherwise the job is found empty. A and Q are constants of the build, like the s
 
 Every term is an exact integer (M* below 2\ :sup:`38`, E_R below 2\ :sup:`32`, N_tot below 2\ :sup:`35`), so the model predicts the decision bit for bit.
 
-The residual of the fit holds the noise but not the burst, while the region energy holds both. At Eb/N0 3 dB a burst's own data energy is about that of the noise, so M*/E_R of a burst lies closer to that of an empty window than M*/N_tot does, and the second test is the sharper one. It fails where a second burst lies on the carrier: an equal-power burst with the same midamble outside the fitted span goes into the residual, and the first test keeps such pairs from being lost. An ambiguous job is decided by the same rule, because most empty windows that pass the pre-screen are flagged ambiguous as well.
+The residual of the fit holds the noise but not the burst, while the region energy holds both. At Eb/N0 3 dB a burst's own data energy is about that of the noise, so M*/E_R of a burst lies closer to that of an empty window than M*/N_tot does, and the second test is the sharper one. It is weak where a second burst lies on the carrier: an equal-power burst with the same midamble outside the fitted span goes into the residual, and the region energy holds both bursts. Such a pair is usually flagged ambiguous, and the first test then has the sync unit's former threshold. This costs no false alarms in the study, because no empty window that passed the pre-screen was flagged ambiguous (none of about 4,000 in MON1).
+
+The estimator reads ``noburst_ratio`` when it starts the decision, and the sync unit when it starts its own. The register takes effect as written, like ``loop_quality``, so a write while jobs are in flight may reach a job at one unit and not at the other. The model assumes the settings in force for the whole job, and the tests write them only with no job in flight.
 
 A job found empty leaves as a no-burst job. ``no_burst`` is set and ``ambiguous`` cleared in the sync result that goes on, the channel result is the floor result of `Special cases`_, no loop estimate is sent, and the region is released. Its record reads like that of a job the sync unit rejected.
 
@@ -437,11 +439,11 @@ With four antennas no statistic missed a burst of 2,000 at either rate. The rule
      - 0.8 % of 600
      - 29.6 %, 0.8 %
    * - co-channel pairs found empty
-     - 20.5 % of 1,000
+     - 15.1 % of 1,000
      - 0 of 600
      - 18.6 %, 0
 
-Raising Q to 56 in MON1 halves the co-channel loss (12.3 %) but brings false alarms to 0.96 %, too close to the limit. In MON4 the fit test alone would lose 1.8 % of urban6 bursts, because part of a long channel falls outside the fitted span and into the residual, so the strict test at the shift that the sync unit used alone keeps MON4 where it was.
+Without the former shift for ambiguous jobs, MON1 lost 20.5 % of the co-channel pairs. Raising Q to 56 in MON1 would lose 12.3 % but brings false alarms to 0.96 %, too close to the limit. In MON4 the fit test alone would lose 1.8 % of urban6 bursts, because part of a long channel falls outside the fitted span and into the residual, so the strict test at the shift that the sync unit used alone keeps MON4 where it was.
 
 Timing from the LS taps
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -555,9 +557,11 @@ Taps, noise and covariance entries are compared exactly. SNR and C/I are compare
    * - test
      - what it covers
    * - ``chanest_mon4``
-     - 95 jobs, 4 antennas, L = 0 to 7, GMSK and 8PSK, SNR 0 to 40 dB, interferers, wrong placement, no-burst, ambiguous, zero, noise-only and full-scale windows, weak and strong bursts; memory ready 70 %, output ready 60 %, back-to-back jobs
+     - 95 jobs, 4 antennas, L = 0 to 7, GMSK and 8PSK, SNR 0 to 40 dB, interferers, wrong placement, no-burst, ambiguous, zero, noise-only and full-scale windows, weak and strong bursts, best excess windows one below, at and one above either presence threshold; memory ready 70 %, output ready 60 %, back-to-back jobs, a sync release every 1 to 40 cycles
    * - ``chanest_mon1``
      - the same for 1 antenna with 145 jobs, memory latency 6, memory ready 50 %, output ready 40 %
+   * - ``chanest_release1``
+     - 145 jobs of the same kinds with a sync release every 1 to 3 cycles, so that the releases of jobs found empty meet sync releases in the same cycle
    * - ``chanest_freq4``, ``chanest_freq1``
      - 8 bursts at each of +1, −1, +5 and −5 kHz for L = 5 and again for L = 7, 30 dB SNR, spread 0 or 1 symbol, against the model and against the true offset within 0.05 times the offset plus 150 Hz (L = 5) or 200 Hz (L = 7). The generator also requires the model's mean error of each cell to lie within the cell's standard deviation. 8 more bursts at ±1 kHz and 3 dB SNR are held to the model only.
    * - ``chanest_reset4``, ``chanest_reset1``
@@ -569,9 +573,9 @@ Taps, noise and covariance entries are compared exactly. SNR and C/I are compare
    * - ``chanest_reset4_4state``
      - ``chanest_reset4`` in the four-state simulator, every register starting unknown
 
-Every test also checks a job offered in the first cycle after the initial reset, the descriptor and sync result passed on unchanged, the region and bank of every read, and that a burst expected to steer the loop sent exactly one estimate and no other burst sent one. Jobs whose SNR is too close to the loop quality to tell are not held to either.
+Every test also checks a job offered in the first cycle after the initial reset, the descriptor passed on unchanged, the sync result unchanged but for the flags of a job found empty, every sync release out in the next cycle and every job found empty releasing its region once, in its first output cycle or the next, the region and bank of every read, and that a burst expected to steer the loop sent exactly one estimate and no other burst sent one. Jobs whose SNR is too close to the loop quality to tell are not held to either.
 
-The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job fetches exactly 2N samples, that the passes and measurements finish within 1,200 cycles, that no tap is written while a later op reads the taps, that no row is read before its derotated sample is back and no first-fit op follows a derotate op, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, and that taps beyond L are 0, the covariance diagonal is real, a no-burst result is the floor result and, in MON1, ``cir_db`` equals ``snr_db``.
+The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job fetches exactly 2N samples, that the passes and measurements finish within 1,200 cycles, that no tap is written while a later op reads the taps, that no row is read before its derotated sample is back and no first-fit op follows a derotate op, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, that a held release never meets a sync release, and that taps beyond L are 0, the covariance diagonal is real, a no-burst result is the floor result and, in MON1, ``cir_db`` equals ``snr_db``.
 
 Not covered:
 

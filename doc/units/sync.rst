@@ -166,7 +166,7 @@ Target
 
 Timing within half a sample (128 in 1/256 sample) of the true delay, with modulation and TSC right and the burst not flagged no-burst, on at least 99.5% of bursts at Eb/N0 3 dB, with at most 1% of empty windows reported as bursts (no-burst flag clear) at the reset values. The requirements give the Eb/N0 without a channel, so the target is judged on the static single-path channel: a burst delay anywhere within ±8 symbols, a carrier offset up to ±1 kHz, any of the eight TSCs, both modulations, one antenna (MON1) and four antennas (MON4). It is measured after the channel estimator's presence decision, in the unit testbench of sync and estimator together and at the top level of both builds. The true delay is the peak of the noiseless energy of the burst's channel after the receive filter, summed over antennas.
 
-The multipath figures are measured and reported beside the target. On the team's multipath profiles (two_path, urban6, weak_lead, late5) we hold the tests to modulation and TSC right, and the burst not flagged no-burst, on at least 99.5% of bursts at Eb/N0 3 dB. Timing on multipath is reported against the noiseless strongest lag, without a limit.
+The multipath and co-channel figures are measured and reported beside the target. Their tests keep their own limits, which are the pass criteria of those tests: on the team's multipath profiles (two_path, urban6, weak_lead, late5) modulation and TSC right, and the burst not flagged no-burst, on at least 99.5% of bursts at Eb/N0 3 dB, and the co-channel limits under `No-burst and ambiguity`_. The known-issues list carries every case that misses them. Timing on multipath is reported against the noiseless strongest lag, without a limit.
 
 A no-burst job still gets a record, with the no-burst flag and its measurements but no soft bits. Its region is freed without loading and it updates neither loop, so a burst wrongly flagged no-burst is lost.
 
@@ -340,7 +340,7 @@ We assume that the burst memory drops its responses in flight on ``regs_dp_clear
 Verification
 ------------
 
-The testbench (``tb_sync``) drives jobs with random gaps, models the burst memory with a random ready and a fixed latency, and stalls the output at random. Every output is compared with an independent bit-accurate Python model written from this document (``sync_model.py``), field by field, together with the release and timing pulses. The testbench counts the cycles from acceptance to result for every job and fails any over 4,000. The bursts come from our own generator (``sync_signal.py``): the linearized GMSK pulse (main Laurent pulse, BT 0.3), both rotations, random data, 8PSK data points, multipath, and complex white noise at 8 samples per symbol through a windowed-sinc receive filter with its cutoff at 0.52 symbol rates (140 kHz, as the channelizer's default prototype), decimated to 2 samples per symbol and scaled to 12 dB below full scale. Eb/N0 is per antenna. The paths of a profile have fixed powers and arrival angles on a half-wavelength array, and each burst draws its own tap phases and direction. The midambles are our own, drawn at random and kept where every aperiodic autocorrelation sidelobe up to 14 symbols of shift is at most 4 and every cross-correlation between two sequences is at most 9.
+The testbench (``tb_sync``) drives jobs with random gaps, models the burst memory with a random ready and a fixed latency, and stalls the output at random. In the rate and co-channel tests the channel estimator sits behind the unit in the same testbench (``WithEst``), with a second read port on the burst memory model and a pseudo-inverse memory written by the generator. These tests check the estimator's output flags and the releases it sends against the model and count their rates there, so the figures below are those after the presence decision. Every output is compared with an independent bit-accurate Python model written from this document (``sync_model.py``), field by field, together with the release and timing pulses. The testbench counts the cycles from acceptance to result for every job and fails any over 4,000. The bursts come from our own generator (``sync_signal.py``): the linearized GMSK pulse (main Laurent pulse, BT 0.3), both rotations, random data, 8PSK data points, multipath, and complex white noise at 8 samples per symbol through a windowed-sinc receive filter with its cutoff at 0.52 symbol rates (140 kHz, as the channelizer's default prototype), decimated to 2 samples per symbol and scaled to 12 dB below full scale. Eb/N0 is per antenna. The paths of a profile have fixed powers and arrival angles on a half-wavelength array, and each burst draws its own tap phases and direction. The midambles are our own, drawn at random and kept where every aperiodic autocorrelation sidelobe up to 14 symbols of shift is at most 4 and every cross-correlation between two sequences is at most 9.
 
 The bursts of the rate and co-channel tests carry a carrier offset drawn uniformly within ±1 kHz. A single-path burst counts as right when it is not flagged no-burst, its modulation and TSC are right, and its timing is within half a sample (128) of the true peak. A multipath burst counts as right when it is not flagged no-burst and its modulation and TSC are right. The true peak is where the noiseless energy of the burst's channel, summed over antennas, is largest.
 
