@@ -313,6 +313,10 @@ def alternative_sets(job, truth, tables, cfg):
                     combiner.select = _flipped_select if flip else saved_select
                     result = receiver.process(job.samples, job.desc, tables, cfg)
                     combiner.select = saved_select
+                # A placement that the channel estimator finds empty has no measurements; the
+                # no-burst margin covers that side of the record.
+                if result.chan is None:
+                    continue
                 if flip:
                     taps = np.sum(np.abs(result.chan.h[:2]) ** 2, axis=1)
                     if max(taps) > SELECT_MARGIN * min(taps):

@@ -203,7 +203,7 @@ class Job:
     pass
 
 
-def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
+def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps, edge=None):
     job = Job()
     job.index = index
     job.kind = kind
@@ -218,8 +218,8 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
     job.no_burst = 0
     job.ambiguous = 0
     job.timing = int(rng.integers(-2000, 2000))
-    job.peak = int(rng.integers(1 << 30, 1 << 38))
-    job.region_energy = int(rng.integers(0, 1 << 32))
+    job.peak = int(rng.integers(0, 1 << 40))
+    job.region_energy = int(rng.integers(0, 1 << 40))
     job.found_empty = 0
     job.desc_fill = int(rng.integers(0, 1 << 62))
     job.freq_true = None
@@ -297,7 +297,7 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
         p = tables.full[(job.bank, job.tsc, taps)]
         job.result = M.estimate(wi, wq, job.mid_start, job.modulation, job.num_taps, word,
                                 lambda k, n: p[k, n], num_ant)
-        presence_edges(rng, job, num_ant)
+        presence_edges(edge, job, num_ant)
         if not M.present(job.peak, job.region_energy, sum(job.result["noise"]), NOBURST_RATIO, num_ant,
                          job.ambiguous):
             job.found_empty = 1
@@ -305,31 +305,35 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps):
     return job
 
 
-def presence_edges(rng, job, num_ant):
-    """Best excess window and region energy on either side of one presence test, exactly."""
+def presence_edges(edge, job, num_ant):
+    """Best excess window and region energy on either side of one presence test, exactly.
+
+    edge is None or (test, step, spare) from the case's own generator, so that the jobs' other
+    draws stay as they were before the presence decision.
+    """
     noise_total = sum(job.result["noise"])
     strict, gain = M.strict_shift(num_ant, job.ambiguous), M.PRESENCE_GAIN[num_ant]
-    step = int(rng.integers(-1, 2))
     if job.kind in ("freq", "freqlow", "clean", "cochannel", "samemid"):
         # Bursts held to their true offset or C/I are always present.
-        job.peak = (1 << 38) - 1
-    elif job.kind in ("fit_edge", "nob_fit"):
+        job.peak = (1 << 40) - 1
+        return
+    if edge is None:
+        return
+    test, step, spare = edge
+    if test == "fit":
         # Region test far below, fit test at its threshold
         job.peak = max((NOBURST_RATIO * noise_total) // gain + step, 0)
-        job.region_energy = min(((job.peak << strict) // NOBURST_RATIO) + 1 + int(rng.integers(0, 1 << 20)),
-                                (1 << 40) - 1)
-        if job.kind == "nob_fit":
-            job.peak = (NOBURST_RATIO * noise_total) // gain
-    elif job.kind == "strict_edge":
+        job.region_energy = min(((job.peak << strict) // NOBURST_RATIO) + 1 + spare, (1 << 40) - 1)
+    elif test == "strict":
         # Fit test far below, region test at its threshold
-        job.region_energy = int(rng.integers(1 << 24, 1 << 32))
+        job.region_energy = (1 << 24) + spare
         job.peak = max((NOBURST_RATIO * job.region_energy >> strict) + step, 0)
         if job.peak * gain > NOBURST_RATIO * noise_total:
             job.peak = (NOBURST_RATIO * noise_total) // gain
 
 
-KINDS = (["plain"] * 10 + ["interferer"] * 3 + ["misplaced", "nob", "amb", "weak", "strong"]
-         + ["fit_edge"] * 2 + ["strict_edge", "nob_fit"])
+KINDS = ["plain"] * 10 + ["interferer"] * 3 + ["misplaced", "nob", "amb", "weak", "strong"]
+EDGE_KINDS = ("plain", "interferer", "misplaced", "amb", "weak", "strong", "noise", "full")
 
 
 def job_plan(case, num_ant, rng):
@@ -387,15 +391,21 @@ def write_case(case, folder):
 
     tables = Tables(rng)
     plan = job_plan(case, num_ant, rng)
+    # Presence edges come from a generator of their own, so the other draws stay the same.
+    edge_rng = np.random.default_rng(seed + 17)
     jobs = []
     for index, (kind, freq, taps) in enumerate(plan):
+        edge = None
+        if kind in EDGE_KINDS and edge_rng.random() < 0.15:
+            edge = (str(edge_rng.choice(["fit", "fit", "strict"])), int(edge_rng.integers(-1, 2)),
+                    int(edge_rng.integers(0, 1 << 20)))
         if taps is not None:
             num_taps = taps
         elif case.startswith("budget"):
             num_taps = int(rng.choice([0, 7]))
         else:
             num_taps = int(rng.integers(0, 8))
-        jobs.append(make_job(rng, tables, num_ant, index, kind, freq, num_taps))
+        jobs.append(make_job(rng, tables, num_ant, index, kind, freq, num_taps, edge))
 
     folder.mkdir(parents=True, exist_ok=True)
     with open(folder / "meta.txt", "w") as f:
