@@ -13,7 +13,7 @@ Failing tests
    * - test
      - reason
    * - ``sync_rate_single_a1``
-     - One antenna on a single path reaches 98.8 % of 20,000 bursts (target 99.5 %) at Eb/N0 3 dB (``make sync-rates``). The GMSK timing fit's spread at one antenna is 50/256 sample, so about 1.1 % of bursts land beyond half a sample whatever the thresholds, and 0.5 % are lost to no-burst at the threshold that keeps false alarms under 1 %.
+     - One antenna on a single path, after the channel estimator's presence decision, reaches 99.0 % of 1,000 bursts (95 % lower bound 98.3 %, target 99.5 %) at Eb/N0 3 dB, with 0.40 % of 4,000 empty windows reported as bursts. One burst was lost to no-burst, and the rest of the misses are GMSK bursts whose timing lands beyond half a sample. The sync unit's timing fit has a spread of 48.5/256 sample at one antenna (1.2 % of GMSK bursts beyond half a sample), and no estimator from the channel estimator's LS taps did better (``make sync-timing-study``).
    * - ``sync_rate_multi_a4``
      - Four antennas on the multipath profiles reach 99.75 to 100 %, but urban6 reaches 98.78 %, from wrong modulation or TSC and 0.6 % no-burst.
    * - ``sync_rate_multi_a1``
@@ -28,7 +28,7 @@ Failing tests
 Missed targets and weaknesses
 -----------------------------
 
-- **MON1 detection at the top level.** 99.15 % of 2,106 bursts on carriers without a neighbour bin are right (95 % bounds 98.74 to 99.45 %), so the 99.5 % target is missed (``make top-rates``). The model has the same figure on the same bursts, and every miss is a GMSK burst at one antenna, so this is the sync unit's one-antenna limit. Beside an equal-power neighbour 92.73 % of 729 are right. A narrower prototype of the same length (120 kHz) raised that to 98.41 % in the model but raised the clear carriers' 8PSK BER at 10 dB from 1.23 % to 1.42 %, so the reference prototype was kept.
+- **MON1 detection at the top level.** Before the final no-burst decision moved to the channel estimator, 99.15 % of 2,106 bursts on carriers without a neighbour bin were right (95 % bounds 98.74 to 99.45 %), so the 99.5 % target was missed (``make top-rates``). The model had the same figure on the same bursts, and every miss was a GMSK burst at one antenna. Neither ``make top-rates`` nor ``make top-rates-mon4`` has been run to its end since the change. Beside an equal-power neighbour 92.73 % of 729 are right. A narrower prototype of the same length (120 kHz) raised that to 98.41 % in the model but raised the clear carriers' 8PSK BER at 10 dB from 1.23 % to 1.42 %, so the reference prototype was kept.
 - **Record checks of the rates runs.** ``make top-rates-mon4`` fails one check of 61,213: carrier 27, frame 31, slot 0, an 8PSK burst at 6.5 dB SNR with 10 training errors and EVM −5.9 dB where the model has 0 and −9.75 dB. The loaded samples have not been compared. ``make top-rates`` failed one check of 81,100 (carrier 16, frame 22, slot 7, gain 20 where the model had 25) and ``make ber-top`` two gains of the same kind. The model counted clips over the bank frames at the slot's own gain instead of over the measured samples, so a clip in a slot's tail stepped the next slot down. The block followed the scheduler document. The model is fixed, and neither run has been repeated since.
 - **Same-midamble interferer closer than 7 symbols.** It is never flagged ambiguous. It shows only in the training errors and the EVM.
 - **Combiner area.** The combiner alone is 492,857 cells at 360 MHz (``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f``), 1.6 times the 300,000 cells aimed at. Multiplier sharing and narrower multiplier pieces took it from 584,387. The breakdown, the steps tried and the steps left are in the synthesis notes.

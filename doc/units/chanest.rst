@@ -396,59 +396,37 @@ The sync unit's releases for the jobs it rejects pass through the estimator, whi
 Study
 ~~~~~
 
-We compared presence statistics on the model at Eb/N0 3 dB (``make sync-timing-study``: the sync unit's bit-exact model, the integer LS fit of this document, L = 7, reset ratio, single path, delay within ±8 symbols, offset within ±1 kHz, every TSC, both modulations, and empty windows with the noise of a 3 dB burst). The misses are single-path bursts found empty at the threshold that gives the false-alarm rate shown.
+We compared presence statistics on the model at Eb/N0 3 dB with ``make sync-timing-study``: the sync unit's bit-exact model, the integer LS fit of this document, L = 7, the reset ratio, 6,000 single-path bursts (delay within ±8 symbols, offset within ±1 kHz, every TSC, both modulations) and 6,000 empty windows with the noise of a 3 dB burst, per build, then 1,000 urban6 bursts and 1,000 co-channel pairs per build. The first table gives the single-path bursts lost at the threshold of each statistic that gives the false-alarm rate shown, with one antenna.
 
 .. list-table::
    :header-rows: 1
 
    * - statistic
-     - one antenna, 1 % false alarms
-     - one antenna, 0.5 % false alarms
+     - 1 % false alarms
+     - 0.5 % false alarms
    * - M* against E_R (the sync unit's)
-     - 0.50 %
-     - 0.85 %
+     - 0.57 %
+     - 0.95 %
    * - M* against N_tot
-     - 0.03 %
-     - 0.12 %
+     - 0.07 %
+     - 0.13 %
    * - energy of the three taps around the strongest against the residual
-     - 0.33 %
-     - 0.60 %
+     - 0.52 %
+     - 0.97 %
    * - energy of all taps against the residual
-     - 4.25 %
-     - 7.58 %
+     - 4.52 %
+     - 7.48 %
 
-With four antennas no statistic missed a burst of 2,000 at either rate. The rule above, after the pre-screen and at the reset ratio, gave these figures. The co-channel pairs are equal-power bursts with the same midamble 8 to 16 symbols apart at Eb/N0 10 dB, as in the sync unit's tests, and the figure is the share found empty.
+With four antennas no statistic lost a burst. The rule above, after the pre-screen and at the reset ratio, gave the figures below. The co-channel pairs are equal-power bursts with the same midamble 8 to 16 symbols apart at Eb/N0 10 dB, as in the sync unit's tests.
 
-.. list-table::
-   :header-rows: 1
+@RULE_TABLE@
 
-   * - case
-     - MON1 (A = 5, Q = 48)
-     - MON4 (A = 7, Q = 64)
-     - sync unit alone (k = 6, 7)
-   * - empty windows reported as bursts
-     - 0.47 % of 10,000
-     - 0.23 % of 6,000
-     - 0.86 %, 0.23 %
-   * - single-path bursts found empty
-     - 0.12 % of 6,000
-     - 0 of 2,000
-     - 0.60 %, 0
-   * - urban6 bursts found empty
-     - 14.4 % of 1,000
-     - 0.8 % of 600
-     - 29.6 %, 0.8 %
-   * - co-channel pairs found empty
-     - 15.1 % of 1,000
-     - 0 of 600
-     - 18.6 %, 0
-
-Without the former shift for ambiguous jobs, MON1 lost 20.5 % of the co-channel pairs. Raising Q to 56 in MON1 would lose 12.3 % but brings false alarms to 0.96 %, too close to the limit. In MON4 the fit test alone would lose 1.8 % of urban6 bursts, because part of a long channel falls outside the fitted span and into the residual, so the strict test at the shift that the sync unit used alone keeps MON4 where it was.
+In MON1, Q = 56 would lose fewer bursts (0.07 %) but reports 0.75 % of empty windows (95 % upper bound 0.96 %), too close to the limit, and Q = 40 loses 0.47 %. In MON4 the region test at the shift that the sync unit used alone keeps urban6 where it was, because the fit test alone loses about 2 % of urban6 bursts whose channel partly falls outside the fitted span.
 
 Timing from the LS taps
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The record and the timing loop take the sync unit's timing (Sync and detection, Timing). We studied refining it here from the LS taps, which are fitted at full precision over the whole training sequence, and kept the sync unit's value because no estimator from the taps did better. The taps of stream 2a + p at tap k stand for the T/2 position j = 2k + p, and their energies summed over antennas give 2L position energies. The study is the one above (L = 7, 6,000 single-path bursts with one antenna and 2,000 with four, and 1,500 and 800 for the pulse fit). The table gives the bias and the standard deviation of the timing error in 1/256 sample over the bursts with modulation and TSC right, leaving out errors beyond one sample (0.05 % of GMSK bursts with one antenna, none with four), and the share of bursts beyond half a sample.
+The record and the timing loop take the sync unit's timing (Sync and detection, Timing). We studied refining it here from the LS taps, which are fitted at full precision over the whole training sequence, and kept the sync unit's value because no estimator from the taps did better. The taps of stream 2a + p at tap k stand for the T/2 position j = 2k + p, and their energies summed over antennas give 2L position energies. The study is the single-path run above, with the pulse fit on the first 1,500 bursts. The table gives the bias and the standard deviation of the timing error in 1/256 sample over the bursts with modulation and TSC right, leaving out errors beyond one sample (at most 0.13 % of GMSK bursts with one antenna, none with four), and the share of bursts beyond half a sample.
 
 .. list-table::
    :header-rows: 1
@@ -459,47 +437,47 @@ The record and the timing loop take the sync unit's timing (Sync and detection, 
      - 4 antennas GMSK
      - 4 antennas 8PSK
    * - sync unit, log parabola on lag energies (kept)
-     - −1.0, 48.7, 1.01 %
+     - 1.8, 48.5, 1.19 %
      - −0.6, 30.1, 0
-     - −0.2, 25.2, 0
-     - 0.3, 18.3, 0
+     - −0.7, 25.2, 0
+     - 0.1, 18.0, 0
    * - log parabola around the strongest tap position
-     - −0.5, 58.2, 3.82 %
-     - −0.5, 34.3, 0.03 %
-     - 0.1, 30.5, 0
-     - 0.6, 18.9, 0
+     - 2.2, 58.3, 3.06 %
+     - 0.1, 33.4, 0
+     - −1.0, 30.0, 0
+     - 0.1, 18.6, 0
    * - log parabola around the sync unit's peak
-     - −0.6, 56.6, 3.25 %
-     - −0.6, 33.6, 0.03 %
-     - 0.0, 30.0, 0
-     - 0.6, 18.7, 0
+     - 2.1, 56.7, 2.41 %
+     - 0.1, 33.2, 0
+     - −0.9, 29.7, 0
+     - 0.1, 18.6, 0
    * - parabola on the tap energies
-     - −0.7, 59.5, 3.86 %
-     - −0.5, 35.8, 0.03 %
-     - 0.3, 32.1, 0.10 %
-     - 0.2, 20.6, 0
+     - 2.2, 59.8, 3.59 %
+     - 0.4, 34.6, 0.07 %
+     - −1.3, 31.2, 0
+     - 0.1, 20.5, 0
    * - log parabola of the pulse's own curvature, strongest tap
-     - −0.1, 58.7, 3.49 %
-     - −0.5, 34.7, 0.07 %
-     - 0.2, 31.0, 0
-     - 0.5, 19.5, 0
+     - 2.2, 59.6, 3.62 %
+     - 0.1, 34.4, 0.03 %
+     - −1.1, 30.5, 0
+     - 0.1, 19.1, 0
    * - the same on the sync unit's lag energies
-     - −1.1, 49.3, 1.24 %
-     - −0.3, 31.6, 0
-     - −0.2, 25.9, 0
-     - 0.2, 19.8, 0
-   * - known pulse fitted over all 2L taps
-     - −2.6, 56.4, 2.09 % (sync unit on the same bursts 49.1, 1.83 %)
-     - 0.7, 33.2, 0
-     - −0.3, 28.3, 0 (sync unit 25.7)
-     - 1.8, 18.6, 0
+     - 1.4, 50.2, 1.58 %
+     - −0.3, 31.4, 0
+     - −0.6, 26.2, 0
+     - 0.2, 19.5, 0
+   * - known pulse fitted over all 2L taps, 1,500 bursts
+     - 2.6, 55.7, 2.36 %
+     - −1.8, 33.1, 0
+     - 0.5, 30.0, 0
+     - −0.0, 18.6, 0
    * - mean of the sync unit's and the strongest-tap estimates
-     - −0.7, 51.2, 1.51 %
-     - −0.6, 30.2, 0
-     - −0.0, 26.5, 0
-     - 0.5, 17.2, 0
+     - 2.0, 51.0, 1.48 %
+     - −0.2, 30.0, 0
+     - −0.8, 26.3, 0
+     - 0.1, 16.8, 0
 
-Each cell gives the bias, the standard deviation and the share beyond half a sample. Taking the noise level from the residual off the energies before the logarithm changed nothing, because the correlator's peak stands about 17 dB above its noise at this Eb/N0.
+Each cell gives the bias, the standard deviation and the share beyond half a sample. In single runs before this one, taking the residual's noise level off the energies before the logarithm changed nothing, because the correlator's peak stands far above its noise at this Eb/N0.
 
 The LS fit spends L − 1 training symbols on the channel's memory and has 2L free taps, so each tap carries the noise of 27 − L observations, while each lag of the correlator sums all 26 training symbols. The tap energies are therefore noisier than the lag energies they replace, and fitting the pulse's shape over all 2L taps adds the noise of the taps away from the peak. Averaging the two estimates does not help either, because their errors come mostly from the same noise.
 
@@ -531,7 +509,7 @@ The first passes take L · N + 8 + L + N + S · N cycles and each refinement abo
      - always ready, latency 3
      - 976 at most (``chanest_freq1``)
 
-The stage budget is 4,000 cycles. The next job can be taken in the cycle after the output transfer.
+The presence decision runs beside the logarithms and left both figures of MON4 unchanged. The stage budget is 4,000 cycles. The next job can be taken in the cycle after the output transfer.
 
 Timing
 ------

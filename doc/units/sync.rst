@@ -358,16 +358,16 @@ The bursts of the rate and co-channel tests carry a carrier offset drawn uniform
      - 300 random jobs: random L (bank 0) and L = 0 (bank 1), both banks with different layouts and midambles, random ratios, Eb/N0 −2 to 30 dB on every profile, empty, all-zero and saturated windows, random nominal position and half sample
      - pass, bit-exact
    * - ``sync_rate_single_a4``, ``_a1``
-     - 1,000 single-path bursts at 3 dB (target 99.5% right) and 4,000 empty windows (target 99.0% flagged no-burst)
+     - 1,000 single-path bursts at 3 dB (target 99.5% right) and 4,000 empty windows (target 99.0% flagged no-burst), through the channel estimator
      - MON4 pass, MON1 fail (see below)
    * - ``sync_rate_multi_a4``, ``_a1``
-     - 300 bursts each of two_path, urban6, weak_lead and late5, and 300 at the ±8-symbol edges, at 3 dB
+     - 300 bursts each of two_path, urban6, weak_lead and late5, and 300 at the ±8-symbol edges, at 3 dB, through the channel estimator
      - fail, see below
    * - ``sync_corner_a4``, ``_a1``
      - every TSC and modulation, bursts at and near ±8 symbols, a weak leading tap with the main tap 5 symbols later at +8 symbols (all at 10 dB, all right); empty windows, urban6 bursts at 3 dB and 16 co-channel pairs, reported only
      - pass
    * - ``sync_cochannel_a4``, ``_a1``
-     - 800 equal-power co-channel pairs with the same midamble, 8 to 16 symbols apart, at 10 dB (target 99.5% ambiguous), and 800 single-path and multipath bursts at 3 dB (target 99.5% not ambiguous), reset values
+     - 800 equal-power co-channel pairs with the same midamble, 8 to 16 symbols apart, at 10 dB (target 99.5% ambiguous), and 800 single-path and multipath bursts at 3 dB (target 99.5% not ambiguous), reset values, through the channel estimator
      - fail, see below
    * - ``sync_reset_a4``, ``_a1``
      - 150 jobs with about 30 clears and hardware resets at random points, the next job offered in the first cycle after each
