@@ -215,7 +215,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - SYNC-10
      - Two equal-power bursts with the same midamble 10 symbols apart, MON1, Eb/N0 10 dB: the second burst goes into the fit's residual and into the region energy, and a region test at 2\ :sup:`5` is stricter than the sync unit's former 2\ :sup:`6`, so pairs that sync used to keep (and flag ambiguous) are found empty (20.5 % against 18.6 %).
      - medium
-     - A job that sync flagged ambiguous gets the former shift in the region test. The model finds 15.1 % of such pairs empty, with no change in false alarms, because no empty window that passes the pre-screen is flagged ambiguous.
+     - A job that sync flagged ambiguous gets the former shift in the region test. ``sync_cochannel_a1`` now finds 16.9 % of 800 pairs empty, against about 17 % flagged no-burst when the sync unit decided alone, with no change in false alarms, because empty windows that pass the pre-screen are not flagged ambiguous.
      - ``sync_cochannel_a1`` (listed as failing), ``chanest_mon1`` and ``chanest_release1`` (ambiguous jobs at the region threshold), ``make sync-timing-study``
    * - SYNC-11
      - The single-path target with one antenna: the kept timing fit lands 1.0 to 1.2 % of GMSK bursts beyond half a sample, so with the presence decision's misses MON1 stays under 99.5 %, and the timing from the LS taps that the change set out to add is not in the design.

@@ -21,7 +21,7 @@ Failing tests
    * - ``sync_cochannel_a4``
      - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.9 % of 800 pairs (target 99.5 %).
    * - ``sync_cochannel_a1``
-     - The same case with one antenna is flagged in 64.6 %, because the two bursts' cross term hides the weaker peak.
+     - The same case with one antenna is flagged in 67.0 % of 800 pairs, because the two bursts' cross term hides the weaker peak, and 16.9 % of the pairs are found empty by the channel estimator.
    * - ``combiner_flow``
      - The first job through an empty combiner takes 4,466 cycles from transfer to output, against the 4,000-cycle stage budget. The reference (393 cycles) cannot start before the transfer that brings the channel result, and the recombination (about 260 cycles) needs the final weights. Jobs behind it take at most 3,892 (``comb_stage``). Starting the reference during the load would need an interface change and would still leave about 4,106 cycles.
 

@@ -380,7 +380,7 @@ Otherwise the job is found empty. A and Q are constants of the build, like the s
 
 Every term is an exact integer (M* below 2\ :sup:`38`, E_R below 2\ :sup:`32`, N_tot below 2\ :sup:`35`), so the model predicts the decision bit for bit.
 
-The residual of the fit holds the noise but not the burst, while the region energy holds both. At Eb/N0 3 dB a burst's own data energy is about that of the noise, so M*/E_R of a burst lies closer to that of an empty window than M*/N_tot does, and the second test is the sharper one. It is weak where a second burst lies on the carrier: an equal-power burst with the same midamble outside the fitted span goes into the residual, and the region energy holds both bursts. Such a pair is usually flagged ambiguous, and the first test then has the sync unit's former threshold. This costs no false alarms in the study, because no empty window that passed the pre-screen was flagged ambiguous (none of about 4,000 in MON1).
+The residual of the fit holds the noise but not the burst, while the region energy holds both. At Eb/N0 3 dB a burst's own data energy is about that of the noise, so M*/E_R of a burst lies closer to that of an empty window than M*/N_tot does, and the second test is the sharper one. It is weak where a second burst lies on the carrier: an equal-power burst with the same midamble outside the fitted span goes into the residual, and the region energy holds both bursts. Such a pair is usually flagged ambiguous, and the first test then has the sync unit's former threshold. This costs no false alarms in the study, because no empty window that passed the pre-screen was flagged ambiguous.
 
 The estimator reads ``noburst_ratio`` when it starts the decision, and the sync unit when it starts its own. The register takes effect as written, like ``loop_quality``, so a write while jobs are in flight may reach a job at one unit and not at the other. The model assumes the settings in force for the whole job, and the tests write them only with no job in flight.
 
@@ -419,9 +419,26 @@ We compared presence statistics on the model at Eb/N0 3 dB with ``make sync-timi
 
 With four antennas no statistic lost a burst. The rule above, after the pre-screen and at the reset ratio, gave the figures below. The co-channel pairs are equal-power bursts with the same midamble 8 to 16 symbols apart at Eb/N0 10 dB, as in the sync unit's tests.
 
-@RULE_TABLE@
+.. list-table::
+   :header-rows: 1
 
-In MON1, Q = 56 would lose fewer bursts (0.07 %) but reports 0.75 % of empty windows (95 % upper bound 0.96 %), too close to the limit, and Q = 40 loses 0.47 %. In MON4 the region test at the shift that the sync unit used alone keeps urban6 where it was, because the fit test alone loses about 2 % of urban6 bursts whose channel partly falls outside the fitted span.
+   * - case
+     - MON1 (A = 5, or 6 if ambiguous, Q = 48)
+     - MON4 (A = 7, Q = 64)
+   * - empty windows reported as bursts
+     - 0.32 % of 6,000 (95 % upper bound 0.46 %)
+     - 0.22 % of 6,000 (95 % upper bound 0.34 %)
+   * - single-path bursts rejected or found empty
+     - 0.20 % of 6,000
+     - 0 of 6,000
+   * - urban6 bursts rejected or found empty
+     - 15.4 % of 1,000 (29.0 % with the sync unit alone at k = 6)
+     - 0.5 % of 1,000 (0.5 % with the sync unit alone at k = 7)
+   * - co-channel pairs found empty
+     - 14.5 % of 1,000 (15.9 % with the sync unit alone at k = 6)
+     - 0 of 1,000 (0 with the sync unit alone at k = 7)
+
+In MON1, Q = 56 would lose fewer bursts (0.07 %) but reports 0.75 % of empty windows (95 % upper bound 0.96 %), too close to the limit, and Q = 40 loses 0.47 %. In MON4 the region test at the shift that the sync unit used alone keeps urban6 where it was, because the fit test is the weaker one on urban6 bursts whose channel partly falls outside the fitted span.
 
 Timing from the LS taps
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -384,7 +384,51 @@ Every test checks the results bit for bit, and the bound checkers (``pyr_sync_ch
 Rates at Eb/N0 3 dB
 ~~~~~~~~~~~~~~~~~~~
 
-The CI runs use fixed seeds, reset values and the run sizes in the table of tests. ``make sync-rates`` runs the same cases with ``SYNC_RATE_COUNT`` bursts per run (20,000 by default) and as many empty windows. The figures below are from the CI runs, bit-exact against the model.
+The CI runs use fixed seeds, reset values and the run sizes in the table of tests. ``make sync-rates`` runs the same cases with ``SYNC_RATE_COUNT`` bursts per run (20,000 by default) and as many empty windows. Since the final no-burst decision moved to the channel estimator, these runs measure the decisions at the estimator's output, in the block and in the model alike. The CI runs gave, bit-exact against the model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16 16
+
+   * - case
+     - bursts
+     - MON4
+     - MON1
+     - target
+   * - single path, right
+     - 1,000
+     - 100.0% (95% lower bound 99.7%)
+     - 99.0% (98.3%)
+     - 99.5%
+   * - single path, rejected or found empty
+     - 1,000
+     - 0
+     - 0.1%
+     -
+   * - empty windows reported as bursts
+     - 4,000
+     - 0.10%
+     - 0.40%
+     - at most 1%
+   * - equal-power co-channel pairs flagged ambiguous
+     - 800
+     - not run
+     - 67.0%
+     - 99.5%
+   * - equal-power co-channel pairs found empty
+     - 800
+     - not run
+     - 16.9%
+     -
+   * - single-path and multipath bursts at 3 dB not flagged ambiguous
+     - 800
+     - not run
+     - 100.0%
+     - 99.5%
+
+``make sync-rates`` and the multipath runs (``sync_rate_multi_*``) have not been run since the change, nor ``sync_cochannel_a4``. With one antenna the misses are GMSK bursts beyond half a sample, as the channel estimator's timing study predicts.
+
+The tables that follow up to `No-burst and ambiguity`_ were measured before the change, with the sync unit deciding alone at k = 6 (MON1) and 7 (MON4).
 
 .. list-table::
    :header-rows: 1
