@@ -17,7 +17,7 @@ Failing tests
    * - ``sync_rate_multi_a4``
      - Four antennas on the multipath profiles reach 99.75 to 100 %, but urban6 reaches 98.78 %, from wrong modulation or TSC and 0.6 % no-burst.
    * - ``sync_rate_multi_a1``
-     - One antenna on the multipath profiles reaches 80.6 % (urban6) to 99.6 % (late5) of 300 bursts each after the channel estimator's presence decision (two_path 92.0 %, weak_lead 91.6 %, the ±8-symbol edges 99.3 %), mostly bursts found empty. The statistic of the presence decision against the fit residual halved the urban6 loss of the sync unit deciding alone.
+     - One antenna on the multipath profiles reaches 80.6 % (urban6) to 99.6 % (late5) of 300 bursts each after the channel estimator's presence decision (two_path 92.0 %, weak_lead 91.6 %, the ±8-symbol edges 99.3 %), mostly bursts found empty (57 of the 300 urban6 bursts, where the sync unit alone lost 29 % in the model).
    * - ``sync_cochannel_a4``
      - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.9 % of 800 pairs (target 99.5 %).
    * - ``sync_cochannel_a1``
