@@ -355,7 +355,7 @@ The mean error is inside the standard deviation in every cell. Each refinement d
 Presence decision
 -----------------
 
-The sync unit rejects only the windows that are clearly empty (Sync and detection, Rules). At the reset ratio it passes about 68 % of empty windows in MON1 and 79 % in MON4, and no single-path burst of the study below. The estimator decides whether a window that sync passed holds a burst. With ρ = ``noburst_ratio``, M* the best excess window (``peak_energy`` of the sync result), E_R the region energy (``region_energy``) and N_tot the sum of ``noise`` over the streams, the job holds a burst when either of these holds:
+The sync unit rejects only the windows that are clearly empty (Sync and detection, Rules). At the reset ratio it passed 66 % (MON1) and 80 % (MON4) of the 4,000 empty windows of ``sync_rate_single_a1`` and ``_a4``, and no single-path burst of the study below. The estimator decides whether a window that sync passed holds a burst. With ρ = ``noburst_ratio``, M* the best excess window (``peak_energy`` of the sync result), E_R the region energy (``region_energy``) and N_tot the sum of ``noise`` over the streams, the job holds a burst when either of these holds:
 
 - ``2^A · M* > ρ · E_R``, the sync unit's own statistic at a strict threshold,
 - ``Q · M* > ρ · N_tot``, the same metric against the residual noise of the fit.
@@ -386,7 +386,7 @@ The estimator reads ``noburst_ratio`` when it starts the decision, and the sync 
 
 A job found empty leaves as a no-burst job. ``no_burst`` is set and ``ambiguous`` cleared in the sync result that goes on, the channel result is the floor result of `Special cases`_, no loop estimate is sent, and the region is released. Its record reads like that of a job the sync unit rejected.
 
-The two products ρ · E_R and ρ · N_tot are formed by shift and add over the eight ratio bits, in halves with the carry registered, in the cycles after the passes while the measurements finish. N_tot is final once the covariance scaler is idle, which is where the products start. The decision is ready before the logarithms are, so it adds no cycles to a job.
+The products ρ · E_R, ρ · N_tot and Q · M* are formed by shift and add over eight multiplier bits, in halves with the carry registered, and the comparisons are taken in halves and then joined. N_tot is final once the passes have left the pipeline and the covariance scaler is idle, which is where the decision starts. It runs beside the logarithms and adds no cycles to a job (`Cycle count`_).
 
 Region release
 ~~~~~~~~~~~~~~
