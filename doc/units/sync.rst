@@ -201,7 +201,7 @@ Why these rules
 - The old window metric summed 14 plain lag energies, so under a wrong hypothesis it collected 14 lags of data and noise correlation, and with one antenna a wrong TSC won on 0.9% of single-path bursts at 3 dB. The excess window counts only lags above the floor. We compared it in the model with the sum of the strongest 2 to 8 lags of the window and with the single strongest lag. All give 99.9% or more on single path. The excess window with β = 2 was the best or equal best on the multipath profiles (urban6 with four antennas, modulation and TSC right: 99.30% against 98.50% for the old metric and 99.25% for the strongest four lags), and it streams through the existing window adder.
 - Placement keeps the plain window. Excess windows tie for every start that holds all the lags above the floor, and the first of them puts a single path at the end of the LS window.
 - The parabola on lag energy has a bias of up to 13/256 sample for this pulse at Eb/N0 30 dB (1,000 bursts, one antenna, worst near 3/8 and 5/8 of a sample). The parabola on log energy (Gaussian fit) has a bias of at most 3.3/256 sample over the fractional range at 30 dB and at most 1.7/256 at 3 dB. Interpolating the complex correlation of each antenna at 1/8-sample steps with 4- to 8-tap windowed-sinc filters gave a larger spread at 3 dB (GMSK standard deviation 52 to 63 against 50 in 1/256 sample), and smoothing across lags with the pulse shape gained at most 2/256.
-- The final no-burst decision is the channel estimator's (Channel estimator, Presence decision), which tests M* against the residual noise of its fit and, at a strict threshold, against the region energy. The unit's own rule is a pre-screen two octaves below the one it used when it decided alone (k = 6 and 7), so that it passes every burst of the target to the estimator (no miss in 6,000 single-path bursts with one antenna in ``make sync-timing-study``). Its figures as the only decision follow.
+- The final no-burst decision is the channel estimator's (Channel estimator, Presence decision), which tests M* against the residual noise of its fit and, at a strict threshold, against the region energy. The unit's own rule is a pre-screen two octaves below the one it used when it decided alone (k = 6 and 7), so that it passes every burst of the target to the estimator (it rejected none of the 1,000 bursts of ``sync_rate_single_a1`` or of ``_a4``). Its figures as the only decision follow.
 - The no-burst rule compares the decision metric M* with the region energy. At a false-alarm rate of 0.5% with one antenna, the plain window would miss 17% of single-path bursts and the excess window with a floor of 2μ 2.2%, against 0.95% for M* with 4μ. No statistic we tried (plain window, excess windows with floors of 1μ to 4μ, excess summed over the whole pass) missed fewer than 16% of two_path or 29% of urban6 bursts with one antenna at that false-alarm rate.
 - The far excess measures what lies outside the burst's own channel around its peak. A window-based second-best statistic could not be placed beside a burst near either end of the 46 lags, and it depended on where ties placed the best window.
 
