@@ -412,12 +412,12 @@ The CI runs use fixed seeds, reset values and the run sizes in the table of test
      - at most 1%
    * - two_path, urban6, weak_lead, late5, right (multipath: modulation and TSC)
      - 300 each
-     - not run
+     - 100.0%, 98.3%, 99.6%, 100.0%
      - 92.0%, 80.6%, 91.6%, 99.6%
      - 99.5%
    * - single path within 1 symbol of ±8 symbols, late5 from +6 to +8 symbols, right
      - 150 each
-     - not run
+     - 100.0%, 100.0%
      - 99.3%, 99.3%
      - 99.5%
    * - equal-power co-channel pairs flagged ambiguous
@@ -436,7 +436,7 @@ The CI runs use fixed seeds, reset values and the run sizes in the table of test
      - 100.0%
      - 99.5%
 
-``make sync-rates``, ``sync_rate_multi_a4`` and ``sync_cochannel_a4`` have not been run to their end since the change. With one antenna the misses are GMSK bursts beyond half a sample, as the channel estimator's timing study predicts.
+``make sync-rates`` and ``sync_cochannel_a4`` have not been run to their end since the change. With one antenna the misses are GMSK bursts beyond half a sample, as the channel estimator's timing study predicts.
 
 The tables that follow up to `No-burst and ambiguity`_ were measured before the change, with the sync unit deciding alone at k = 6 (MON1) and 7 (MON4).
 
