@@ -19,7 +19,7 @@ Failing tests
    * - ``sync_rate_multi_a1``
      - One antenna on the multipath profiles reaches 80.6 % (urban6) to 99.6 % (late5) of 300 bursts each after the channel estimator's presence decision (two_path 92.0 %, weak_lead 91.6 %, the ±8-symbol edges 99.3 %), mostly bursts found empty (57 of the 300 urban6 bursts, where the sync unit alone lost 29 % in the model).
    * - ``sync_cochannel_a4``
-     - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.9 % of 800 pairs (target 99.5 %).
+     - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.8 % of 800 pairs (target 99.5 %), measured after the channel estimator's presence decision.
    * - ``sync_cochannel_a1``
      - The same case with one antenna is flagged in 67.0 % of 800 pairs, because the two bursts' cross term hides the weaker peak, and 16.9 % of the pairs are found empty by the channel estimator.
    * - ``combiner_flow``

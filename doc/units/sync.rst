@@ -422,21 +422,21 @@ The CI runs use fixed seeds, reset values and the run sizes in the table of test
      - 99.5%
    * - equal-power co-channel pairs flagged ambiguous
      - 800
-     - not run
+     - 98.8%
      - 67.0%
      - 99.5%
    * - equal-power co-channel pairs found empty
      - 800
-     - not run
+     - 0
      - 16.9%
      -
    * - single-path and multipath bursts at 3 dB not flagged ambiguous
      - 800
-     - not run
+     - 99.7%
      - 100.0%
      - 99.5%
 
-``make sync-rates`` and ``sync_cochannel_a4`` have not been run to their end since the change. With one antenna the misses are GMSK bursts beyond half a sample, as the channel estimator's timing study predicts.
+``make sync-rates`` has not been run since the change. With one antenna the misses are GMSK bursts beyond half a sample, as the channel estimator's timing study predicts.
 
 The tables that follow up to `No-burst and ambiguity`_ were measured before the change, with the sync unit deciding alone at k = 6 (MON1) and 7 (MON4).
 
