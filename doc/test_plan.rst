@@ -33,10 +33,10 @@ Unit tests
      - quarter-symbol slot starts, all carriers aligned without a drop (DR-9), a backlog that drops exactly what it counts, releases of no-burst jobs (DR-5), commits and ±100 quarter-symbol moves (DR-6, R2-5), strobes at quarter symbol 616 and power between strobes (R2-2, R2-6), release faults caught by the checker
    * - sync
      - ``sync_derot``, ``sync_exact_{a4,a1}``, ``sync_corner_{a4,a1}``, ``sync_rate_single_{a4,a1}``, ``sync_rate_multi_{a4,a1}``, ``sync_cochannel_{a4,a1}``, ``sync_reset_{a4,a1}``, ``sync_reset_a4_4state``, ``sync_cycles_a4``
-     - bit-exact decisions, every TSC and modulation, ±8-symbol edges, a late burst with a weak leading tap (R2-4), the detection target (DR-1), at most 1 % of empty windows reported as bursts, the same-midamble interferer flagged and clean bursts not, cycle count
+     - bit-exact decisions, every TSC and modulation, ±8-symbol edges, a late burst with a weak leading tap (R2-4), the detection target after the channel estimator's presence decision (DR-1, SYNC-11), at most 1 % of empty windows reported as bursts, the same-midamble interferer flagged and clean bursts not, cycle count
    * - chanest
-     - ``chanest_{mon4,mon1,freq4,freq1,cir1,reset4,reset1,budget4}`` and a four-state run
-     - bit-exact taps, noise and covariance, SNR and C/I within stated bounds, frequency at ±1 and ±5 kHz for L = 5 and 7 with the mean error inside the spread, one-antenna C/I with and without an interferer, cycle count against 4,000
+     - ``chanest_{mon4,mon1,release1,freq4,freq1,cir1,reset4,reset1,budget4}`` and a four-state run
+     - bit-exact taps, noise and covariance, the presence decision one below, at and one above either threshold, releases of jobs found empty meeting sync releases (SYNC-10), SNR and C/I within stated bounds, frequency at ±1 and ±5 kHz for L = 5 and 7 with the mean error inside the spread, one-antenna C/I with and without an interferer, cycle count against 4,000
    * - selector
      - ``selector_{main,latency,reset,cycles,a4,free_anytime}`` and a four-state run
      - burst alignment and zeroing outside the guard strobes (R2-2), derotation, stream choice, release once per burst (DR-5), prefilter backpressure
@@ -63,8 +63,8 @@ Measured targets
 
    * - target
      - measured by
-   * - timing within half a sample of the true delay, with modulation and TSC right and the burst not flagged no-burst, on at least 99.5 % of bursts at Eb/N0 3 dB (static single path, delay within ±8 symbols, carrier offset up to ±1 kHz, every TSC, both modulations, one and four antennas), modulation and TSC right and not no-burst on 99.5 % of multipath bursts, at most 1 % of empty windows reported as bursts
-     - ``sync_rate_*`` in CI and ``make sync-rates`` (unit), ``make top-rates`` (top level)
+   * - timing within half a sample of the true delay, with modulation and TSC right and the burst not flagged no-burst, on at least 99.5 % of bursts at Eb/N0 3 dB, with at most 1 % of empty windows reported as bursts. The requirements give no channel, so the target is judged on the static single path (delay within ±8 symbols, carrier offset up to ±1 kHz, every TSC, both modulations, one and four antennas). Multipath and co-channel figures are measured and reported beside it, and their tests keep the 99.5 % limits.
+     - ``sync_rate_single_*`` in CI and ``make sync-rates`` (sync and channel estimator together, RTL and model), ``make top-rates`` and ``make top-rates-mon4`` (top level), ``sync_rate_multi_*`` and ``sync_cochannel_*`` beside it
    * - equal-power co-channel burst with the same midamble 8 symbols or more away flagged ambiguous on 99.5 % of bursts at Eb/N0 10 dB, bursts of the detection target flagged on at most 0.5 %
      - ``sync_cochannel_*``
    * - equalizer at most 3,000 cycles per 8PSK burst, for layouts whose longer half has at most 96 data symbols

@@ -1,7 +1,7 @@
 Channel estimator
 =================
 
-The channel estimator takes one job at a time from sync, reads the midamble region of every antenna from burst memory through the shared derotator, and forms a least-squares (LS) estimate of L taps for every stream. A stream is one antenna at one T/2 phase (stream 2a + p), so MON4 has 8 streams and MON1 has 2. From the residual of the fit we form the stream covariance, the noise per stream, SNR and C/I, and from the correlation of the samples with the reconstructed training signal we estimate the burst's frequency error. The job leaves with its descriptor, the sync result and a ``chan_result_t``, and a burst that may steer the carrier loop also sends one ``freq_estimate_t`` to the NCO.
+The channel estimator takes one job at a time from sync, reads the midamble region of every antenna from burst memory through the shared derotator, and forms a least-squares (LS) estimate of L taps for every stream. A stream is one antenna at one T/2 phase (stream 2a + p), so MON4 has 8 streams and MON1 has 2. From the residual of the fit we form the stream covariance, the noise per stream, SNR and C/I, and from the correlation of the samples with the reconstructed training signal we estimate the burst's frequency error. The estimator also makes the final decision whether the window holds a burst, from the sync unit's decision metric against the residual of the fit. The job leaves with its descriptor, the sync result and a ``chan_result_t``, and a burst that may steer the carrier loop also sends one ``freq_estimate_t`` to the NCO.
 
 The datapath has one lane per stream. A lane holds its taps, rebuilds the training signal from them, forms the residual and owns one complex multiplier with an accumulator. A sequencer issues one op per cycle to all lanes together, in passes over a small sample RAM: the LS pass, the tap energy pass, the frequency pass and one covariance pass per stream, then three refinements of the frequency estimate. A refinement derotates the samples in the RAM by the estimate so far, fits the taps again and measures the rotation that is left. Only the refinements wait, each for the step of the pass before, so the length of a job depends only on L and the stream count.
 
@@ -12,7 +12,8 @@ The unit is ``pyr_chanest #(NumAnt)`` in ``rtl/chanest``. It contains:
 - ``pyr_chanest_lane``, one per stream,
 - ``pyr_chanest_sum``, the sums over lanes for the tap energy and the half correlations,
 - ``pyr_chanest_cov``, the reciprocal scaling of the covariance rows, the noise and the C/I pairs,
-- ``pyr_chanest_post``, the normalizer, ``pyr_cordic_vec``, ``pyr_log2db`` and the final SNR, C/I and frequency.
+- ``pyr_chanest_post``, the normalizer, ``pyr_cordic_vec``, ``pyr_log2db`` and the final SNR, C/I and frequency,
+- ``pyr_chanest_presence``, the presence decision and the region releases.
 
 ``pyr_derotator`` and its package come from ``rtl/sync`` and must be compiled before ``rtl/chanest/rtl.f``. Two ``pyr_nco_sincos`` (with ``pyr_nco_sincos_rom``) come from ``rtl/nco`` and give the refinements' rotation. ``rtl/chanest/deps.f`` lists them.
 
@@ -38,7 +39,7 @@ Ports
    * - ``regs_est_cfg``
      - in
      - ``global_config_t``
-     - only ``loop_quality`` is used
+     - ``loop_quality`` and ``noburst_ratio`` are used
    * - ``regs_est_midambles``
      - in
      - [2][8][26]
@@ -78,11 +79,19 @@ Ports
    * - ``est_load_job_desc``, ``est_load_job_sync``, ``est_load_job_chan``
      - out
      - ``job_desc_t``, ``sync_result_t``, ``chan_result_t``
-     - job payload, descriptor and sync result unchanged
+     - job payload, descriptor unchanged, sync result unchanged but for a job found empty
    * - ``est_nco_freq_valid``, ``est_nco_freq``
      - out
      - 1, ``freq_estimate_t``
      - one-cycle loop estimate for a good burst
+   * - ``sync_est_release_valid``, ``sync_est_release_region``
+     - in
+     - 1, ``region_t``
+     - one-cycle release of a job that the sync unit rejected
+   * - ``est_sched_release_valid``, ``est_sched_release_region``
+     - out
+     - 1, ``region_t``
+     - releases to the scheduler, at most one per cycle
 
 Operation
 ---------
@@ -92,9 +101,9 @@ Job flow
 
 ``sync_est_job_ready`` is high only while the unit is idle, which is after the previous job has left. The accepted descriptor and sync result are held until the job leaves, together with L and the job's training word ``regs_est_midambles[table_bank][tsc]``. L is the descriptor's ``num_taps``, and a value of 0 is taken as 7.
 
-A burst job runs the fetch, the passes and the measurements, and then shows ``est_load_job_valid``. Its results stay in the output registers until ``est_load_job_ready`` takes them. A no-burst job reads nothing and goes straight to the output with the floor result given under `Special cases`_. An ambiguous burst is processed in full.
+A burst job runs the fetch, the passes, the measurements and the presence decision, and then shows ``est_load_job_valid``. Its results stay in the output registers until ``est_load_job_ready`` takes them. A no-burst job reads nothing and goes straight to the output with the floor result given under `Special cases`_. An ambiguous burst is processed in full.
 
-In the first cycle of the output, a good burst pulses ``est_nco_freq_valid`` with the carrier, frame and slot of the descriptor and the frequency error. A burst is good when it is neither no-burst nor ambiguous and ``snr_db`` ≥ 16 · ``loop_quality`` (1/64 dB against 1/4 dB).
+In the first cycle of the output, a good burst pulses ``est_nco_freq_valid`` with the carrier, frame and slot of the descriptor and the frequency error. A burst is good when it is neither no-burst nor ambiguous after the presence decision and ``snr_db`` ≥ 16 · ``loop_quality`` (1/64 dB against 1/4 dB).
 
 Samples
 ~~~~~~~
@@ -414,10 +423,156 @@ We measured a double-precision form of the method on bursts from our generator (
 
 The mean error is inside the standard deviation in every cell. Each refinement divides what it measures by the fraction that it sees, so the noise of the estimate grows. At 1 kHz and 3 dB SNR the standard deviation grows from 246 to 283 Hz (4 antennas, L = 5) and from 243 to 362 Hz (4 antennas, L = 7), and the loop gains see this noise.
 
+Presence decision
+-----------------
+
+The sync unit rejects only the windows that are clearly empty (Sync and detection, Rules). At the reset ratio it passed 66 % (MON1) and 80 % (MON4) of the 4,000 empty windows of ``sync_rate_single_a1`` and ``_a4``, and no single-path burst of the study below. The estimator decides whether a window that sync passed holds a burst. With ρ = ``noburst_ratio``, M* the best excess window (``peak_energy`` of the sync result), E_R the region energy (``region_energy``) and N_tot the sum of ``noise`` over the streams, the job holds a burst when either of these holds:
+
+- ``2^A · M* > ρ · E_R``, the sync unit's own statistic at a strict threshold,
+- ``Q · M* > ρ · N_tot``, the same metric against the residual noise of the fit.
+
+Otherwise the job is found empty. A and Q are constants of the build, like the sync unit's floor gain and pre-screen shift, so one register value serves both builds. For a job that sync flagged ambiguous, A is the sync unit's former no-burst shift, so that such a job is kept at least as readily as when sync decided alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - A
+     - Q
+     - sync pre-screen k
+   * - MON1
+     - 5, and 6 for an ambiguous job
+     - 48
+     - 8
+   * - MON4
+     - 7
+     - 64
+     - 9
+
+Every term is an exact integer (M* below 2\ :sup:`38`, E_R below 2\ :sup:`32`, N_tot below 2\ :sup:`35`), so the model predicts the decision bit for bit.
+
+The residual of the fit holds the noise but not the burst, while the region energy holds both. At Eb/N0 3 dB a burst's own data energy is about that of the noise, so M*/E_R of a burst lies closer to that of an empty window than M*/N_tot does, and the second test is the sharper one. It is weak where a second burst lies on the carrier: an equal-power burst with the same midamble outside the fitted span goes into the residual, and the region energy holds both bursts. Such a pair is usually flagged ambiguous, and the first test then has the sync unit's former threshold. This costs no false alarms in the study, because no empty window that passed the pre-screen was flagged ambiguous.
+
+The estimator reads ``noburst_ratio`` when it starts the decision, and the sync unit when it starts its own. The register takes effect as written, like ``loop_quality``, so a write while jobs are in flight may reach a job at one unit and not at the other. The model assumes the settings in force for the whole job, and the tests write them only with no job in flight.
+
+A job found empty leaves as a no-burst job. ``no_burst`` is set and ``ambiguous`` cleared in the sync result that goes on, the channel result is the floor result of `Special cases`_, no loop estimate is sent, and the region is released. Its record reads like that of a job the sync unit rejected.
+
+The products ρ · E_R, ρ · N_tot and Q · M* are formed by shift and add over eight multiplier bits, in halves with the carry registered, and the comparisons are taken in halves and then joined. N_tot is final once the passes have left the pipeline and the covariance scaler is idle, which is where the decision starts. It runs beside the logarithms and adds no cycles to a job (`Cycle count`_).
+
+Region release
+~~~~~~~~~~~~~~
+
+The sync unit's releases for the jobs it rejects pass through the estimator, which sends at most one release per cycle on ``est_sched_release_valid``. Both sources are registered. When both come in the same cycle, the sync unit's goes first and the estimator's follows in the next cycle. Neither source sends more than one release per job, and the sync unit's jobs are at least 1,683 cycles apart, so a release waits at most one cycle. The estimator releases a job found empty in the first cycle of its output, after every read of its samples. The loader then sees a no-burst job and releases nothing. Either reset drops a release that is registered or waiting, as it drops every job in flight.
+
+Study
+~~~~~
+
+We compared presence statistics on the model at Eb/N0 3 dB with ``make sync-timing-study``: the sync unit's bit-exact model, the integer LS fit of this document, L = 7, the reset ratio, 6,000 single-path bursts (delay within ±8 symbols, offset within ±1 kHz, every TSC, both modulations) and 6,000 empty windows with the noise of a 3 dB burst, per build, then 1,000 urban6 bursts and 1,000 co-channel pairs per build. The first table gives the single-path bursts lost at the threshold of each statistic that gives the false-alarm rate shown, with one antenna.
+
+.. list-table::
+   :header-rows: 1
+
+   * - statistic
+     - 1 % false alarms
+     - 0.5 % false alarms
+   * - M* against E_R (the sync unit's)
+     - 0.57 %
+     - 0.95 %
+   * - M* against N_tot
+     - 0.07 %
+     - 0.13 %
+   * - energy of the three taps around the strongest against the residual
+     - 0.52 %
+     - 0.97 %
+   * - energy of all taps against the residual
+     - 4.52 %
+     - 7.48 %
+
+With four antennas no statistic lost a burst. The rule above, after the pre-screen and at the reset ratio, gave the figures below. The co-channel pairs are equal-power bursts with the same midamble 8 to 16 symbols apart at Eb/N0 10 dB, as in the sync unit's tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - MON1 (A = 5, or 6 if ambiguous, Q = 48)
+     - MON4 (A = 7, Q = 64)
+   * - empty windows reported as bursts
+     - 0.32 % of 6,000 (95 % upper bound 0.46 %)
+     - 0.22 % of 6,000 (95 % upper bound 0.34 %)
+   * - single-path bursts rejected or found empty
+     - 0.20 % of 6,000
+     - 0 of 6,000
+   * - urban6 bursts rejected or found empty
+     - 15.4 % of 1,000 (29.0 % with the sync unit alone at k = 6)
+     - 0.5 % of 1,000 (0.5 % with the sync unit alone at k = 7)
+   * - co-channel pairs found empty
+     - 14.5 % of 1,000 (15.9 % with the sync unit alone at k = 6)
+     - 0 of 1,000 (0 with the sync unit alone at k = 7)
+
+In MON1, Q = 56 would lose fewer bursts (0.07 %) but reports 0.75 % of empty windows (95 % upper bound 0.96 %), too close to the limit, and Q = 40 loses 0.47 %. In MON4 the region test at the shift that the sync unit used alone keeps urban6 where it was, because the fit test is the weaker one on urban6 bursts whose channel partly falls outside the fitted span.
+
+Timing from the LS taps
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The record and the timing loop take the sync unit's timing (Sync and detection, Timing). We studied refining it here from the LS taps, which are fitted at full precision over the whole training sequence, and kept the sync unit's value because no estimator from the taps did better. The taps of stream 2a + p at tap k stand for the T/2 position j = 2k + p, and their energies summed over antennas give 2L position energies. The study is the single-path run above, with the pulse fit on the first 1,500 bursts. The table gives the bias and the standard deviation of the timing error in 1/256 sample over the bursts with modulation and TSC right, leaving out errors beyond one sample (at most 0.13 % of GMSK bursts with one antenna, none with four), and the share of bursts beyond half a sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - estimator
+     - 1 antenna GMSK
+     - 1 antenna 8PSK
+     - 4 antennas GMSK
+     - 4 antennas 8PSK
+   * - sync unit, log parabola on lag energies (kept)
+     - 1.8, 48.5, 1.19 %
+     - −0.6, 30.1, 0
+     - −0.7, 25.2, 0
+     - 0.1, 18.0, 0
+   * - log parabola around the strongest tap position
+     - 2.2, 58.3, 3.06 %
+     - 0.1, 33.4, 0
+     - −1.0, 30.0, 0
+     - 0.1, 18.6, 0
+   * - log parabola around the sync unit's peak
+     - 2.1, 56.7, 2.41 %
+     - 0.1, 33.2, 0
+     - −0.9, 29.7, 0
+     - 0.1, 18.6, 0
+   * - parabola on the tap energies
+     - 2.2, 59.8, 3.59 %
+     - 0.4, 34.6, 0.07 %
+     - −1.3, 31.2, 0
+     - 0.1, 20.5, 0
+   * - log parabola of the pulse's own curvature, strongest tap
+     - 2.2, 59.6, 3.62 %
+     - 0.1, 34.4, 0.03 %
+     - −1.1, 30.5, 0
+     - 0.1, 19.1, 0
+   * - the same on the sync unit's lag energies
+     - 1.4, 50.2, 1.58 %
+     - −0.3, 31.4, 0
+     - −0.6, 26.2, 0
+     - 0.2, 19.5, 0
+   * - known pulse fitted over all 2L taps, 1,500 bursts
+     - 2.6, 55.7, 2.36 %
+     - −1.8, 33.1, 0
+     - 0.5, 30.0, 0
+     - −0.0, 18.6, 0
+   * - mean of the sync unit's and the strongest-tap estimates
+     - 2.0, 51.0, 1.48 %
+     - −0.2, 30.0, 0
+     - −0.8, 26.3, 0
+     - 0.1, 16.8, 0
+
+Each cell gives the bias, the standard deviation and the share beyond half a sample. In single runs before this one, taking the residual's noise level off the energies before the logarithm changed nothing, because the correlator's peak stands far above its noise at this Eb/N0.
+
+The LS fit spends L − 1 training symbols on the channel's memory and has 2L free taps, so each tap carries the noise of 27 − L observations, while each lag of the correlator sums all 26 training symbols. The tap energies are therefore noisier than the lag energies they replace, and fitting the pulse's shape over all 2L taps adds the noise of the taps away from the peak. Averaging the two estimates does not help either, because their errors come mostly from the same noise.
+
 Special cases
 -------------
 
-- A no-burst job has every tap, noise and covariance entry 0, ``snr_db`` and ``cir_db`` at the floor −32768, and ``freq_error`` 0. It reads neither burst memory nor the pseudo-inverse and sends no loop estimate.
+- A no-burst job has every tap, noise and covariance entry 0, ``snr_db`` and ``cir_db`` at the floor −32768, and ``freq_error`` 0, and it sends no loop estimate. A job that the sync unit rejected reads neither burst memory nor the pseudo-inverse. A job found empty by the presence decision gets the same result after its passes.
 - If E is 0, ``snr_db`` and ``cir_db`` are −32768. Otherwise a zero N\ :sub:`tot` gives ``snr_db`` = 32767 and a zero I gives ``cir_db`` = 32767 (with one antenna, ``cir_db`` follows ``snr_db``).
 - Saturation of y − r, of r for the frequency pass and of the taps is defined above. It only occurs for windows that are far from the model, such as a wrong placement or a full-scale square wave.
 
@@ -442,7 +597,7 @@ The first passes take L · N + 8 + L + N + S · N cycles and each refinement abo
      - always ready, latency 3
      - 976 at most (``chanest_freq1``)
 
-The stage budget is 4,000 cycles. The next job can be taken in the cycle after the output transfer.
+The presence decision runs beside the logarithms and left both figures of MON4 unchanged. The stage budget is 4,000 cycles. The next job can be taken in the cycle after the output transfer.
 
 Timing
 ------
@@ -468,9 +623,11 @@ Taps, noise and covariance entries are compared exactly. SNR and C/I are compare
    * - test
      - what it covers
    * - ``chanest_mon4``
-     - 95 jobs, 4 antennas, L = 0 to 7, GMSK and 8PSK, SNR 0 to 40 dB, interferers, wrong placement, no-burst, ambiguous, zero, noise-only and full-scale windows, weak and strong bursts; memory ready 70 %, output ready 60 %, back-to-back jobs
+     - 95 jobs, 4 antennas, L = 0 to 7, GMSK and 8PSK, SNR 0 to 40 dB, interferers, wrong placement, no-burst, ambiguous, zero, noise-only and full-scale windows, weak and strong bursts, best excess windows one below, at and one above either presence threshold; memory ready 70 %, output ready 60 %, back-to-back jobs, a sync release every 1 to 40 cycles
    * - ``chanest_mon1``
      - the same for 1 antenna with 145 jobs, memory latency 6, memory ready 50 %, output ready 40 %
+   * - ``chanest_release1``
+     - 145 jobs of the same kinds with a sync release every 1 to 3 cycles, so that the releases of jobs found empty meet sync releases in the same cycle
    * - ``chanest_freq4``, ``chanest_freq1``
      - 8 bursts at each of +1, −1, +5 and −5 kHz for L = 5 and again for L = 7, 30 dB SNR, spread 0 or 1 symbol, against the model and against the true offset within 0.05 times the offset plus 150 Hz (L = 5) or 200 Hz (L = 7). The generator also requires the model's mean error of each cell to lie within the cell's standard deviation. 8 more bursts at ±1 kHz and 3 dB SNR are held to the model only.
    * - ``chanest_reset4``, ``chanest_reset1``
@@ -482,9 +639,9 @@ Taps, noise and covariance entries are compared exactly. SNR and C/I are compare
    * - ``chanest_reset4_4state``
      - ``chanest_reset4`` in the four-state simulator, every register starting unknown
 
-Every test also checks a job offered in the first cycle after the initial reset, the descriptor and sync result passed on unchanged, the region and bank of every read, and that a burst expected to steer the loop sent exactly one estimate and no other burst sent one. Jobs whose SNR is too close to the loop quality to tell are not held to either.
+Every test also checks a job offered in the first cycle after the initial reset, the descriptor passed on unchanged, the sync result unchanged but for the flags of a job found empty, every sync release out in the next cycle and every job found empty releasing its region once, in its first output cycle or the next, the region and bank of every read, and that a burst expected to steer the loop sent exactly one estimate and no other burst sent one. Jobs whose SNR is too close to the loop quality to tell are not held to either.
 
-The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job fetches exactly 2N samples, that the passes and measurements finish within 1,200 cycles, that no tap is written while a later op reads the taps, that no row is read before its derotated sample is back and no first-fit op follows a derotate op, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, and that taps beyond L are 0, the covariance diagonal is real, a no-burst result is the floor result and, in MON1, ``cir_db`` equals ``snr_db``.
+The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job fetches exactly 2N samples, that the passes and measurements finish within 1,200 cycles, that no tap is written while a later op reads the taps, that no row is read before its derotated sample is back and no first-fit op follows a derotate op, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, that a held release never meets a sync release, and that taps beyond L are 0, the covariance diagonal is real, a no-burst result is the floor result and, in MON1, ``cir_db`` equals ``snr_db``.
 
 Not covered:
 

@@ -9,7 +9,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from pyrmodel import channelizer, combiner, fixed, framing, hexio, receiver, stimulus, sync, timing, toplevel
+from pyrmodel import chanest, channelizer, combiner, fixed, framing, hexio, receiver, stimulus, sync, timing, toplevel
 from pyrmodel import params as P
 from pyrmodel.tables import Tables
 
@@ -348,6 +348,10 @@ def loose_bits(res, cfg, window_clips):
     limit = s.noburst_limit
     if (limit > 0.0 and limit / THRESHOLD_MARGIN < best < limit * THRESHOLD_MARGIN) or (best <= limit) != s.no_burst:
         bits |= LOOSE_NOBURST
+    # The fit test rests on the residual noise, which a record not in step can move by 1.5 dB.
+    fit = s.fit_limit
+    if fit is not None and fit > 0.0 and fit / chanest.FIT_MARGIN < best < fit * chanest.FIT_MARGIN:
+        bits |= LOOSE_NOBURST
     if best > 0.0:
         ratio = s.far_excess / best
         edge = cfg.glob.ambiguity_ratio / 256.0
@@ -451,6 +455,10 @@ def alternative_sets(job, truth, tables, cfg):
                     combiner.select = _flipped_select if flip else saved_select
                     result = receiver.process(job.samples, job.desc, tables, cfg)
                     combiner.select = saved_select
+                # A placement that the channel estimator finds empty has no measurements; the
+                # no-burst margin covers that side of the record.
+                if result.chan is None:
+                    continue
                 if flip:
                     taps = np.sum(np.abs(result.chan.h[:2]) ** 2, axis=1)
                     if max(taps) > SELECT_MARGIN * min(taps):
