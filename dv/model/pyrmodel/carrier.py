@@ -67,20 +67,41 @@ class FrequencyLoop:
     rate += round(e / 2^ki) and offset += round(e / 2^kp) + rate in NCO word units,
     both 32-bit and wrapping, where a shift of 0 turns its term off. The NCO word in
     force is the carrier's ACT_NCO plus the offset.
+
+    Gear shift: the first acq_count estimates after a reset, or after a boundary that
+    changes the base word, use kp = acq_kp with the rate held. Later ones use kp and ki.
     """
 
-    def __init__(self, base_word, kp_shift, ki_shift):
+    COUNT_MAX = (1 << 7) - 1
+
+    def __init__(self, base_word, kp_shift, ki_shift, acq_kp_shift=0, acq_count=0):
         self.base = signed(base_word)
         self.kp = kp_shift
         self.ki = ki_shift
+        self.acq_kp = acq_kp_shift
+        self.acq_count = acq_count
+        self.count = 0
         self.offset = 0
         self.rate = 0
 
+    def boundary(self, base_word, kp_shift, ki_shift, acq_kp_shift=0, acq_count=0):
+        """Settings of a committed set, taken at a boundary strobe before its estimate."""
+        if signed(base_word) != self.base:
+            self.count = 0
+        self.base = signed(base_word)
+        self.kp, self.ki, self.acq_kp, self.acq_count = kp_shift, ki_shift, acq_kp_shift, acq_count
+
+    @property
+    def acquiring(self):
+        return self.count < self.acq_count
+
     def update(self, error_word):
         e = int(error_word)
-        if self.ki:
-            self.rate = signed(self.rate + round_shift(e, self.ki))
-        self.offset = signed(self.offset + (round_shift(e, self.kp) if self.kp else 0) + self.rate)
+        kp, ki = (self.acq_kp, 0) if self.acquiring else (self.kp, self.ki)
+        if ki:
+            self.rate = signed(self.rate + round_shift(e, ki))
+        self.offset = signed(self.offset + (round_shift(e, kp) if kp else 0) + self.rate)
+        self.count = min(self.count + 1, self.COUNT_MAX)
 
     @property
     def word(self):

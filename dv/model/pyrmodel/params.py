@@ -111,6 +111,8 @@ class CarrierConfig:
     ring: int = 0
     loop_kp_shift: int = 1
     loop_ki_shift: int = 4
+    loop_acq_kp_shift: int = 0  # proportional gain while acquiring, integrator held
+    loop_acq_count: int = 0  # estimates of the acquisition gear
     nco_freq: int = 0
     frame_offset: int = 0  # quarter symbols
     slot_mask: int = 0xFF

@@ -59,7 +59,8 @@ class CarrierChain:
         self.switch_frame = {}  # slot g -> first bank frame of its settings
         initial = self.glob.agc_fixed_gain
         self.gain_table = [initial] * P.SLOTS_PER_FRAME
-        self.floop = carrier.FrequencyLoop(ccfg.nco_freq, ccfg.loop_kp_shift, ccfg.loop_ki_shift)
+        self.floop = carrier.FrequencyLoop(ccfg.nco_freq, ccfg.loop_kp_shift, ccfg.loop_ki_shift,
+                                           ccfg.loop_acq_kp_shift, ccfg.loop_acq_count)
         self.nco = carrier.Nco(self.floop.word)
         self.tloop = timing.TimingLoop(self.glob.timing_gain_shift, self.glob.timing_ramp_max, self.glob.guard_point)
         self.current = (initial, self.floop.word)
