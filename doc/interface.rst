@@ -324,7 +324,7 @@ Carrier c (0 to 34) is at 0x1000 + 0x40·c. The ``SET_*`` registers are the shad
    * - +0x00
      - ``SET_CTRL``
      - RW
-     - [0] enable, [13:8] channelizer bin, [17:16] ring, [23:20] frequency loop proportional shift, [27:24] integral shift (a shift of 0 turns its term off, kp = 2 and ki = 5 are the recommended values)
+     - [0] enable, [7:1] frequency loop acquisition length Na in estimates, [13:8] channelizer bin, [17:16] ring, [23:20] frequency loop tracking proportional shift kp, [27:24] tracking integral shift ki, [31:28] acquisition proportional shift ka. A shift of 0 turns its term off, and Na = 0 turns the acquisition gear off. The recommended values are Na = 16, ka = 2, kp = 6 and ki = 13.
    * - +0x04
      - ``SET_NCO``
      - RW
@@ -363,6 +363,8 @@ Carrier c (0 to 34) is at 0x1000 + 0x40·c. The ``SET_*`` registers are the shad
      - NCO frequency word in force, loop correction included
 
 All per-carrier registers reset to 0, so every carrier is disabled after reset.
+
+The frequency loop of a carrier applies its first Na estimates with the gain 2^−ka and the integrator held, and later ones with kp and ki. The count restarts after ``rst_n``, after a soft reset and at a commit whose ``SET_NCO`` differs from the base word in force, so software retunes a carrier by committing its new word and the loop pulls in again. The loop arithmetic is given in the carrier recovery document, section Frequency loop.
 
 Burst tables
 ~~~~~~~~~~~~

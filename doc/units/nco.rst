@@ -34,7 +34,7 @@ Ports
    * - ``regs_nco_settings``
      - in
      - ``carrier_settings_t [35]``
-     - active settings, the NCO uses ``nco_freq``, ``loop_kp_shift`` and ``loop_ki_shift``
+     - active settings, the NCO uses ``nco_freq``, ``loop_kp_shift``, ``loop_ki_shift``, ``loop_acq_kp_shift`` and ``loop_acq_count``
    * - ``chan_nco_valid``, ``chan_nco_word``
      - in
      - ``carrier_word_t``
@@ -79,20 +79,216 @@ The spurs of a derotated constant are set by the 13-bit phase, at most −6.02 �
 Frequency loop
 --------------
 
-Per carrier the loop keeps a frequency correction F and an integrator R, both 32-bit two's complement and wrapping, and the word in force is W = B + F mod 2^32, where B is the base word. B and the two gain shifts kp and ki are taken from ``regs_nco_settings`` at every strobe with ``boundary`` set and at a soft reset. After ``rst_n`` they are 0.
+Per carrier the loop keeps a frequency correction F, an integrator R and an acquisition count n. F and R are 32-bit two's complement and wrapping, and the word in force is W = B + F mod 2^32, where B is the base word. B, the tracking shifts kp and ki, the acquisition shift ka and the acquisition length Na are taken from ``regs_nco_settings`` at every strobe with ``boundary`` set and at a soft reset. After ``rst_n`` they are 0.
 
-At a strobe that applies an estimate e (signed 32-bit):
+At a strobe that applies an estimate e (signed 32-bit), the loop is in acquisition while n < Na and uses the shifts (p, i) = (ka, 0), and otherwise (p, i) = (kp, ki):
 
-- R ← R + round(e / 2^ki), or R unchanged when ki = 0
-- F ← F + round(e / 2^kp) + R, with the new R, or F + R when kp = 0
+- R ← R + round(e / 2^i), or R unchanged when i = 0
+- F ← F + round(e / 2^p) + R, with the new R, or F + R when p = 0
 - W ← B + F
+- n ← n + 1, held at 127
 
-round(x / 2^k) is floor(x / 2^k + 1/2), that is (x >> k) plus bit k − 1 of x. A shift of 0 turns its term off, because a gain of 1 oscillates with the loop's one-burst delay. A boundary strobe takes B, kp and ki first and applies the estimate with them. F and R are kept across boundaries, so a commit of a new base word moves W by the change of B. The integrator makes the loop follow a frequency ramp, such as changing Doppler, with no steady error.
+round(x / 2^k) is floor(x / 2^k + 1/2), that is (x >> k) plus bit k − 1 of x. A shift of 0 turns its term off, because a gain of 1 oscillates with the loop's delay. A boundary strobe takes the settings first and applies the estimate with them. F and R are kept across boundaries, so a commit of a new base word moves W by the change of B.
 
-Default gains
-~~~~~~~~~~~~~
+The acquisition count restarts at 0 after ``rst_n``, after a soft reset and at a boundary strobe whose new B differs from the B in force, so a retuned carrier pulls in again with the acquisition gain. A commit that keeps B leaves n alone. Only applied estimates count, and an estimate that is dropped or never sent does not. With Na = 0 the loop always uses kp and ki. Note that R is held, not cleared, during acquisition, so after a restart the loop keeps the rate it had learnt.
 
-The per-carrier registers reset to 0, which leaves the loop off. We recommend kp = 2 and ki = 5. Counting the slot that starts at the carrier's first strobe as slot 0, with an estimate from every burst, the word in force of slot s holds the estimates of bursts 0 to s − 2. From ±1 kHz the residual is within 10 Hz (1%) in slot 24 and every later slot, after 23 estimates. With ki = 0 (proportional only) the same holds from slot 11, but a frequency ramp then leaves a steady error.
+Recommended settings
+~~~~~~~~~~~~~~~~~~~~
+
+The per-carrier registers reset to 0, which leaves the loop off. We recommend ka = 2 for Na = 16 estimates, then kp = 6 and ki = 13. The acquisition gain of 1/4 pulls in from ±1 kHz to within 10 Hz in about ten estimates when the estimates are exact. With the estimate spreads of the study below, pull-in and settling take 12 frames (96 slots), after which the residual is within 1.3 times its final rms. The tracking gains give a damping of 0.71 (ki = 2 · kp + 1) and a noise bandwidth of about 0.006 of the estimate rate, which is 10 Hz with an estimate from every slot of a carrier (1,733 a second). The integrator follows a frequency ramp with no steady error.
+
+A single setting without the gear (Na = 0, kp = 2, ki = 5) pulls in within 23 estimates with exact estimates, but it passes a quarter of every estimate's noise into the word in force, about 140 Hz rms in the ``make ber-top`` scene.
+
+Loop design study
+~~~~~~~~~~~~~~~~~
+
+The figures below were measured with ``make loop-study`` on the double-precision model, unless a figure names another run. Bursts use the multipath profiles (single, two-path, urban 6-path, weak leading tap), 4 antennas, random TSC, direction within ±50° and timing within ±2 symbols.
+
+*Spread of the per-burst estimate.* The estimate error of the channel estimator's method (training sequence only, three refinements) at the operating points of ``make ber-top``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bursts
+     - std (Hz)
+     - 99 % of bursts within (Hz)
+     - bursts steering the loop
+   * - GMSK, Eb/N0 6.8 dB
+     - 335
+     - 909
+     - 74 %
+   * - GMSK, 6.8 dB, ±1 kHz
+     - 313
+     - 739
+     - 65 %
+   * - 8PSK, 10 dB
+     - 159
+     - 406
+     - 98 %
+   * - 8PSK, 10 dB, ±1 kHz
+     - 146
+     - 403
+     - 98 %
+   * - 8PSK, 14 dB
+     - 125
+     - 506
+     - 100 %
+
+The spread does not grow at ±1 kHz, so the estimate is as good in pull-in as after it. GMSK bursts below the loop quality (6 dB SNR) send no estimate. The 8PSK means were −29, −5 and −25 Hz in the three cells, each with a standard error of about 10 Hz. This hints at a bias of the method of the order of −20 Hz, which the loop would pass on whole, and has not been pursued.
+
+*Cost of a residual frequency.* The model's 8PSK BER at 10 dB with a fixed residual and no loop:
+
+.. list-table::
+   :header-rows: 1
+
+   * - residual (Hz)
+     - 0
+     - 25
+     - 50
+     - 100
+   * - BER
+     - 1.04e-2
+     - 1.19e-2
+     - 1.68e-2
+     - 2.83e-2
+
+25 Hz raises the BER by 14 % and 50 Hz by 62 %, which on a slope of 0.2 decades per dB is about 0.3 dB and 1 dB. We therefore aim for a settled residual of about 25 Hz rms.
+
+*Gains.* The loop was simulated with the model's loop arithmetic, its two-slot estimate delay, and Gaussian estimate errors of the measured spreads: the ``make ber-top`` mix (GMSK at 6.8 dB and 8PSK at 10 dB alternating by slot, GMSK bursts dropped at the measured rate) and 8PSK alone. Each row gives the rms residual over 200 carriers from ±1 kHz at the given slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - settings, estimates
+     - slot 24
+     - slot 48
+     - slot 96
+     - slot 192
+     - slot 1000
+   * - kp 2, ki 5, mix
+     - 157.3
+     - 136.1
+     - 137.7
+     - 146.0
+     - 141.2
+   * - kp 2, ki 5, 8PSK alone
+     - 98.0
+     - 90.9
+     - 90.0
+     - 90.7
+     - 90.9
+   * - kp 6, ki 13, mix
+     - 716.5
+     - 462.5
+     - 104.0
+     - 198.4
+     - 28.0
+   * - kp 6, ki 13, 8PSK alone
+     - 672.8
+     - 390.4
+     - 26.3
+     - 211.6
+     - 16.2
+   * - kp 2, ki 5, then kp 6, ki 13 after 16 estimates, mix
+     - 257.7
+     - 566.6
+     - 884.6
+     - 791.0
+     - 26.6
+   * - kp 2, ki 5, then kp 6, ki 13 after 16 estimates, 8PSK alone
+     - 232.0
+     - 484.5
+     - 695.1
+     - 509.8
+     - 15.7
+   * - ka 2 for 16 estimates, then kp 6, ki 13 (recommended), mix
+     - 96.4
+     - 69.4
+     - 34.3
+     - 32.6
+     - 27.1
+   * - ka 2 for 16 estimates, then kp 6, ki 13 (recommended), 8PSK alone
+     - 58.5
+     - 39.7
+     - 17.0
+     - 22.5
+     - 17.7
+   * - ka 2 for 16, then kp 7, ki 15, mix
+     - 94.0
+     - 80.0
+     - 55.3
+     - 22.8
+     - 19.3
+   * - ka 2 for 16, then kp 7, ki 15, 8PSK alone
+     - 68.7
+     - 56.2
+     - 34.6
+     - 12.9
+     - 13.0
+   * - ka 2 for 16, then kp 5, ki 11, mix
+     - 98.7
+     - 52.1
+     - 42.5
+     - 41.4
+     - 41.7
+   * - ka 2 for 16, then kp 5, ki 11, 8PSK alone
+     - 57.9
+     - 29.1
+     - 27.9
+     - 23.1
+     - 24.3
+
+With one gain the loop either pulls in fast and stays noisy, or is quiet and takes hundreds of slots to pull in. The settled noise falls by a factor of 1.4 to 1.5 for each step of kp. A gear shift that keeps the integrator learnt during a fast acquisition is worse than no shift: the integrator then holds a noisy rate that the slow tracking gains take hundreds of bursts to remove, and the residual grows to several hundred hertz after the shift. With the integrator held during acquisition the shift is clean.
+
+*Tracking.* We design for a Doppler rate of 500 Hz/s, which is a train at 350 km/h passing a mast 50 m from the track at 925 MHz, or 160 km/h at 10 m. With the recommended gains and no noise the largest residual on a ramp after settling is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ramp (Hz/s)
+     - 250
+     - 500
+     - 1000
+     - 2000
+   * - largest residual (Hz)
+     - 6.0
+     - 12.0
+     - 24.0
+     - 48.1
+
+Passing a mast, where the Doppler swings from +f to −f, the largest residual was 6.0 Hz at 160 km/h and 10 m (609 Hz/s at the steepest), 6.0 Hz at 250 km/h and 20 m, 2.7 Hz at 350 km/h and 50 m, 15.4 Hz at 350 km/h and 20 m and 47.7 Hz at 350 km/h and 10 m. With kp = 7 and ki = 15 the ramp figures double, and with kp = 5 and ki = 11 they halve.
+
+A mast close to a fast line (350 km/h at 10 m, about 2,900 Hz/s) leaves about 50 Hz for a fifth of a second, which costs 8PSK bursts in that time. Faster tracking gains would halve it at the price of a noisier settled word on every other burst, and kp = 5 and ki = 11 is the setting to use where such masts are common.
+
+*Decided symbols of the whole burst.* The same half-correlation over the whole burst, reconstructed with the LS taps from the transmitted symbols, has a spread of 19 Hz for GMSK at 6.8 dB and 8 Hz for 8PSK at 10 dB, about a twentieth of the training-sequence estimate. Decided symbols would come close to it wherever the BER is near 1e-2. It would allow far larger tracking gains for the same settled noise. The loop meets its target with the training-sequence estimate and the gear, so the estimator's method is unchanged. The decision-directed estimate is the first step if a quieter word or faster tracking is needed.
+
+*Derotating each burst by its own estimate.* No. The burst's own estimate has a spread of 159 Hz for 8PSK at 10 dB, six to nine times the settled loop's residual, so derotating by it would add error rather than remove it. This would change with the whole-burst estimate, whose spread is below the loop's residual.
+
+*Result in the model.* With the gear and every carrier starting from SET_NCO 0 at ±1 kHz, the model's 8PSK BER on the settled slots against the same bursts with the NCO set to the exact offset and the loop held (``gen_ber_top.py sweep``, 16 carriers, 16 frames, settled from slot 96):
+
+The model ran the scene of ``make ber-top`` (seed 9301) with 16 carriers for 16 frames, counting slots 96 and later, once with ``SET_NCO`` at each carrier's offset and the loop held (kp = ki = 0), and once from ``SET_NCO`` 0 with the recommended gear.
+
+.. list-table:: Model 8PSK BER on the settled slots (256 bursts per point)
+   :header-rows: 1
+
+   * - 8PSK Eb/N0
+     - 9 dB
+     - 10 dB
+     - 11 dB
+   * - offset in the NCO, loop held
+     - 3.27e-2
+     - 2.20e-2
+     - 1.52e-2
+   * - from 0, gear
+     - 4.11e-2
+     - 2.62e-2
+     - 1.82e-2
+   * - loss of the loop, read off the held curve
+     - 0.6 dB (extrapolated)
+     - 0.44 dB
+     - 0.49 dB
+
+The loop costs about 0.5 dB at these error rates, at the limit of the 0.5 dB that we allow it. The held curve reaches 1e-2 near 12 dB on this scene, and the comparison there, at 12 and 13 dB, had not been run at this point. With kp = 7 and ki = 15 the settled noise is lower by a third, at the price of twice the ramp error and of about 24 frames of settling, and a 32-frame run of it at 12 dB is the next measurement.
 
 Estimate timing
 ---------------
@@ -159,9 +355,11 @@ The testbench (``dv/unit/nco``) drives words, strobes, estimates, settings, clea
    * - test
      - what it covers
    * - ``nco_tone``, ``nco_tone_ant1``
-     - 52,800 words of all 35 carriers with special and random base words, full-scale random samples (saturation) and random clip flags, five tone carriers, and now and then two words of one carrier in consecutive cycles. Strobes every 12 frames, random settings changes taken at boundaries, random gain shifts 0 to 15, estimates early, in the strobe's cycle and late, with random errors up to the full 32-bit range. Bit-exact words, word in force, phase continuity, late count.
+     - 52,800 words of all 35 carriers with special and random base words, full-scale random samples (saturation) and random clip flags, five tone carriers, and now and then two words of one carrier in consecutive cycles. Strobes every 12 frames, random settings changes taken at boundaries (a third of them keeping the base word), random gain shifts 0 to 15 and acquisition lengths 0 to 127, estimates early, in the strobe's cycle and late, with random errors up to the full 32-bit range. Bit-exact words, word in force, phase continuity, late count.
    * - ``nco_loop``
      - Pull-in with kp = 2, ki = 5 on 12 tone carriers, eight at exactly ±1 kHz and four at ±999 Hz from random base words. Each estimate is the exact residual of its slot. The residual ``tone − nco_freq_now`` must be within 10 Hz from slot 24 on, and everything matches the model.
+   * - ``nco_gear``
+     - Pull-in with the recommended gear (ka = 2 for 16 estimates, then kp = 6 and ki = 13) on 12 tone carriers, eight at exactly ±1 kHz and four at ±999 Hz, with each estimate the residual of its slot plus Gaussian noise of 10 Hz rms. After 60 slots a commit moves the base word by 500 Hz on even carriers, which restarts acquisition, and keeps it on odd carriers, which must not. The residual must be within 10 Hz from slot 24 on and again from 32 slots after the commit, and every word in force matches the model.
    * - ``nco_late``
      - Directed: estimates early, one cycle before, in the same cycle as and one cycle after their strobe, an old estimate, a replaced estimate, a strobe skipped by a jump of the frame number, an estimate before the first strobe, one held for ten slots, estimates across the frame number wrap, and an estimate meeting another carrier's strobe. The word in force is checked 3 cycles before and 10 cycles after every strobe, so an update one strobe early or late fails.
    * - ``nco_reset``, ``nco_reset_ant1``
