@@ -257,7 +257,7 @@ BER at the top level
 
 The scene is built by ``gen_ber_top.py`` on the MON4 case format of ``gen_mon4.py``:
 
-- 32 carriers on odd bins, so that no two are adjacent, with every slot captured. Even carriers are 1 kHz above their bin and odd carriers 1 kHz below, ``SET_NCO`` is 0 and the loop gains are the recommended kp = 2 and ki = 5.
+- 32 carriers on odd bins, so that no two are adjacent, with every slot captured. Even carriers are 1 kHz above their bin and odd carriers 1 kHz below, ``SET_NCO`` is 0 and the loop has the recommended gear (ka = 2 for 16 estimates, then kp = 6 and ki = 13).
 - GMSK and 8PSK alternate by slot, so that the AGC of a slot sees a steady level. GMSK slots are at −40 dBFS and 8PSK slots are raised by the difference of the two Eb/N0 plus 4.77 dB, so that each modulation has its own Eb/N0 per antenna. The carriers sit 10 dB below the other cases because 32 carriers at −30 dBFS clip the 16-bit input, and the generator refuses a case whose input clips.
 - The profiles single, two_path, urban6 and weak_lead take turns from slot to slot, with static taps, a direction uniform within ±50° and a timing uniform within ±2 symbols. urban6 has the longest delay spread, 5 symbols.
 - The timing loop is off (``TIMING_LOOP.shift`` 15), because the profiles move the strongest lag by up to a symbol from one burst to the next.
@@ -266,7 +266,7 @@ Bits are counted as follows:
 
 - A soft byte is an error when its sign differs from the sent bit, and a soft byte of 0 is an error. The model is scored by the same rule on its own soft values.
 - A record with a different number of bits than were sent (the other modulation) counts half its bits wrong.
-- The first 24 slots of each carrier are counted apart, because the loop needs 23 estimates to pull in from ±1 kHz (carrier recovery document). They are reported but not judged.
+- The first 96 slots (12 frames) of each carrier are counted apart, because the loop needs them to pull in from ±1 kHz and settle to its tracking noise in this scene (carrier recovery document, section Loop design study). They are reported but not judged.
 - A required record that does not arrive fails the run.
 
 The reference is the model's double-precision path (``toplevel.run`` without ``integer_bank``) on the same 16-bit antenna words, which the generator compares with the words the testbench feeds. Its bank uses the unquantized prototype, its AGC, NCO and resampler work in floating point and round only to the 12-bit carrier words, and its back end (sync, channel estimator with the unquantized pseudo-inverse, combiner, prefilter, equalizer and demapper) is in double precision. Its loops run on its own estimates. The expected records of the record checks come from ``top_model.py``, which at present runs the bank, AGC, NCO and resampler in their integer modes and the back end in double precision. The BER figures never use that run.

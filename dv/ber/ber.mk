@@ -85,12 +85,12 @@ ber-mon4-tap:
 # MON4 TOP-LEVEL BER
 # make ber-top runs the MON4 top level on the multipath profiles, every carrier at +1 kHz or -1 kHz
 # from its bin with SET_NCO 0, and scores the records' soft signs against the double-precision model
-# on the same bursts. A run is seed:frames:carriers. Records of a carrier's first 24 slots, while its
-# frequency loop pulls in, are counted apart.
+# on the same bursts. A run is seed:frames:carriers. Records of a carrier's first 96 slots, while its
+# frequency loop pulls in and settles, are counted apart.
 BER_TOP_GEN     = cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) gen_ber_top.py
 BER_TOP_EBN0    := 6.8 14.0
-BER_TOP_RUNS    ?= 9101:6:32 9102:6:32
-BER_TOP_TIMEOUT ?= 9000
+BER_TOP_RUNS    ?= 9101:16:32 9102:16:32
+BER_TOP_TIMEOUT ?= 25000
 BER_TOP_NAMES   := $(foreach r,$(BER_TOP_RUNS),ber_top_$(firstword $(subst :, ,$(r))))
 ber_top_run      = $(subst :, ,$(filter $(1):%,$(BER_TOP_RUNS)))
 
@@ -112,6 +112,13 @@ ber-top:
 	done; \
 	$(BER_TOP_GEN) score $(BER_TOP_NAMES:%=$(BUILD)/tests/%) | tee $(BUILD)/tests/ber_top.log || status=1; \
 	echo "ber-top: $$(( $$(date +%s) - start )) s"; exit $$status
+
+# make loop-study measures the per-burst frequency estimate, the cost of a residual frequency and
+# the frequency loop's pull-in, noise and tracking on the model, for the carrier recovery note.
+.PHONY: loop-study
+loop-study:
+	@mkdir -p $(BUILD)/tests
+	@cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) loop_study.py | tee $(BUILD)/tests/loop_study.log
 
 # The make test entry runs the same bench for half a frame. SET_NCO removes the offset and the
 # loop is held (kp = ki = 0), so no slot is spent on pull-in and block and model derotate every

@@ -38,7 +38,11 @@ SLOPE_STEP_DB = 0.5
 
 # Records of a carrier's first slots are counted apart, because its frequency loop
 # is still pulling in from SET_NCO 0 to the offset.
-PULL_IN_SLOTS = 24
+PULL_IN_SLOTS = 96
+
+# Loop settings of every carrier: the acquisition gear for the first estimates, then
+# the tracking gains, as the carrier recovery note recommends.
+LOOP = dict(kp=6, ki=13, acq_kp=2, acq_count=16)
 
 # Carriers sit 10 dB below the other top-level cases, because 32 carriers at -30 dBFS,
 # 8PSK raised for its Eb/N0, clip the 16-bit input on a few samples in a thousand.
@@ -70,9 +74,13 @@ def ber_case(seed, frames, carriers, ebn0, preset=False, hold=False):
                                                   timing=float(rng.uniform(-2.0, 2.0)))
         offset = 128 + (k * P.QSYM_PER_SLOT) // carriers
         hz = OFFSET_HZ if k % 2 == 0 else -OFFSET_HZ
-        gains = dict(kp=0, ki=0) if hold else {}
-        plans.append((k, G4.spec(k, bins[k], offset, slots, ring=k % 4, freq_hz=hz, nco_hz=hz if preset else 0.0,
-                                 frame_number=int(rng.integers(1 << 22)), **gains)))
+        gains = dict(kp=0, ki=0) if hold else dict(kp=LOOP["kp"], ki=LOOP["ki"])
+        carrier = G4.spec(k, bins[k], offset, slots, ring=k % 4, freq_hz=hz, nco_hz=hz if preset else 0.0,
+                          frame_number=int(rng.integers(1 << 22)), **gains)
+        if not hold:
+            carrier.config.loop_acq_kp_shift = LOOP["acq_kp"]
+            carrier.config.loop_acq_count = LOOP["acq_count"]
+        plans.append((k, carrier))
     rings = [G4.Ring(0x0000_0000_C000_0000 + (r << 24), RING_LOG2_SLOTS) for r in range(4)]
     glob = P.GlobalConfig(timing_gain_shift=15)
     return G4.Mon4Case("ber", seed + 1, G4.table_of(plans), [M.Segment(frames)], rings, ebn0=ebn0[GMSK],
@@ -160,7 +168,7 @@ def make_case(args):
         points[step] = model_bursts(double_model(w, shifted), t, fed)
         print(f"model at {step:+.1f} dB: " + summary(points[step]))
     meta = dict(seed=args.seed, frames=args.frames, carriers=args.carriers, fed=fed, ebn0=ebn0, preset=args.preset,
-                hold=args.hold, slope_step=SLOPE_STEP_DB,
+                hold=args.hold, slope_step=SLOPE_STEP_DB, pull_in=PULL_IN_SLOTS, loop=LOOP,
                 model={str(step): {"|".join(map(str, key)): v for key, v in bursts.items()}
                        for step, bursts in points.items()})
     with open(os.path.join(args.outdir, "ber_model.json"), "w") as f:
@@ -177,11 +185,12 @@ def check_words(path, words, fed):
             raise SystemExit(f"{path}: sample {n} differs from the model's streams")
 
 
-def settled(bursts):
+def settled(bursts, pull_in=None):
+    pull_in = PULL_IN_SLOTS if pull_in is None else pull_in
     first = {}
     for (carrier, _, _), b in bursts.items():
         first[carrier] = min(first.get(carrier, b["g"]), b["g"])
-    return {key: b["g"] - first[key[0]] >= PULL_IN_SLOTS for key, b in bursts.items()}
+    return {key: b["g"] - first[key[0]] >= pull_in for key, b in bursts.items()}
 
 
 def summary(bursts):
@@ -246,7 +255,7 @@ class Bursts:
         model = {float(step): bursts for step, bursts in meta["model"].items()}
         block = read_block(os.path.join(casedir, "records.txt"))
         centre = model[0.0]
-        late = settled({tuple(int(v) for v in key.split("|")): b for key, b in centre.items()})
+        late = settled({tuple(int(v) for v in key.split("|")): b for key, b in centre.items()}, meta.get("pull_in"))
         if meta.get("preset"):
             late = {key: True for key in late}
         end = meta["fed"] - M.END_MARGIN
@@ -376,6 +385,7 @@ def score(args):
 
 
 def main():
+    global PULL_IN_SLOTS
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     c = sub.add_parser("case")
@@ -388,6 +398,9 @@ def main():
     c.add_argument("--skip-model", action="store_true")
     for p in (c, sub.choices["sweep"]):
         p.add_argument("--ebn0", type=float, nargs=2)
+        p.add_argument("--loop", type=int, nargs=4, metavar=("KP", "KI", "KA", "NA"),
+                       help="tracking shifts, acquisition shift and length in place of the recommended gear")
+        p.add_argument("--pull-in", type=int, default=PULL_IN_SLOTS, help="slots of each carrier counted apart")
         p.add_argument("--preset", action="store_true")
         p.add_argument("--hold", action="store_true")
     sub.choices["sweep"].add_argument("steps", type=float, nargs="+")
@@ -397,6 +410,10 @@ def main():
     s.add_argument("--truncated", action="store_true")
     s.add_argument("casedirs", nargs="+")
     args = parser.parse_args()
+    if args.command != "score":
+        PULL_IN_SLOTS = args.pull_in
+        if args.loop:
+            LOOP.update(zip(("kp", "ki", "acq_kp", "acq_count"), args.loop))
     if args.command == "score":
         return score(args)
     if args.command == "case":

@@ -157,8 +157,8 @@ def noise_dbfs(case):
 
 # REGISTER VALUES
 def set_ctrl(cc):
-    return (int(cc.enable) | (cc.bin & 0x3F) << 8 | (cc.ring & 3) << 16 | (cc.loop_kp_shift & 15) << 20
-            | (cc.loop_ki_shift & 15) << 24)
+    return (int(cc.enable) | (cc.loop_acq_count & 0x7F) << 1 | (cc.bin & 0x3F) << 8 | (cc.ring & 3) << 16
+            | (cc.loop_kp_shift & 15) << 20 | (cc.loop_ki_shift & 15) << 24 | (cc.loop_acq_kp_shift & 15) << 28)
 
 
 def set_frame(cc):
