@@ -29,9 +29,9 @@ OFFSET_HZ = 1000.0
 TARGET = 1e-2
 GAP_TARGET_DB = 0.3
 
-# Operating points of make ber-top, Eb/N0 per antenna. The model's 8PSK BER does not
-# fall to 1e-2 on this scene, so 8PSK runs where the model is near 4e-2.
-EBN0_AT_TARGET = {GMSK: 6.8, PSK8: 14.0}
+# Operating points of make ber-top, Eb/N0 per antenna, where the model's settled BER
+# is near 1e-2.
+EBN0_AT_TARGET = {GMSK: 6.8, PSK8: 12.5}
 
 # The slope is taken between two model runs this far either side of the operating point.
 SLOPE_STEP_DB = 0.5
