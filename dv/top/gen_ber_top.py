@@ -29,9 +29,10 @@ OFFSET_HZ = 1000.0
 TARGET = 1e-2
 GAP_TARGET_DB = 0.3
 
-# Operating points of make ber-top, Eb/N0 per antenna, where the model's settled BER
-# is near 1e-2.
-EBN0_AT_TARGET = {GMSK: 6.8, PSK8: 12.5}
+# Operating points of make ber-top, Eb/N0 per antenna. The model's settled 8PSK BER
+# flattens near 1.4e-2 above 11 dB on this scene, even with the loop held, so 8PSK runs
+# at 10.5 dB, near 2e-2, where the slope still gives a gap in dB.
+EBN0_AT_TARGET = {GMSK: 6.8, PSK8: 10.5}
 
 # The slope is taken between two model runs this far either side of the operating point.
 SLOPE_STEP_DB = 0.5
