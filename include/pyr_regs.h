@@ -86,10 +86,12 @@
 #define PYR_CARRIER(c)           (0x1000u + 0x40u * (uint32_t)(c))
 #define PYR_SET_CTRL             0x00u
 #define PYR_SET_CTRL_ENABLE      (1u << 0)
+#define PYR_SET_CTRL_ACQ_COUNT(x) (((uint32_t)(x) & 0x7Fu) << 1)  /* estimates */
 #define PYR_SET_CTRL_BIN(x)      (((uint32_t)(x) & 0x3Fu) << 8)
 #define PYR_SET_CTRL_RING(x)     (((uint32_t)(x) & 0x3u) << 16)
 #define PYR_SET_CTRL_KP(x)       (((uint32_t)(x) & 0xFu) << 20)
 #define PYR_SET_CTRL_KI(x)       (((uint32_t)(x) & 0xFu) << 24)
+#define PYR_SET_CTRL_ACQ_KP(x)   (((uint32_t)(x) & 0xFu) << 28)
 #define PYR_SET_NCO              0x04u
 #define PYR_SET_FRAME            0x08u
 #define PYR_SET_FRAME_OFFSET(x)  ((uint32_t)(x) & 0x1FFFu)       /* quarter symbols */

@@ -8,6 +8,7 @@ package pyr_pkg;
   localparam int unsigned CarrierW = 6;
   localparam int unsigned NumBins = 64;
   localparam int unsigned BinW = 6;
+  localparam int unsigned LoopCountW = 7;  // frequency loop acquisition count
   localparam int unsigned NumRings = 4;
   localparam int unsigned RingW = 2;
 
@@ -98,6 +99,8 @@ package pyr_pkg;
 
   // TYPES: SETTINGS
   typedef struct packed {
+    logic [3:0]          loop_acq_kp_shift;  // frequency loop acquisition gain 2^-n
+    logic [LoopCountW-1:0] loop_acq_count;  // estimates applied with the acquisition gain
     logic [3:0]          loop_ki_shift;  // frequency loop integral gain 2^-n
     logic [3:0]          loop_kp_shift;  // frequency loop proportional gain 2^-n
     logic [RingW-1:0]    ring;

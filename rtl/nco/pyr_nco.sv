@@ -38,15 +38,35 @@ module pyr_nco
     logic                clipped;
   } word_tag_t;
 
+  // Loop settings in force, taken at boundaries
+  typedef struct packed {
+    logic                  enable;
+    logic [BinW-1:0]       bin;
+    logic [ShiftW-1:0]     acq_kp_shift;
+    logic [LoopCountW-1:0] acq_count;
+    logic [ShiftW-1:0]     kp_shift;
+    logic [ShiftW-1:0]     ki_shift;
+  } loop_setting_t;
+
   // PER-CARRIER STATE
   logic [NumCarriers-1:0][  NcoW-1:0] phase_q;
   logic [NumCarriers-1:0][  NcoW-1:0] word_q;  // frequency word in force
   logic [NumCarriers-1:0][  NcoW-1:0] loop_freq_q;  // loop correction
   logic [NumCarriers-1:0][  NcoW-1:0] loop_rate_q;  // loop integrator
-  logic [NumCarriers-1:0][ShiftW-1:0] kp_shift_q;
-  logic [NumCarriers-1:0][ShiftW-1:0] ki_shift_q;
+  loop_setting_t [NumCarriers-1:0]            loop_setting_q;
+  loop_setting_t [NumCarriers-1:0]            loop_setting_in;  // from the active settings
+  logic [NumCarriers-1:0][LoopCountW-1:0]     loop_count_q;  // estimates since the last restart
 
   assign nco_freq_now = word_q;
+
+  for (genvar c = 0; c < NumCarriers; c++) begin : g_setting
+    assign loop_setting_in[c].enable       = regs_nco_settings[c].enable;
+    assign loop_setting_in[c].bin          = regs_nco_settings[c].bin;
+    assign loop_setting_in[c].acq_kp_shift = regs_nco_settings[c].loop_acq_kp_shift;
+    assign loop_setting_in[c].acq_count    = regs_nco_settings[c].loop_acq_count;
+    assign loop_setting_in[c].kp_shift     = regs_nco_settings[c].loop_kp_shift;
+    assign loop_setting_in[c].ki_shift     = regs_nco_settings[c].loop_ki_shift;
+  end
 
   // ========================================================================
   // DEROTATION PATH
@@ -240,61 +260,104 @@ module pyr_nco
       .late           (nco_regs_late)
   );
 
-  // A: STATE READ, SETTINGS AT A BOUNDARY, GAIN SHIFTS
+  // A: STATE READ, SETTINGS AT A BOUNDARY, GEAR, GAIN SHIFTS
   // A shift of 0 turns its term off, because a gain of 1 would oscillate with the
   // loop's one-burst delay. The rounding bit is the last bit shifted out.
-  logic [NcoW-1:0] base_a;
-  logic [ShiftW-1:0] kp_shift_a;
-  logic [ShiftW-1:0] ki_shift_a;
-  logic [NcoW-1:0] kp_partial;
-  logic [NcoW-1:0] ki_partial;
+  logic          [      NcoW-1:0] base_a;
+  loop_setting_t                  setting_a;
+  logic          [    ShiftW-1:0] kp_shift_a;
+  logic          [    ShiftW-1:0] ki_shift_a;
+  logic          [    ShiftW-1:0] acq_shift_a;
+  logic          [      NcoW-1:0] kp_partial;
+  logic          [      NcoW-1:0] ki_partial;
+  logic          [      NcoW-1:0] acq_partial;
 
   // Per-carrier reads are decoded over the 35 carriers, so every carrier number has a
   // defined value.
-  carrier_settings_t settings_a;
-  logic [ShiftW-1:0] kp_state_a;
-  logic [ShiftW-1:0] ki_state_a;
-  logic [NcoW-1:0] rate_a;
-  logic [NcoW-1:0] freq_a;
-  logic [NcoW-1:0] word_a;
+  carrier_settings_t                  settings_a;
+  loop_setting_t                      setting_in_a;
+  loop_setting_t                      setting_state_a;
+  logic              [LoopCountW-1:0] count_state_a;
+  logic              [      NcoW-1:0] rate_a;
+  logic              [      NcoW-1:0] freq_a;
+  logic              [      NcoW-1:0] word_a;
 
   always_comb begin
-    settings_a = '0;
-    kp_state_a = '0;
-    ki_state_a = '0;
-    rate_a     = '0;
-    freq_a     = '0;
-    word_a     = '0;
+    settings_a      = '0;
+    setting_in_a    = '0;
+    setting_state_a = '0;
+    count_state_a   = '0;
+    rate_a          = '0;
+    freq_a          = '0;
+    word_a          = '0;
     for (int unsigned c = 0; c < NumCarriers; c++) begin
       if (apply_carrier_a == CarrierW'(c)) begin
-        settings_a = regs_nco_settings[c];
-        kp_state_a = kp_shift_q[c];
-        ki_state_a = ki_shift_q[c];
-        rate_a     = loop_rate_q[c];
-        freq_a     = loop_freq_q[c];
-        word_a     = word_q[c];
+        settings_a      = regs_nco_settings[c];
+        setting_in_a    = loop_setting_in[c];
+        setting_state_a = loop_setting_q[c];
+        count_state_a   = loop_count_q[c];
+        rate_a          = loop_rate_q[c];
+        freq_a          = loop_freq_q[c];
+        word_a          = word_q[c];
       end
     end
   end
 
-  assign base_a = settings_a.nco_freq;
-  assign kp_shift_a = apply_boundary_a ? settings_a.loop_kp_shift : kp_state_a;
-  assign ki_shift_a = apply_boundary_a ? settings_a.loop_ki_shift : ki_state_a;
-  assign kp_partial = shift_arith(apply_error_a, kp_shift_a - 1'b1);
-  assign ki_partial = shift_arith(apply_error_a, ki_shift_a - 1'b1);
+  assign base_a    = settings_a.nco_freq;
+  assign setting_a = apply_boundary_a ? setting_in_a : setting_state_a;
 
-  logic                valid_b;
-  logic [CarrierW-1:0] carrier_b;
-  logic                boundary_b;
-  logic                hit_b;
-  logic [    NcoW-1:0] kp_term_b;
-  logic                kp_round_b;
-  logic [    NcoW-1:0] ki_term_b;
-  logic                ki_round_b;
-  logic [    NcoW-1:0] rate_b;
-  logic [    NcoW-1:0] freq_b;
-  logic [    NcoW-1:0] word_b;
-  logic [    NcoW-1:0] base_b;
+  // GEAR
+  // W - F is the base word in force, so no copy of it is kept. A retune (bin or enable)
+  // starts the loop again from the new base. Any other change of the base or the gains
+  // restarts the acquisition count only.
+  logic                  retune_a;
+  logic                  restart_a;
+  logic [LoopCountW-1:0] count_a;
+  logic                  acquire_a;
+  logic [LoopCountW-1:0] count_next_a;
+
+  assign retune_a = apply_boundary_a &&
+      ({setting_a.enable, setting_a.bin} != {setting_state_a.enable, setting_state_a.bin});
+  assign restart_a = apply_boundary_a && (retune_a || (setting_a != setting_state_a) ||
+                                          (base_a != word_a - freq_a));
+  assign count_a = restart_a ? '0 : count_state_a;
+  assign acquire_a = count_a < setting_a.acq_count;
+  assign count_next_a = (apply_hit_a && (count_a != '1)) ? count_a + 1'b1 : count_a;
+
+  assign kp_shift_a  = setting_a.kp_shift;
+  assign ki_shift_a  = setting_a.ki_shift;
+  assign acq_shift_a = setting_a.acq_kp_shift;
+  assign kp_partial  = shift_arith(apply_error_a, kp_shift_a - 1'b1);
+  assign ki_partial  = shift_arith(apply_error_a, ki_shift_a - 1'b1);
+  assign acq_partial = shift_arith(apply_error_a, acq_shift_a - 1'b1);
+
+  logic [    NcoW-1:0] kp_term_a;
+  logic                kp_round_a;
+  logic [    NcoW-1:0] ki_term_a;
+  logic                ki_round_a;
+  logic [    NcoW-1:0] acq_term_a;
+  logic                acq_round_a;
+
+  assign kp_term_a   = (kp_shift_a == '0) ? '0 : shift_arith(kp_partial, ShiftW'(1));
+  assign kp_round_a  = (kp_shift_a != '0) && kp_partial[0];
+  assign ki_term_a   = (ki_shift_a == '0) ? '0 : shift_arith(ki_partial, ShiftW'(1));
+  assign ki_round_a  = (ki_shift_a != '0) && ki_partial[0];
+  assign acq_term_a  = (acq_shift_a == '0) ? '0 : shift_arith(acq_partial, ShiftW'(1));
+  assign acq_round_a = (acq_shift_a != '0) && acq_partial[0];
+
+  logic                  valid_b;
+  logic [  CarrierW-1:0] carrier_b;
+  logic                  boundary_b;
+  logic                  hit_b;
+  logic [      NcoW-1:0] kp_term_b;
+  logic                  kp_round_b;
+  logic [      NcoW-1:0] ki_term_b;
+  logic                  ki_round_b;
+  logic [      NcoW-1:0] rate_b;
+  logic [      NcoW-1:0] freq_b;
+  logic [      NcoW-1:0] word_b;
+  logic [      NcoW-1:0] base_b;
+  logic [LoopCountW-1:0] count_b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,19 +369,21 @@ module pyr_nco
     end
   end
 
+  // The integrator is held during acquisition.
   always_ff @(posedge clk) begin
     if (apply_valid_a) begin
       carrier_b  <= apply_carrier_a;
       boundary_b <= apply_boundary_a;
       hit_b      <= apply_hit_a;
-      kp_term_b  <= (kp_shift_a == '0) ? '0 : shift_arith(kp_partial, ShiftW'(1));
-      kp_round_b <= (kp_shift_a != '0) && kp_partial[0];
-      ki_term_b  <= (ki_shift_a == '0) ? '0 : shift_arith(ki_partial, ShiftW'(1));
-      ki_round_b <= (ki_shift_a != '0) && ki_partial[0];
-      rate_b     <= rate_a;
-      freq_b     <= freq_a;
+      kp_term_b  <= acquire_a ? acq_term_a : kp_term_a;
+      kp_round_b <= acquire_a ? acq_round_a : kp_round_a;
+      ki_term_b  <= acquire_a ? '0 : ki_term_a;
+      ki_round_b <= !acquire_a && ki_round_a;
+      rate_b     <= retune_a ? '0 : rate_a;
+      freq_b     <= retune_a ? '0 : freq_a;
       word_b     <= word_a;
       base_b     <= base_a;
+      count_b    <= count_next_a;
     end
   end
 
@@ -334,7 +399,7 @@ module pyr_nco
   logic [    NcoW-1:0] word_c;
   logic [    NcoW-1:0] base_c;
 
-  assign rate_new = rate_b + ki_term_b + NcoW'(ki_round_b);
+  assign rate_new = hit_b ? rate_b + ki_term_b + NcoW'(ki_round_b) : rate_b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,32 +463,35 @@ module pyr_nco
   assign word_new = boundary_d ? base_d + freq_d : word_d;
 
   // STATE WRITES
+  // Every strobe writes the rate and the count back, so a retune without an estimate
+  // still clears the integrator.
   for (genvar c = 0; c < NumCarriers; c++) begin : g_loop
     logic at_a;
     logic at_b;
     logic at_d;
 
     assign at_a = apply_valid_a && apply_boundary_a && apply_carrier_a == CarrierW'(c);
-    assign at_b = valid_b && hit_b && carrier_b == CarrierW'(c);
+    assign at_b = valid_b && carrier_b == CarrierW'(c);
     assign at_d = valid_d && carrier_d == CarrierW'(c);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        kp_shift_q[c] <= '0;
-        ki_shift_q[c] <= '0;
+        loop_setting_q[c] <= '0;
       end else if (regs_dp_clear || at_a) begin
-        kp_shift_q[c] <= regs_nco_settings[c].loop_kp_shift;
-        ki_shift_q[c] <= regs_nco_settings[c].loop_ki_shift;
+        loop_setting_q[c] <= loop_setting_in[c];
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        loop_rate_q[c] <= '0;
+        loop_rate_q[c]  <= '0;
+        loop_count_q[c] <= '0;
       end else if (regs_dp_clear) begin
-        loop_rate_q[c] <= '0;
+        loop_rate_q[c]  <= '0;
+        loop_count_q[c] <= '0;
       end else if (at_b) begin
-        loop_rate_q[c] <= rate_new;
+        loop_rate_q[c]  <= rate_new;
+        loop_count_q[c] <= count_b;
       end
     end
 

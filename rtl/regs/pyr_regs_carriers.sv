@@ -50,10 +50,12 @@ module pyr_regs_carriers
     logic [31:0] w;
     w        = '0;
     w[0]     = s.enable;
+    w[7:1]   = s.loop_acq_count;
     w[13:8]  = s.bin;
     w[17:16] = s.ring;
     w[23:20] = s.loop_kp_shift;
     w[27:24] = s.loop_ki_shift;
+    w[31:28] = s.loop_acq_kp_shift;
     return w;
   endfunction
 
@@ -93,11 +95,13 @@ module pyr_regs_carriers
       end else if (wr_hit) begin
         unique case (bus_wr_word)
           WordSetCtrl: begin
-            regs_shadow[c].enable        <= ctrl_next[0];
-            regs_shadow[c].bin           <= ctrl_next[13:8];
-            regs_shadow[c].ring          <= ctrl_next[17:16];
-            regs_shadow[c].loop_kp_shift <= ctrl_next[23:20];
-            regs_shadow[c].loop_ki_shift <= ctrl_next[27:24];
+            regs_shadow[c].enable            <= ctrl_next[0];
+            regs_shadow[c].loop_acq_count    <= ctrl_next[7:1];
+            regs_shadow[c].bin               <= ctrl_next[13:8];
+            regs_shadow[c].ring              <= ctrl_next[17:16];
+            regs_shadow[c].loop_kp_shift     <= ctrl_next[23:20];
+            regs_shadow[c].loop_ki_shift     <= ctrl_next[27:24];
+            regs_shadow[c].loop_acq_kp_shift <= ctrl_next[31:28];
           end
           WordSetNco:
           regs_shadow[c].nco_freq <= merge(regs_shadow[c].nco_freq, bus_wr_data, bus_wr_strb);

@@ -90,7 +90,7 @@ package regs_model_pkg;
   localparam logic [15:0] FrameNow = 16'h2C;
   localparam logic [15:0] NcoNow = 16'h30;
 
-  localparam logic [31:0] SetCtrlMask = 32'h0FF3_3F01;
+  localparam logic [31:0] SetCtrlMask = 32'hFFF3_3FFF;
   localparam logic [31:0] SetFrameMask = 32'h00FF_1FFF;
   localparam logic [31:0] SetFnMask = 32'h803F_FFFF;
 
@@ -481,14 +481,14 @@ package regs_model_pkg;
 
     function logic [31:0] ctrl_word(input carrier_settings_t settings);
       return {
-        4'h0,
+        settings.loop_acq_kp_shift,
         settings.loop_ki_shift,
         settings.loop_kp_shift,
         2'b00,
         settings.ring,
         2'b00,
         settings.bin,
-        7'h0,
+        settings.loop_acq_count,
         settings.enable
       };
     endfunction
@@ -672,6 +672,8 @@ package regs_model_pkg;
       settings.ring = set_ctrl[carrier][17:16];
       settings.loop_kp_shift = set_ctrl[carrier][23:20];
       settings.loop_ki_shift = set_ctrl[carrier][27:24];
+      settings.loop_acq_kp_shift = set_ctrl[carrier][31:28];
+      settings.loop_acq_count = set_ctrl[carrier][7:1];
       settings.nco_freq = set_nco[carrier];
       settings.frame_offset = set_frame[carrier][12:0];
       settings.slot_mask = set_frame[carrier][23:16];
