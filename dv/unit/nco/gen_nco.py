@@ -9,7 +9,7 @@ import numpy as np
 from nco_model import (INDEX_MOD, LATENCY, MAX_ANT, NCO_MOD, NUM_CARRIERS, NcoModel,
                        signed32)
 
-SEEDS = {"tone": 101, "loop": 202, "late": 303, "reset": 404}
+SEEDS = {"tone": 101, "loop": 202, "late": 303, "reset": 404, "gear": 505}
 FRAME = 96  # cycles between front-end frames in these tests
 STROBE_OFFSET = 40  # strobe of carrier c at frame cycle STROBE_OFFSET + c
 SETTINGS_OFFSET = 37
@@ -18,6 +18,12 @@ TONE_AMPLITUDE = 1800
 BANK_RATE = 400000.0
 PULL_IN_BURSTS = 24
 PULL_IN_HZ = 10.0
+
+# Recommended gear: kp 2 with the integrator held for 16 estimates, then kp 6 and ki 13
+GEAR = dict(kp=6, ki=13, acq_kp=2, acq_count=16)
+GEAR_SETTLED_BURSTS = 24
+GEAR_SETTLED_HZ = 10.0
+GEAR_NOISE_HZ = 2.0
 
 # Events of one cycle are applied in this order.
 ORDER = {"R": 0, "C": 1, "P": 2, "E": 3, "S": 4, "W": 5, "F": 6, "K": 6, "L": 6, "X": 7}
@@ -34,6 +40,8 @@ class Scenario:
         self.events = []
         self.used = {}
         self.tones = {}  # carrier -> (word, next sample index)
+        self.bases = {}  # carrier -> last base word set
+        self.tuning = {}  # carrier -> last (bin, enable) set
 
     # STIMULUS
     # The testbench drives one word, one strobe and one estimate a cycle, so an
@@ -48,8 +56,10 @@ class Scenario:
             cycle += 1
         return cycle
 
-    def settings(self, cycle, carrier, nco_freq, kp, ki):
-        self.add(cycle, "P", carrier, nco_freq % NCO_MOD, kp, ki)
+    def settings(self, cycle, carrier, nco_freq, kp, ki, acq_kp=0, acq_count=0, bin_index=0, enable=0):
+        self.bases[carrier] = nco_freq % NCO_MOD
+        self.tuning[carrier] = (bin_index, enable)
+        self.add(cycle, "P", carrier, nco_freq % NCO_MOD, kp, ki, acq_kp, acq_count, bin_index, enable)
 
     def word(self, cycle, carrier, clipped=None, samples=None):
         if samples is None:
@@ -207,10 +217,13 @@ def traffic(sc, frames, first_frame=1, slot_frames=12, estimate_rate=0.8, quiet=
             sc.word(base + 38, c)
             sc.word(base + 39, c)
         # settings changes
+        # A third of them keep the base word, and half of them the bin and enable.
         if rng.random() < 0.05 and not is_quiet(base + SETTINGS_OFFSET):
             c = int(rng.integers(0, NUM_CARRIERS))
-            sc.settings(base + SETTINGS_OFFSET, c, int(rng.integers(0, NCO_MOD)),
-                        int(rng.integers(0, 16)), int(rng.integers(0, 16)))
+            word = sc.bases.get(c, 0) if rng.random() < 0.3 else int(rng.integers(0, NCO_MOD))
+            tuning = sc.tuning.get(c, (0, 0)) if rng.random() < 0.5 else (int(rng.integers(0, 64)), int(rng.integers(0, 2)))
+            sc.settings(base + SETTINGS_OFFSET, c, word, int(rng.integers(0, 16)), int(rng.integers(0, 16)),
+                        int(rng.integers(0, 16)), int(rng.integers(0, 128)), *tuning)
         # strobes
         for c in range(NUM_CARRIERS):
             if (fr + phase_of[c]) % slot_frames != 0:
@@ -246,7 +259,8 @@ def scenario_tone(sc):
                hz_to_word(100000), hz_to_word(-199999)]
     for c in range(NUM_CARRIERS):
         freq = special[c] if c < len(special) else int(rng.integers(0, NCO_MOD))
-        sc.settings(2, c, freq, int(rng.integers(0, 16)), int(rng.integers(0, 16)))
+        sc.settings(2, c, freq, int(rng.integers(0, 16)), int(rng.integers(0, 16)), int(rng.integers(0, 16)),
+                    int(rng.integers(0, 128)))
     sc.add(5, "C")  # take the settings as after a soft reset
     for c in range(5):
         sc.tones[c] = (int(rng.integers(0, NCO_MOD)), 0)
@@ -312,6 +326,64 @@ def scenario_loop(sc):
         sc.check_word(cycle + FRAME // 4, c)
         if s >= PULL_IN_BURSTS:
             sc.check_pull_in(cycle + FRAME // 4, c, sc.tones[c][0], limit)
+    end = (slots + 3) * slot_frames * FRAME
+    sc.check_late(end - 10)
+    sc.add(end, "X")
+
+
+def scenario_gear(sc):
+    """Pull-in from +-1 kHz with the recommended gear and slightly noisy estimates, then a
+    commit that moves the base word by 500 Hz (a third of the carriers), changes the bin
+    (a third) or changes nothing (a third)."""
+    rng = sc.rng
+    slot_frames = 8
+    slots = 120
+    moved_at = 60
+    limit = hz_to_word(GEAR_SETTLED_HZ)
+    carriers = list(range(12))
+    bases = {}
+    for c in carriers:
+        bases[c] = hz_to_word(float(rng.uniform(-90000, 90000)))
+        offset = (1000.0 if c % 2 == 0 else -1000.0) * (1.0 if c < 8 else 0.999)
+        sc.settings(2, c, bases[c], **GEAR, bin_index=c, enable=1)
+        sc.tones[c] = ((bases[c] + hz_to_word(offset)) % NCO_MOD, 0)
+    sc.add(5, "C")
+    slot_index = {c: 8 * int(rng.integers(0, 1 << 22)) + 7 for c in carriers}
+    for fr in range(1, (slots + 2) * slot_frames + 1):
+        for c in carriers:
+            sc.word(fr * FRAME + c, c, clipped=0)
+
+    probe = NcoModel(sc.num_ant)
+    for c in carriers:
+        probe.set_settings(c, bases[c], GEAR["kp"], GEAR["ki"], GEAR["acq_kp"], GEAR["acq_count"], c, 1)
+    probe.clear()
+    words = {c: [] for c in carriers}
+    moved = set()
+    noise = hz_to_word(GEAR_NOISE_HZ)
+    for s in range(slots + 2):
+        for c in carriers:
+            cycle = (1 + s * slot_frames) * FRAME + STROBE_OFFSET + c
+            index = slot_index[c] + 1 + s
+            frame, slot = divmod(index, 8)
+            if s >= 2:
+                err = signed32(sc.tones[c][0] - words[c][s - 2] + int(round(noise * rng.standard_normal())))
+                when = cycle - int(rng.integers(FRAME, slot_frames * FRAME // 2))
+                probe.estimate(c, *divmod(index - 2, 8), err)
+                sc.estimate(when, c, index - 2, err)
+            probe.strobe(c, frame, slot, int(slot == 0))
+            sc.strobe(cycle, c, index, int(slot == 0))
+            words[c].append(probe.carriers[c].word)
+            sc.check_word(cycle + FRAME // 4, c)
+            settled = GEAR_SETTLED_BURSTS <= s < moved_at or s >= moved_at + 8 + GEAR_SETTLED_BURSTS
+            if settled:
+                sc.check_pull_in(cycle + FRAME // 4, c, sc.tones[c][0], limit)
+            # The commit is taken at the first boundary at or after slot moved_at.
+            if moved_at - 1 <= s and slot == 7 and c not in moved:
+                moved.add(c)
+                base = (bases[c] + hz_to_word(500.0)) % NCO_MOD if c % 3 == 0 else bases[c]
+                bin_index = c + 20 if c % 3 == 1 else c
+                sc.settings(cycle + FRAME, c, base, **GEAR, bin_index=bin_index, enable=1)
+                probe.set_settings(c, base, GEAR["kp"], GEAR["ki"], GEAR["acq_kp"], GEAR["acq_count"], bin_index, 1)
     end = (slots + 3) * slot_frames * FRAME
     sc.check_late(end - 10)
     sc.add(end, "X")
@@ -423,7 +495,7 @@ def main():
     scenario, num_ant, casedir = sys.argv[1], int(sys.argv[2]), sys.argv[3]
     sc = Scenario(num_ant, SEEDS[scenario] + num_ant)
     {"tone": scenario_tone, "loop": scenario_loop, "late": scenario_late,
-     "reset": scenario_reset}[scenario](sc)
+     "reset": scenario_reset, "gear": scenario_gear}[scenario](sc)
     kept, model = sc.run(casedir)
     print(f"gen_nco: {scenario}, {num_ant} antennas, {len(sc.events)} events, "
           f"{kept} output words, {model.late} late estimates, {len(model.applied)} applied")

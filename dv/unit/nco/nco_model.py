@@ -6,6 +6,7 @@ NCO_BITS = 32
 NCO_MOD = 1 << NCO_BITS
 INDEX_MOD = 1 << 25  # {frame, slot}
 LATENCY = 8
+COUNT_MAX = (1 << 7) - 1  # acquisition count
 PHASE_BITS = 13
 AMPLITUDE = 32767
 IQ_MAX = 2047
@@ -57,6 +58,11 @@ class Carrier:
         self.rate = 0  # loop integrator
         self.kp = 0
         self.ki = 0
+        self.acq_kp = 0
+        self.acq_count = 0
+        self.bin = 0
+        self.enable = 0
+        self.count = 0  # estimates applied since the last restart, saturating
         self.seen = False
         self.last = 0
         self.pending = None  # (target, error)
@@ -72,12 +78,13 @@ class NcoModel:
     def __init__(self, num_ant):
         self.num_ant = num_ant
         self.carriers = [Carrier() for _ in range(NUM_CARRIERS)]
-        self.settings = [(0, 0, 0) for _ in range(NUM_CARRIERS)]  # (nco_freq, kp, ki)
+        # (nco_freq, kp, ki, acq_kp, acq_count, bin, enable)
+        self.settings = [(0, 0, 0, 0, 0, 0, 0) for _ in range(NUM_CARRIERS)]
         self.late = 0
         self.applied = []  # (carrier, slot index) of every estimate applied
 
-    def set_settings(self, carrier, nco_freq, kp, ki):
-        self.settings[carrier] = (nco_freq % NCO_MOD, kp, ki)
+    def set_settings(self, carrier, nco_freq, kp, ki, acq_kp=0, acq_count=0, bin_index=0, enable=0):
+        self.settings[carrier] = (nco_freq % NCO_MOD, kp, ki, acq_kp, acq_count, bin_index, enable)
 
     def hard_reset(self):
         for c in self.carriers:
@@ -86,7 +93,7 @@ class NcoModel:
     def clear(self):
         for n, c in enumerate(self.carriers):
             c.reset()
-            c.base, c.kp, c.ki = self.settings[n]
+            c.base, c.kp, c.ki, c.acq_kp, c.acq_count, c.bin, c.enable = self.settings[n]
 
     def estimate(self, carrier, frame, slot, error):
         c = self.carriers[carrier]
@@ -112,13 +119,25 @@ class NcoModel:
                 c.pending = None
         c.seen = True
         c.last = index
+        # A boundary takes the settings, then restarts, then applies the estimate.
         if boundary:
-            c.base, c.kp, c.ki = self.settings[carrier]
+            new = self.settings[carrier]
+            if new[5:] != (c.bin, c.enable):
+                c.freq = 0
+                c.rate = 0
+                c.count = 0
+            elif new != (c.base, c.kp, c.ki, c.acq_kp, c.acq_count, c.bin, c.enable):
+                c.count = 0
+            c.base, c.kp, c.ki, c.acq_kp, c.acq_count, c.bin, c.enable = new
         if hit is not None:
-            step_i = round_shift(hit, c.ki) if c.ki else 0
-            step_p = round_shift(hit, c.kp) if c.kp else 0
+            acquiring = c.count < c.acq_count
+            kp = c.acq_kp if acquiring else c.kp
+            ki = 0 if acquiring else c.ki
+            step_i = round_shift(hit, ki) if ki else 0
+            step_p = round_shift(hit, kp) if kp else 0
             c.rate = signed32(c.rate + step_i)
             c.freq = signed32(c.freq + step_p + c.rate)
+            c.count = min(c.count + 1, COUNT_MAX)
             self.applied.append((carrier, index))
 
     def word(self, carrier, samples):

@@ -70,7 +70,7 @@ module tb_nco #(
       "W": return 10;
       "S": return 5;
       "E": return 4;
-      "P": return 4;
+      "P": return 8;
       "F": return 2;
       "K": return 4;
       "L": return 1;
@@ -260,6 +260,10 @@ module tb_nco #(
         regs_nco_settings[c].nco_freq = NcoW'(ev.arg[1]);
         regs_nco_settings[c].loop_kp_shift = 4'(ev.arg[2]);
         regs_nco_settings[c].loop_ki_shift = 4'(ev.arg[3]);
+        regs_nco_settings[c].loop_acq_kp_shift = 4'(ev.arg[4]);
+        regs_nco_settings[c].loop_acq_count = 7'(ev.arg[5]);
+        regs_nco_settings[c].bin = BinW'(ev.arg[6]);
+        regs_nco_settings[c].enable = ev.arg[7][0];
       end
       "W": begin
         chan_nco_valid = 1'b1;

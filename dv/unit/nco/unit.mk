@@ -15,6 +15,7 @@ endef
 $(eval $(call nco_case,nco_tone,tone,4,))
 $(eval $(call nco_case,nco_tone_ant1,tone,1,dv/unit/nco/ant1.f))
 $(eval $(call nco_case,nco_loop,loop,4,))
+$(eval $(call nco_case,nco_gear,gear,4,))
 $(eval $(call nco_case,nco_late,late,4,))
 $(eval $(call nco_case,nco_reset,reset,4,))
 $(eval $(call nco_case,nco_reset_ant1,reset,1,dv/unit/nco/ant1.f))
