@@ -68,28 +68,35 @@ class FrequencyLoop:
     both 32-bit and wrapping, where a shift of 0 turns its term off. The NCO word in
     force is the carrier's ACT_NCO plus the offset.
 
-    Gear shift: the first acq_count estimates after a reset, or after a boundary that
-    changes the base word, use kp = acq_kp with the rate held. Later ones use kp and ki.
+    Gear shift: the first acq_count estimates after a restart use kp = acq_kp with the
+    rate held, and later ones kp and ki. A boundary takes the committed settings, then a
+    retune (bin or enable changed) clears offset, rate and count, and any other change of
+    the base word or the gains clears the count. The estimate of the strobe comes after.
     """
 
     COUNT_MAX = (1 << 7) - 1
 
-    def __init__(self, base_word, kp_shift, ki_shift, acq_kp_shift=0, acq_count=0):
+    def __init__(self, base_word, kp_shift, ki_shift, acq_kp_shift=0, acq_count=0, tuning=(0, 1)):
         self.base = signed(base_word)
         self.kp = kp_shift
         self.ki = ki_shift
         self.acq_kp = acq_kp_shift
         self.acq_count = acq_count
+        self.tuning = tuning  # (bin, enable)
         self.count = 0
         self.offset = 0
         self.rate = 0
 
-    def boundary(self, base_word, kp_shift, ki_shift, acq_kp_shift=0, acq_count=0):
+    def boundary(self, base_word, kp_shift, ki_shift, acq_kp_shift=0, acq_count=0, tuning=(0, 1)):
         """Settings of a committed set, taken at a boundary strobe before its estimate."""
-        if signed(base_word) != self.base:
+        new = (signed(base_word), kp_shift, ki_shift, acq_kp_shift, acq_count, tuning)
+        if tuning != self.tuning:
+            self.offset = 0
+            self.rate = 0
             self.count = 0
-        self.base = signed(base_word)
-        self.kp, self.ki, self.acq_kp, self.acq_count = kp_shift, ki_shift, acq_kp_shift, acq_count
+        elif new != (self.base, self.kp, self.ki, self.acq_kp, self.acq_count, self.tuning):
+            self.count = 0
+        self.base, self.kp, self.ki, self.acq_kp, self.acq_count, self.tuning = new
 
     @property
     def acquiring(self):
