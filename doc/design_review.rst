@@ -232,3 +232,38 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - low
      - Given as 149 − L.
      - Document only
+   * - LOOP-R1
+     - A carrier settled at +1 kHz is retuned by a commit of a new bin that keeps ``SET_NCO``. With restarts tied to the base word only, the loop kept F and the tracking gains, and from a 2 kHz residual it stayed outside 10 Hz for 714 slots.
+     - high
+     - A change of the bin or the enable bit at a boundary clears F, R and the acquisition count, so the loop pulls in again from the new base word with the acquisition gain.
+     - ``nco_gear`` (bin change on a third of the carriers), ``nco_tone`` and ``nco_reset`` (random bin and enable changes)
+   * - LOOP-R2
+     - A carrier run with the loop held for 127 estimates, then committed with the gear and the same ``SET_NCO``, skipped acquisition because its count had saturated, and took 463 slots to come within 10 Hz.
+     - medium
+     - A change of any loop field (kp, ki, ka, Na) at a boundary restarts the acquisition count.
+     - ``nco_tone``, ``nco_reset`` (random loop fields, some commits keeping the base word)
+   * - LOOP-R3
+     - With one slot per frame captured, the recommended gains leave 95 Hz on a 500 Hz/s ramp and settle 8 times slower, because the gains act per estimate.
+     - medium
+     - The note gives the shifts per captured slots per frame (one step of kp and two of ki per halving) and states that the figures assume every slot captured.
+     - Document only
+   * - LOOP-R4
+     - A boundary strobe that changes the base word and applies an estimate had no defined order of restart, gain choice and count increment, and the readings differ by about 94 Hz.
+     - medium
+     - The order is stated: settings, restart, estimate with the gain chosen from the restarted count, then the increment.
+     - ``nco_gear`` (the commit's strobe applies an estimate, bit-exact against the model)
+   * - LOOP-R5
+     - With 10 Hz of estimate noise the 10 Hz pull-in bound of ``nco_gear`` was exceeded on 12 % of seeds, so a change of the stimulus could break a correct design.
+     - low
+     - The test's estimate noise is 2 Hz rms, which leaves the bound about 12 standard deviations of the acquisition residual.
+     - ``nco_gear``
+   * - LOOP-R6
+     - The design rate of 500 Hz/s was below the 583 and 609 Hz/s of the two masts that the note used to justify it.
+     - low
+     - The design rate is 600 Hz/s, with 14.4 Hz on a sustained ramp.
+     - ``make loop-study`` (ramps and masts)
+   * - LOOP-R7
+     - The synthesis paragraph described the unit before the gear, which adds per-carrier state and logic in the loop's first stage.
+     - low
+     - The paragraph says the figures were measured before the gear and what it adds. Synthesis has not been rerun.
+     - Not run

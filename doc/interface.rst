@@ -364,7 +364,7 @@ Carrier c (0 to 34) is at 0x1000 + 0x40·c. The ``SET_*`` registers are the shad
 
 All per-carrier registers reset to 0, so every carrier is disabled after reset.
 
-The frequency loop of a carrier applies its first Na estimates with the gain 2^−ka and the integrator held, and later ones with kp and ki. The count restarts after ``rst_n``, after a soft reset and at a commit whose ``SET_NCO`` differs from the base word in force, so software retunes a carrier by committing its new word and the loop pulls in again. The loop arithmetic is given in the carrier recovery document, section Frequency loop.
+The frequency loop of a carrier applies its first Na estimates with the gain 2^−ka and the integrator held, and later ones with kp and ki. A commit that changes the bin or the enable bit retunes the carrier: its loop starts again from the new ``SET_NCO`` with the acquisition gain. A commit that changes only ``SET_NCO`` or the loop fields restarts the acquisition from the frequency in force, and other commits leave the loop alone. The count also restarts after ``rst_n`` and a soft reset. The recommended gains assume a burst captured in every slot of the carrier. The loop arithmetic and the gains for fewer slots are given in the carrier recovery document, section Frequency loop.
 
 Burst tables
 ~~~~~~~~~~~~

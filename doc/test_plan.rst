@@ -23,7 +23,7 @@ Unit tests
      - ``channelizer_{tone,random,rate,burst,gain,reset}{4,1}`` and four-state runs
      - bit-exact frames, alias and image rejection, ``tready`` never low at the input rate (DR-10), gain strobes and clipping (DR-4), reset with antenna alignment (DR-7)
    * - nco
-     - ``nco_tone``, ``nco_loop``, ``nco_late``, ``nco_reset`` and one-antenna runs
+     - ``nco_tone``, ``nco_loop``, ``nco_gear``, ``nco_late``, ``nco_reset`` and one-antenna runs
      - bit-exact derotation and phase continuity, ±1 kHz pull-in, the estimate applied at the strobe that starts slot s + 2 and a late estimate counted (DR-3)
    * - resampler
      - ``resampler_farrow``, ``resampler_loop``, ``resampler_ramp``, ``resampler_late``, ``resampler_reset`` and one-antenna runs

@@ -276,14 +276,16 @@ The model is run three times on the same bursts: at the operating point and 0.5 
 Operating points
 ~~~~~~~~~~~~~~~~
 
-We placed the operating points with ``gen_ber_top.py sweep`` (16 carriers, 5 frames). On the settled slots the model's GMSK BER was 2.25e-2 at 5 dB, 1.69e-2 at 6 dB, 8.8e-3 at 7 dB and 1.5e-3 at 8 dB, so GMSK runs at 6.8 dB. The model's 8PSK BER does not reach 1e-2 on this scene: it was 6.2e-2 at 11 dB, 5.1e-2 at 12 dB, 4.6e-2 at 13 dB and 3.9e-2 at 14 dB. 8PSK therefore runs at 14 dB, where the model is near 4e-2, and ``make ber-top`` fails on the operating-point rule for 8PSK until the model reaches 1e-2.
+We placed the operating points with ``gen_ber_top.py sweep``. On the settled slots the model's GMSK BER was 2.25e-2 at 5 dB, 1.69e-2 at 6 dB, 8.8e-3 at 7 dB and 1.5e-3 at 8 dB (16 carriers, 5 frames, before the loop gear), so GMSK runs at 6.8 dB.
 
-The 8PSK floor comes from the frequency loop. In the settled slots the model's NCO word wanders by 200 to 300 Hz around the offset, because each burst's estimate is noisy in multipath at these SNRs and the loop takes a quarter of it. A residual of 200 Hz turns the phase by about 15° over a half burst, which is most of the 22.5° an 8PSK decision can take. Single model runs of 8 carriers at 15 dB (6 frames, −30 dBFS) gave 3.5e-2 with the carriers on their bins and the loop running, and 5.3e-3 with the loop off. These two runs changed the scene by hand and are not reproduced by a make target.
+With the loop gear (16 carriers, 16 frames, settled from slot 96) the model's 8PSK BER was 4.11e-2 at 9 dB, 2.62e-2 at 10 dB, 1.82e-2 at 11 dB, 1.60e-2 at 12 dB and 1.51e-2 at 13 dB. With the offset in the NCO and the loop held it was 1.43e-2 at 12 dB and 1.34e-2 at 13 dB, so the scene has an 8PSK floor near 1.4e-2 that the loop does not cause. 8PSK therefore runs at 10.5 dB, near 2e-2, where the slope still turns an excess of errors into decibels. ``make ber-top`` fails on the operating-point rule for 8PSK until the model reaches 1e-2 on this scene.
+
+Before the gear the model's 8PSK BER stayed near 4e-2 from 11 to 14 dB, because the loop took a quarter of every noisy estimate and its word wandered by 200 to 300 Hz. The carrier recovery document, section Loop design study, has the measurements behind the gear.
 
 Results
 ~~~~~~~
 
-We ran the first case of ``make ber-top`` (seed 9101, 32 carriers, 6 frames, 1,496 records) on the MON4 top and model of this branch, with ``SEED`` 1, by the target's own commands issued one at a time, with the model runs beside the simulation. The second case (seed 9102) and the target as a whole were not run for lack of time. The simulation took 3,343 s for about 10.3 million cycles, with two jobs on a loaded machine, and generating the case and the three model runs took about 19 minutes more.
+The figures below are from the scene before the loop gear (6 frames, 24 slots of pull-in, kp = 2 and ki = 5, 8PSK at 14 dB), and ``make ber-top`` has not completed on the present scene. We ran the first case of ``make ber-top`` (seed 9101, 32 carriers, 6 frames, 1,496 records) on the MON4 top and model of that time, with ``SEED`` 1, by the target's own commands issued one at a time, with the model runs beside the simulation. The second case (seed 9102) and the target as a whole were not run for lack of time. The simulation took 3,343 s for about 10.3 million cycles, with two jobs on a loaded machine, and generating the case and the three model runs took about 19 minutes more.
 
 .. list-table:: MON4 raw BER at ±1 kHz on the multipath profiles, settled slots (364 bursts of each modulation)
    :header-rows: 1

@@ -79,30 +79,38 @@ The spurs of a derotated constant are set by the 13-bit phase, at most −6.02 �
 Frequency loop
 --------------
 
-Per carrier the loop keeps a frequency correction F, an integrator R and an acquisition count n. F and R are 32-bit two's complement and wrapping, and the word in force is W = B + F mod 2^32, where B is the base word. B, the tracking shifts kp and ki, the acquisition shift ka and the acquisition length Na are taken from ``regs_nco_settings`` at every strobe with ``boundary`` set and at a soft reset. After ``rst_n`` they are 0.
+Per carrier the loop keeps a frequency correction F, an integrator R and an acquisition count n. F and R are 32-bit two's complement and wrapping, and the word in force is W = B + F mod 2^32, where B is the base word. B, the tracking shifts kp and ki, the acquisition shift ka, the acquisition length Na, the bin and the enable bit are taken from ``regs_nco_settings`` at every strobe with ``boundary`` set and at a soft reset. After ``rst_n`` they are 0, and so are F, R and n.
 
-At a strobe that applies an estimate e (signed 32-bit), the loop is in acquisition while n < Na and uses the shifts (p, i) = (ka, 0), and otherwise (p, i) = (kp, ki):
+A strobe is handled in this order:
 
-- R ← R + round(e / 2^i), or R unchanged when i = 0
-- F ← F + round(e / 2^p) + R, with the new R, or F + R when p = 0
-- W ← B + F
-- n ← n + 1, held at 127
+1. At a boundary, the settings are taken.
+2. If the bin or the enable bit changed, the carrier has been retuned, and F, R and n are set to 0. Otherwise, if B, kp, ki, ka or Na changed, n is set to 0 and F and R are kept.
+3. If the strobe applies an estimate e (signed 32-bit), the loop uses the shifts (p, i) = (ka, 0) while n < Na, and (p, i) = (kp, ki) otherwise, with the n of step 2:
 
-round(x / 2^k) is floor(x / 2^k + 1/2), that is (x >> k) plus bit k − 1 of x. A shift of 0 turns its term off, because a gain of 1 oscillates with the loop's delay. A boundary strobe takes the settings first and applies the estimate with them. F and R are kept across boundaries, so a commit of a new base word moves W by the change of B.
+   - R ← R + round(e / 2^i), or R unchanged when i = 0
+   - F ← F + round(e / 2^p) + R, with the new R, or F + R when p = 0
+   - W ← B + F
+   - n ← n + 1, held at 127
 
-The acquisition count restarts at 0 after ``rst_n``, after a soft reset and at a boundary strobe whose new B differs from the B in force, so a retuned carrier pulls in again with the acquisition gain. A commit that keeps B leaves n alone. Only applied estimates count, and an estimate that is dropped or never sent does not. With Na = 0 the loop always uses kp and ki. Note that R is held, not cleared, during acquisition, so after a restart the loop keeps the rate it had learnt.
+4. At a boundary without an estimate, W ← B + F.
+
+round(x / 2^k) is floor(x / 2^k + 1/2), that is (x >> k) plus bit k − 1 of x. A shift of 0 turns its term off, because a gain of 1 oscillates with the loop's delay. Unless the carrier is retuned, F and R are kept across boundaries, so a commit of a new base word moves W by the change of B.
+
+A retune starts the loop again from the new B, because the correction learnt on the old channel says nothing about the new one. Software therefore retunes a carrier by committing its new bin (or by disabling and enabling it) and need not touch ``SET_NCO``. A commit of new gains or of a new B restarts acquisition from the frequency in force, and a commit that changes none of these leaves the loop alone. Only applied estimates count, and an estimate that is dropped or never sent does not. An estimate applied at the retuning strobe was measured on the old channel. It is applied with the acquisition gain all the same, which moves W by a quarter of that estimate. With Na = 0 the loop always uses kp and ki. R is held, not cleared, during an acquisition that is not a retune, so the loop keeps the rate it had learnt.
 
 Recommended settings
 ~~~~~~~~~~~~~~~~~~~~
 
-The per-carrier registers reset to 0, which leaves the loop off. We recommend ka = 2 for Na = 16 estimates, then kp = 6 and ki = 13. The acquisition gain of 1/4 pulls in from ±1 kHz to within 10 Hz in about ten estimates when the estimates are exact. With the estimate spreads of the study below, pull-in and settling take 12 frames (96 slots), after which the residual is within 1.3 times its final rms. The tracking gains give a damping of 0.71 (ki = 2 · kp + 1) and a noise bandwidth of about 0.006 of the estimate rate, which is 10 Hz with an estimate from every slot of a carrier (1,733 a second). The integrator follows a frequency ramp with no steady error.
+The per-carrier registers reset to 0, which leaves the loop off. With a burst captured in every slot of the carrier we recommend ka = 2 for Na = 16 estimates, then kp = 6 and ki = 13. The acquisition gain of 1/4 pulls in from ±1 kHz to within 10 Hz in about ten estimates when the estimates are exact. With the estimate spreads of the study below, pull-in and settling take 12 frames (96 slots), after which the residual is within 1.3 times its final rms. The tracking gains give a damping of 0.71 (ki = 2 · kp + 1) and a noise bandwidth of about 0.006 of the estimate rate, which is 10 Hz with an estimate from every slot of a carrier (1,733 a second). The integrator follows a frequency ramp with no steady error.
+
+The gains act per estimate, so a carrier that captures fewer slots needs larger tracking gains for the same bandwidth in hertz. We recommend one step of kp and two of ki less for each halving of the captured slots per frame: kp = 5 and ki = 11 with four slots, kp = 4 and ki = 9 with two, and kp = 3 and ki = 7 with one. The settled noise then grows as the square root of the estimate interval, so a carrier with one slot per frame settles about 2.8 times noisier than the figures below, and the figures below hold only with every slot captured. The loop is per carrier and assumes that every captured slot comes from the same transmitter, as on a downlink.
 
 A single setting without the gear (Na = 0, kp = 2, ki = 5) pulls in within 23 estimates with exact estimates, but it passes a quarter of every estimate's noise into the word in force, about 140 Hz rms in the ``make ber-top`` scene.
 
 Loop design study
 ~~~~~~~~~~~~~~~~~
 
-The figures below were measured with ``make loop-study`` on the double-precision model, unless a figure names another run. Bursts use the multipath profiles (single, two-path, urban 6-path, weak leading tap), 4 antennas, random TSC, direction within ±50° and timing within ±2 symbols.
+The figures below were measured with ``make loop-study`` on the double-precision model, unless a figure names another run. The loop figures assume an estimate from every slot of the carrier. Bursts use the multipath profiles (single, two-path, urban 6-path, weak leading tap), 4 antennas, random TSC, direction within ±50° and timing within ±2 symbols.
 
 *Spread of the per-burst estimate.* The estimate error of the channel estimator's method (training sequence only, three refinements) at the operating points of ``make ber-top``:
 
@@ -240,7 +248,7 @@ The spread does not grow at ±1 kHz, so the estimate is as good in pull-in as af
 
 With one gain the loop either pulls in fast and stays noisy, or is quiet and takes hundreds of slots to pull in. The settled noise falls by a factor of 1.4 to 1.5 for each step of kp. A gear shift that keeps the integrator learnt during a fast acquisition is worse than no shift: the integrator then holds a noisy rate that the slow tracking gains take hundreds of bursts to remove, and the residual grows to several hundred hertz after the shift. With the integrator held during acquisition the shift is clean.
 
-*Tracking.* We design for a Doppler rate of 500 Hz/s, which is a train at 350 km/h passing a mast 50 m from the track at 925 MHz, or 160 km/h at 10 m. With the recommended gains and no noise the largest residual on a ramp after settling is:
+*Tracking.* We design for a Doppler rate of 600 Hz/s. The steepest rate passing a mast is v²/(λd), 583 Hz/s for a train at 350 km/h passing a mast 50 m from the track at 925 MHz and 609 Hz/s at 160 km/h and 10 m. With the recommended gains and no noise the largest residual on a sustained ramp after settling is:
 
 .. list-table::
    :header-rows: 1
@@ -256,7 +264,7 @@ With one gain the loop either pulls in fast and stays noisy, or is quiet and tak
      - 24.0
      - 48.1
 
-Passing a mast, where the Doppler swings from +f to −f, the largest residual was 6.0 Hz at 160 km/h and 10 m (609 Hz/s at the steepest), 6.0 Hz at 250 km/h and 20 m, 2.7 Hz at 350 km/h and 50 m, 15.4 Hz at 350 km/h and 20 m and 47.7 Hz at 350 km/h and 10 m. With kp = 7 and ki = 15 the ramp figures double, and with kp = 5 and ki = 11 they halve.
+Passing a mast, where the Doppler swings from +f to −f, the largest residual was 6.0 Hz at 160 km/h and 10 m (609 Hz/s at the steepest), 6.0 Hz at 250 km/h and 20 m, 2.7 Hz at 350 km/h and 50 m, 15.4 Hz at 350 km/h and 20 m and 47.7 Hz at 350 km/h and 10 m. The ramp residual is proportional to the rate, so the design rate of 600 Hz/s leaves 14.4 Hz on a sustained ramp, and a real mast passage, whose steepest part is short, leaves less. With kp = 7 and ki = 15 the ramp figures double, and with kp = 5 and ki = 11 they halve.
 
 A mast close to a fast line (350 km/h at 10 m, about 2,900 Hz/s) leaves about 50 Hz for a fifth of a second, which costs 8PSK bursts in that time. Faster tracking gains would halve it at the price of a noisier settled word on every other burst, and kp = 5 and ki = 11 is the setting to use where such masts are common.
 
@@ -264,9 +272,7 @@ A mast close to a fast line (350 km/h at 10 m, about 2,900 Hz/s) leaves about 50
 
 *Derotating each burst by its own estimate.* No. The burst's own estimate has a spread of 159 Hz for 8PSK at 10 dB, six to nine times the settled loop's residual, so derotating by it would add error rather than remove it. This would change with the whole-burst estimate, whose spread is below the loop's residual.
 
-*Result in the model.* With the gear and every carrier starting from SET_NCO 0 at ±1 kHz, the model's 8PSK BER on the settled slots against the same bursts with the NCO set to the exact offset and the loop held (``gen_ber_top.py sweep``, 16 carriers, 16 frames, settled from slot 96):
-
-The model ran the scene of ``make ber-top`` (seed 9301) with 16 carriers for 16 frames, counting slots 96 and later, once with ``SET_NCO`` at each carrier's offset and the loop held (kp = ki = 0), and once from ``SET_NCO`` 0 with the recommended gear.
+*Result in the model.* The model ran the scene of ``make ber-top`` (seed 9301) with 16 carriers for 16 frames, counting slots 96 and later, once with ``SET_NCO`` at each carrier's offset and the loop held (kp = ki = 0), and once from ``SET_NCO`` 0 with the recommended gear. Both runs see the same bursts and noise (``gen_ber_top.py sweep`` with and without ``--preset --hold``).
 
 .. list-table:: Model 8PSK BER on the settled slots (256 bursts per point)
    :header-rows: 1
@@ -275,20 +281,24 @@ The model ran the scene of ``make ber-top`` (seed 9301) with 16 carriers for 16 
      - 9 dB
      - 10 dB
      - 11 dB
+     - 12 dB
+     - 13 dB
    * - offset in the NCO, loop held
      - 3.27e-2
      - 2.20e-2
      - 1.52e-2
+     - 1.43e-2
+     - 1.34e-2
    * - from 0, gear
      - 4.11e-2
      - 2.62e-2
      - 1.82e-2
-   * - loss of the loop, read off the held curve
-     - 0.6 dB (extrapolated)
-     - 0.44 dB
-     - 0.49 dB
+     - 1.60e-2
+     - 1.51e-2
 
-The loop costs about 0.5 dB at these error rates, at the limit of the 0.5 dB that we allow it. The held curve reaches 1e-2 near 12 dB on this scene, and the comparison there, at 12 and 13 dB, had not been run at this point. With kp = 7 and ki = 15 the settled noise is lower by a third, at the price of twice the ramp error and of about 24 frames of settling, and a 32-frame run of it at 12 dB is the next measurement.
+Read off the held curve, the loop costs 0.44 dB at 10 dB and 0.49 dB at 11 dB (0.6 dB at 9 dB by extrapolation). Above 11 dB both curves flatten near 1.4e-2, and neither reaches 1e-2 on this scene. The loop's excess there is 12 % more errors (154 and 143 bits of 85,608), about one burst's worth, but on so flat a curve it cannot be turned into decibels. The floor is not the loop's, because the held run has it too. It has not been traced, and the target's condition for 8PSK at 1e-2 can therefore not be evaluated at the top level. We judge the loop at 10 and 11 dB, where it meets the 0.5 dB we allow it, with no margin.
+
+A run with kp = 7 and ki = 15 (32 frames, settled from slot 192), which the gains table predicts to be quieter by a third, was started and stopped unfinished for lack of time.
 
 Estimate timing
 ---------------
@@ -355,11 +365,11 @@ The testbench (``dv/unit/nco``) drives words, strobes, estimates, settings, clea
    * - test
      - what it covers
    * - ``nco_tone``, ``nco_tone_ant1``
-     - 52,800 words of all 35 carriers with special and random base words, full-scale random samples (saturation) and random clip flags, five tone carriers, and now and then two words of one carrier in consecutive cycles. Strobes every 12 frames, random settings changes taken at boundaries (a third of them keeping the base word), random gain shifts 0 to 15 and acquisition lengths 0 to 127, estimates early, in the strobe's cycle and late, with random errors up to the full 32-bit range. Bit-exact words, word in force, phase continuity, late count.
+     - 52,800 words of all 35 carriers with special and random base words, full-scale random samples (saturation) and random clip flags, five tone carriers, and now and then two words of one carrier in consecutive cycles. Strobes every 12 frames, random settings changes taken at boundaries (a third of them keeping the base word), random gain shifts 0 to 15, acquisition lengths 0 to 127 and bin and enable changes in half of them, estimates early, in the strobe's cycle and late, with random errors up to the full 32-bit range. Bit-exact words, word in force, phase continuity, late count.
    * - ``nco_loop``
      - Pull-in with kp = 2, ki = 5 on 12 tone carriers, eight at exactly ±1 kHz and four at ±999 Hz from random base words. Each estimate is the exact residual of its slot. The residual ``tone − nco_freq_now`` must be within 10 Hz from slot 24 on, and everything matches the model.
    * - ``nco_gear``
-     - Pull-in with the recommended gear (ka = 2 for 16 estimates, then kp = 6 and ki = 13) on 12 tone carriers, eight at exactly ±1 kHz and four at ±999 Hz, with each estimate the residual of its slot plus Gaussian noise of 10 Hz rms. After 60 slots a commit moves the base word by 500 Hz on even carriers, which restarts acquisition, and keeps it on odd carriers, which must not. The residual must be within 10 Hz from slot 24 on and again from 32 slots after the commit, and every word in force matches the model.
+     - Pull-in with the recommended gear (ka = 2 for 16 estimates, then kp = 6 and ki = 13) on 12 tone carriers, eight at exactly ±1 kHz and four at ±999 Hz, with each estimate the residual of its slot plus Gaussian noise of 2 Hz rms. At the first boundary after slot 60 a commit moves the base word by 500 Hz on a third of the carriers (acquisition restarts, F is kept), changes the bin on a third (retune, F and R cleared) and changes nothing on a third (no restart). The boundary strobe of the commit also applies an estimate, so the order of restart and update is checked. The residual must be within 10 Hz from slot 24 on and again from 32 slots after the commit, and every word in force matches the model.
    * - ``nco_late``
      - Directed: estimates early, one cycle before, in the same cycle as and one cycle after their strobe, an old estimate, a replaced estimate, a strobe skipped by a jump of the frame number, an estimate before the first strobe, one held for ten slots, estimates across the frame number wrap, and an estimate meeting another carrier's strobe. The word in force is checked 3 cycles before and 10 cycles after every strobe, so an update one strobe early or late fails.
    * - ``nco_reset``, ``nco_reset_ant1``
@@ -369,4 +379,4 @@ The bound checkers assert input ranges, the fixed latency and tags of every word
 
 We have not tested strobes or estimates for carrier numbers 35 to 63 (the checker flags them) or a word within 6 cycles of its carrier's strobe (defined above, flagged by the checker).
 
-Synthesis of the MON4 unit alone at the slow corner meets the 2,778 ps clock by its layout estimate with 125 ps to spare: 42,179 cells, 9,748 of them flops, 6,708 µm². The per-carrier state is held in flops (35 x 32 bits each for the phase, word in force, F and R). The longest paths are the 12 x 16 derotation products. The unit has not been placed and routed.
+The following synthesis figures were measured before the acquisition gear was added, and synthesis has not been run since. The gear adds 35 × 24 flops (count, shifts, length, bin and enable per carrier) and puts a 32-bit subtract and compare beside the shift selection of the loop's first stage. Synthesis of the MON4 unit alone at the slow corner meets the 2,778 ps clock by its layout estimate with 125 ps to spare: 42,179 cells, 9,748 of them flops, 6,708 µm². The per-carrier state is held in flops (35 x 32 bits each for the phase, word in force, F and R). The longest paths are the 12 x 16 derotation products. The unit has not been placed and routed.
