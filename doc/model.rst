@@ -132,7 +132,7 @@ Receiver chain
 
 **AGC.** Gain code g multiplies by 2\ :sup:`g/12` from a code-0 scale that maps 16-bit full scale to 12-bit full scale. The next frame's gain for a slot moves toward ``AGC.target`` by at most ``AGC.step`` codes, and a slot with a clipped word steps down by ``AGC.step``. Window power and clipped words are taken over the measured samples, ``guard_open`` to ``guard_close - 1``, and the record's power is that less g/2 dB.
 
-**NCO and frequency loop.** Bank samples are derotated by the 32-bit phase before each step. A good burst's estimate e (NCO word units) updates ``rate += round(e / 2^ki)`` and ``offset += round(e / 2^kp) + rate``, with round(x) = floor(x + 1/2), a shift of 0 turning its term off and both sums wrapping at 32 bits. The word in force is ``ACT_NCO + offset``. In integer mode the derotation uses the carrier recovery document's table (the top 13 phase bits, 32767 cos and sin at the centre of each step) and its rounding and saturation.
+**NCO and frequency loop.** Bank samples are derotated by the 32-bit phase before each step. A good burst's estimate e (NCO word units) updates ``rate += round(e / 2^ki)`` and ``offset += round(e / 2^kp) + rate``, with round(x) = floor(x + 1/2), a shift of 0 turning its term off and both sums wrapping at 32 bits. The word in force is ``ACT_NCO + offset``. The first ``loop_acq_count`` estimates use ``loop_acq_kp_shift`` with the rate held, as the carrier recovery document's acquisition gear and its restart and retune rules state. In integer mode the derotation uses the carrier recovery document's table (the top 13 phase bits, 32767 cos and sin at the centre of each step) and its rounding and saturation.
 
 **Resampler and timing loop.** Output sample n is the cubic Lagrange interpolation at bank position −2 + (n + φ/256)·48/65, so it stands between bank frames k − 2 and k − 1 of the word k that makes it, and taps before frame 0 are zero. Every strobe sets the ramp: R = round(t / 2^``TIMING_LOOP.shift``) (t itself at shift 0) for the timing t of a burst that is neither no-burst, ambiguous nor low quality, else 0. The next floor((625 − ``GUARD``)/2) outputs each move φ by clamp(R, ±min(``TIMING_LOOP.ramp``, 64)), and the rest of R is dropped. Both loops take their estimates from the same bursts. In integer mode the position is counted in 1/1040 of a bank frame and the weights are the resampler document's Q.17 integers.
 
