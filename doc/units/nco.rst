@@ -112,7 +112,7 @@ Loop design study
 
 The figures below were measured with ``make loop-study`` on the double-precision model, unless a figure names another run. The loop figures assume an estimate from every slot of the carrier. Bursts use the multipath profiles (single, two-path, urban 6-path, weak leading tap), 4 antennas, random TSC, direction within ±50° and timing within ±2 symbols.
 
-*Spread of the per-burst estimate.* The estimate error of the channel estimator's method (training sequence only, three refinements) at the operating points of ``make ber-top``:
+*Spread of the per-burst estimate.* The estimate error of the channel estimator's method (training sequence only, three refinements) near the operating points of ``make ber-top``:
 
 .. list-table::
    :header-rows: 1
