@@ -38,7 +38,7 @@ Missed targets and weaknesses
 - **Equalizer cycles on lopsided layouts.** A layout whose longer half has 97 to 122 data symbols takes up to 3,504 cycles (``equalizer_lopsided``), above the 3,000-cycle target. The target is met for a longer half of at most 96 symbols, which includes the normal burst.
 - **BER against AWGN theory.** On the back-end chain (``make ber``) 8PSK on a flat channel reaches 1e-2 at 4.90 dB, 3.63 dB above single-antenna AWGN theory with the 6.02 dB array gain (the model is 3.62 dB above). The measured ladder (``make ber-ladder``) puts 0.83 dB on the pulse, 0.40 dB on the DDFSE front end, 1.34 dB on the LS channel estimate and 0.96 dB net on the combiner. Tap thresholding and a decision-directed re-estimate of the channel each gained about 0.4 to 1 dB in single model runs and are not in the units.
 - **8PSK BER at ±1 kHz.** The frequency loop now has an acquisition gear (ka 2 for 16 estimates, then kp 6 and ki 13). In the model on the ``make ber-top`` scene it costs 0.44 dB at 10 dB and 0.49 dB at 11 dB against the offset in the NCO with the loop held, within the 0.5 dB allowed and with no margin. Above 11 dB the model's 8PSK BER flattens near 1.4e-2 with the loop held as well, so 8PSK does not reach 1e-2 on this scene, the target's condition cannot be evaluated there, and ``make ber-top`` fails its operating-point rule for 8PSK. The floor has not been traced. The per-burst estimate from the training sequence has a spread of 125 to 160 Hz for 8PSK and 310 to 335 Hz for GMSK at the operating points, and the 8PSK means of −5 to −29 Hz hint at a small bias that has not been pursued (carrier recovery document, section Loop design study).
-- **``make ber-top`` runs.** The scene now has 16 frames with 96 slots of pull-in counted apart, because the gear needs 12 frames to settle in it. The target was started on the present design, and after 45 minutes it was still generating its two cases (the case generation alone runs the model four times over 16 frames of 32 carriers). It has not completed, so the 0.3 dB target is not measured with the gear. The last figures, from the first case of the 6-frame scene before the gear, had GMSK at +0.03 dB (−0.02 to +0.11) and 3 record mismatches, described in the top-level test note.
+- **``make ber-top`` runs.** The scene now has 16 frames with 96 slots of pull-in counted apart, because the gear needs 12 frames to settle in it. The target was started on the present design, and after 45 minutes it was still generating its two cases (the case generation alone runs the model four times over 16 frames of 32 carriers). It has not completed, so the 0.3 dB target is not measured with the gear. Of the top-level tests, ``mon4_directed`` passed with the gear, and ``top_directed`` reached its 900 s limit at cycle 500,000 with no error in 2,270 checks on a machine at a load of about 43, and has not been repeated. The last figures, from the first case of the 6-frame scene before the gear, had GMSK at +0.03 dB (−0.02 to +0.11) and 3 record mismatches, described in the top-level test note.
 - **``test-mon4_ber`` reach.** The short run in ``make test`` detects a GMSK loss of about 0.6 dB and about 10 % more 8PSK errors, not 0.3 dB. It holds the frequency loop, so the loop's share of the BER is measured only by ``make ber-top``. It takes about 9 minutes on a loaded machine.
 - **Interferer bursts at the MON4 top.** ``mon4_interferer`` makes 34 bit errors against the model's 28, within the limit of 61. With an earlier model the excess sat on one burst where the decision-directed combiner meets a zero-margin decision, and the model's combiner on the block's loaded burst made 12 errors there against the block's 10.
 - **Top-level bit-error limit.** The benches apply F m + 3√(F m) with F from model runs at 0.3 dB less SINR (top-level test note). Cases without their own run use F = 1.5, the steepest measured.
