@@ -98,7 +98,7 @@ The limit for the 0.3 dB target follows from the model's own slope on the same b
      - 1.5
      - 61 (2.19 m)
 
-``top_corner`` has no adjacent carriers, so its second run lowers Eb/N0 from 25 to 24.7 dB. Its errors come from the same-TSC interferer and the ±1 kHz carriers before pull-in, which the noise barely moves, so we take F = 1. The testbench applies the limit with F taken from the table by the name of the test's folder. The other cases have no run of their own and take F = 1.5, the steepest of the four. Their model counts are 0 to a few errors, where the limit is 0 to a few errors. The runs were made with the model as it stands here, the MON4 case with sync and the channel estimator in double precision, as ``gen_mon4.py`` runs them. The second MON4 count of 42 errors has a spread of about 6, so its F is known only to about ±0.25.
+``top_corner`` has no adjacent carriers, so its second run lowers Eb/N0 from 25 to 24.7 dB. Its errors come from the same-TSC interferer and the ±1 kHz carriers before pull-in, which the noise barely moves, so we take F = 1. The testbench applies the limit with F taken from the table by the name of the test's folder. The other cases have no run of their own and take F = 1.5, the steepest of the four. Their model counts are 0 to a few errors, where the limit is 0 to a few errors. The runs were made with the model as it stands here, the MON4 case with sync and the channel estimator still in double precision. With both in integer mode the model's count on ``mon4_interferer`` stays at 28 errors. The second MON4 count of 42 errors has a spread of about 6, so its F is known only to about ±0.25.
 
 Counters and status
 -------------------
@@ -219,7 +219,7 @@ Verilator runs the MON1 top at 11,800 cycles a second with an idle datapath and 
 MON4 top-level tests
 ====================
 
-``tb_mon4`` drives ``pyr_mon4_top`` through its ports: four antenna sources, the AXI4-Lite master and ``pyr_axi_mem_bfm``, a write-only AXI4 memory with random ready and response delays, chosen error responses and a sparse store. The testbench plays ring software. It polls each ring's descriptor at the head, checks it, clears it and moves ``RING_TAIL``, and it watches every write for the AXI rules and for writes outside a slot. ``gen_mon4.py`` builds the cases from ``top_model.py`` with the model in its MON4 configuration (four antennas, the QR-RLS combiner), and the record checks, tolerances and loop rebuild are those of MON1 above. The MON4 ``noise`` field is compared with the mean noise of the eight streams, referred to the input like ``power``. ``gen_mon4.py`` still runs the model with sync and the channel estimator in double precision and writes no ``E`` lines, so every MON4 record is compared by the tolerances of a record not in step.
+``tb_mon4`` drives ``pyr_mon4_top`` through its ports: four antenna sources, the AXI4-Lite master and ``pyr_axi_mem_bfm``, a write-only AXI4 memory with random ready and response delays, chosen error responses and a sparse store. The testbench plays ring software. It polls each ring's descriptor at the head, checks it, clears it and moves ``RING_TAIL``, and it watches every write for the AXI rules and for writes outside a slot. ``gen_mon4.py`` builds the cases from ``top_model.py`` with the model in its MON4 configuration (four antennas, the QR-RLS combiner), and the record checks, tolerances and loop rebuild are those of MON1 above. The MON4 ``noise`` field is compared with the mean noise of the eight streams, referred to the input like ``power``. ``gen_mon4.py`` runs sync and the channel estimator in integer mode, as ``gen_top.py`` does, and writes an ``E`` line after every record, so a MON4 record in step is compared field by field with ``check_exact``. The MON4 noise is allowed one step there, because the rounding of the mean of the eight noise values is left open.
 
 .. list-table::
    :header-rows: 1
@@ -269,7 +269,7 @@ Bits are counted as follows:
 - The first 24 slots of each carrier are counted apart, because the loop needs 23 estimates to pull in from ±1 kHz (carrier recovery document). They are reported but not judged.
 - A required record that does not arrive fails the run.
 
-The reference is the model's double-precision path (``toplevel.run`` without ``integer_bank``) on the same 16-bit antenna words, which the generator compares with the words the testbench feeds. Its bank uses the unquantized prototype, its AGC, NCO and resampler work in floating point and round only to the 12-bit carrier words, and its back end (sync, channel estimator with the unquantized pseudo-inverse, combiner, prefilter, equalizer and demapper) is in double precision. Its loops run on its own estimates. The expected records of the record checks come from ``top_model.py``, which at present runs the bank, AGC, NCO and resampler in their integer modes and the back end in double precision. The BER figures never use that run.
+The reference is the model's double-precision path (``toplevel.run`` without ``integer_bank``) on the same 16-bit antenna words, which the generator compares with the words the testbench feeds. Its bank uses the unquantized prototype, its AGC, NCO and resampler work in floating point and round only to the 12-bit carrier words, and its back end (sync, channel estimator with the unquantized pseudo-inverse, combiner, prefilter, equalizer and demapper) is in double precision. Its loops run on its own estimates. The expected records of the record checks come from ``top_model.py``, which runs the bank, AGC, NCO, resampler, sync and channel estimator in their integer modes and the rest of the back end in double precision. The BER figures never use that run.
 
 The model is run three times on the same bursts: at the operating point and 0.5 dB either side, with only the noise scaled. Its slope s is the change of log10 BER between the two outer runs per dB, and the gap is log10(block errors / model errors) / s. The model's Eb/N0 at 1e-2 is found from the same slope. The interval is the 2.5 and 97.5 percentiles of 1,000 bootstrap draws of whole carriers, with the slope drawn again each time. We draw carriers, not bursts, because a carrier's loop ties its bursts together. ``make ber-top`` fails when the interval lies above 0.3 dB, when the model's 1e-2 point is more than 0.5 dB from the operating point, or when a record is missing.
 

@@ -193,7 +193,10 @@ def record_lines(job, required, truth, tables, cfg):
         head += fields
     soft = " ".join(str(int(v)) for v in rec.soft) if len(rec.soft) else "-"
     hard = M.bit_string(rec.hard_bits) if len(rec.soft) else "-"
-    return ["R " + " ".join(str(int(v)) for v in head), soft, hard, truth_bits], (em is not None and len(rec.soft) == len(em.burst.bits))
+    lines = ["R " + " ".join(str(int(v)) for v in head), soft, hard, truth_bits]
+    if cfg.integer_back_end:
+        lines.append(M.exact_line(res, cfg))
+    return lines, (em is not None and len(rec.soft) == len(em.burst.bits))
 
 
 # INTENT CHECKS
@@ -395,7 +398,7 @@ def generate(case, outdir, with_records=False, with_windows=False):
     os.makedirs(outdir, exist_ok=True)
     rng = np.random.default_rng(case.seed)
     tables = Tables()
-    cfg = P.ReceiverConfig(antennas=ANTENNAS, combiner="rls", glob=case.glob)
+    cfg = P.ReceiverConfig(antennas=ANTENNAS, combiner="rls", glob=case.glob, integer_back_end=True)
     codes = channelizer.prototype_codes(channelizer.design_prototype())
 
     M.write_tables(os.path.join(outdir, "tables0.txt"), tables)
