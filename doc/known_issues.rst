@@ -42,9 +42,9 @@ Missed targets and weaknesses
 - **``test-mon4_ber`` reach.** The short run in ``make test`` detects a GMSK loss of about 0.6 dB and about 10 % more 8PSK errors, not 0.3 dB. It holds the frequency loop, so the loop's share of the BER is measured only by ``make ber-top``. It takes about 9 minutes on a loaded machine.
 - **Interferer bursts at the MON4 top.** ``mon4_interferer`` makes 34 bit errors against the model's 28, within the limit of 61. With an earlier model the excess sat on one burst where the decision-directed combiner meets a zero-margin decision, and the model's combiner on the block's loaded burst made 12 errors there against the block's 10.
 - **Top-level bit-error limit.** The benches apply F m + 3√(F m) with F from model runs at 0.3 dB less SINR (top-level test note). Cases without their own run use F = 1.5, the steepest measured.
-- **Reference model, loops.** Sync and the channel estimator run in the units' integers at the top level, but the CORDIC is specified only by its error bound. The model's frequency estimate can therefore differ within it, and a carrier is compared field by field only until that happens (52 of 271 records in ``top_random``). A bit-level CORDIC specification would let the model follow the loops.
+- **Reference model, loops.** Sync and the channel estimator run in the units' integers at the top level, and the model's CORDIC follows the estimator's bit by bit, so both builds compare timing, SNR and ``freq_error`` exactly while a carrier is in step with the model. A record at another gain or with a clipped sample is compared by tolerance, and so is every later record of a carrier whose loops took a different estimate. The MON4 C/I is still held to the CORDIC's bound and the MON4 noise to one step.
 - **AGC step without a clip in the model.** The model's gain step for a slot without a clip is computed in floating-point dB and rounded, not by the integer level and ``floor((err · 2041 + 2^15) / 2^16)`` of the scheduler document, so it can differ by one code in rare cases. No top-level test runs long enough to check a gain after a clipped slot (``top_agc`` runs 1.6 frames).
-- **MON4 records against the integer model.** ``gen_mon4.py`` now runs sync and the channel estimator in integer mode, but MON4 still compares ``freq_error`` within the CORDIC's bound. The ``mon4_ber`` record that failed when this was first tried (carrier 29, frame 1,768,349, slot 1, ``freq_error`` −5,205,042 against −5,320,413) came from the model, whose CORDIC was then held only to its bound. The bit-exact model gives the block's value, and ``mon4_directed``, ``mon4_interferer`` and ``mon4_ber`` matched ``freq_error`` exactly on all 11, 15 and 88 records in step. The exact compare waits for ``mon4_rings`` and ``mon4_reset``, which had not finished on a loaded machine when this was written. On the record above the derotation by the second pass's step (39,936 words) changes none of the 160 samples (within ±337, 3 fraction bits), because the 13-bit phase moves them by less than half an LSB. Passes 2 to 4 therefore give the same step, in the block and in the model.
+- **MON4 records against the integer model.** The ``mon4_ber`` record that failed when the integer back end was first tried at MON4 (carrier 29, frame 1,768,349, slot 1, ``freq_error`` −5,205,042 against −5,320,413) came from the model, whose CORDIC was then held only to its bound. The bit-exact model gives the block's value. On that record the derotation by the second pass's step (39,936 words) changes none of the 160 samples (within ±337, 3 fraction bits), because the 13-bit phase moves them by less than half an LSB, so passes 2 to 4 give the same step, in the block and in the model.
 - **Reference model, back end.** The selector, combiner, prefilter, equalizer and demapper are double precision in the top-level model, so EVM, training errors and soft values keep their tolerances. The combiner has no integer mode. The prefilter, equalizer and demapper benches have bit-accurate models that have not been chained at the top level.
 - **Minimum phase of the shortened channel.** The 16-tap feedforward filter leaves a root of b outside the unit circle in 7 % of channels at 20 dB and 30 % at 30 dB, in double precision as in fixed point. Energy in the first two taps still rises from 0.39 to 0.75 or more.
 - **Frequency estimate range.** The estimate is refined three times and is unbiased within ±5 kHz. Beyond that the first estimate is too far off (at 12 kHz its sign was right on only 22 to 38 % of bursts). At 3 dB SNR the refinements raise its spread 1.15 to 1.5 times.

@@ -147,7 +147,7 @@ In integer mode ``fixed.synchronize`` gives the sync unit's result bit for bit: 
 
 **Channel estimator.** h = P·y per stream on training symbols L − 1 to 25. The residual covariance is EEᴴ/(27 − 2L), the noise floor its mean diagonal, the signal the mean tap energy per stream. SNR is signal over noise floor. C/I is signal over the mean magnitude of the same-phase cross-antenna terms (MON1: equal to SNR). The frequency error is the phase step between the correlations of the two halves of the observations with the reconstructed training signal, summed over streams, divided by 2π times the distance between the half centres.
 
-In integer mode ``fixed.estimate`` follows the channel estimator document: taps, residual, covariance and noise per stream are exact, and SNR (and MON1 C/I, which equals it) comes from the common decibel conversion, which is exact too. The angles of the half correlations and the magnitudes of the MON4 pairs come from ``fixed.cordic_vector``, which follows the channel estimator document's section on its CORDIC step by step, so the frequency error and the MON4 C/I are meant to be exact too. The result still carries the CORDIC's bound against the exact angle and magnitude (``freq_tol``, ``cir_tol``), and the top-level tests compare these two fields within it, except that MON1 compares the frequency exactly on records whose carrier is still in step with the model (``top_directed`` and ``top_random`` matched on all 14 and 271 such records). The per-pass bound counts both angles (1 + 3,687/\|z\| steps each, plus one step) and, for the first three passes, twice, because a different step also moves the samples of the next pass. The noise field is then the selector's ``noise_db`` from the integer noise (MON4: the sum of the eight noise values shifted right by 3).
+In integer mode ``fixed.estimate`` follows the channel estimator document: taps, residual, covariance and noise per stream are exact, and SNR (and MON1 C/I, which equals it) comes from the common decibel conversion, which is exact too. The angles of the half correlations and the magnitudes of the MON4 pairs come from ``fixed.cordic_vector``, which follows the channel estimator document's section on its CORDIC step by step, so the frequency error and the MON4 C/I are meant to be exact too. The result still carries the CORDIC's bound against the exact angle and magnitude (``freq_tol``, ``cir_tol``), and the top-level tests compare the MON4 C/I within it. They compare the frequency exactly on records whose carrier is still in step with the model. ``top_directed`` and ``top_random`` matched on all 14 and 271 such records, and ``mon4_directed``, ``mon4_rings``, ``mon4_reset``, ``mon4_interferer`` and ``mon4_ber`` on all 11, 12, 20, 15 and 88. The per-pass bound counts both angles (1 + 3,687/\|z\| steps each, plus one step) and, for the first three passes, twice, because a different step also moves the samples of the next pass. The noise field is then the selector's ``noise_db`` from the integer noise (MON4: the sum of the eight noise values shifted right by 3).
 
 **Loaded burst.** The combiner and the selector take the window with every sample outside the slot's guard strobes set to zero, as the loader does, so a neighbouring slot at its own gain stays out of the burst. Sync and the channel estimator see the whole window.
 

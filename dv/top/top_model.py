@@ -377,14 +377,11 @@ def record_lines(job, required, truth, tables, cfg):
 def exact_line(res, cfg):
     """Bounds of the fields that the integer back end gives exactly or within the
     CORDIC's bound: frequency (NCO words), C/I and noise (1/64 dB)."""
+    # The frequency is compared exactly in both builds, because the model's CORDIC
+    # follows the estimator's bit by bit.
     freq_tol = cir_tol = 0
     if res.chan is not None:
         cir_tol = int(math.ceil(res.chan.cir_tol))
-        # MON1 compares the frequency exactly, since the model's CORDIC is bit for bit
-        # and top_directed and top_random matched on every record. MON4 keeps the bound
-        # until its top-level tests have been run against the exact model.
-        if cfg.mon4:
-            freq_tol = int(math.ceil(res.chan.freq_tol))
     noise_tol = NOISE_MEAN_TOL if cfg.mon4 else 0
     return f"E 1 {freq_tol} {cir_tol} {noise_tol}"
 
