@@ -93,18 +93,20 @@ module pyr_comb_ref
   end
 
   // LANES
-  lane_ctl_t [Lanes-1:0] issue_ctl;
-  bcast_t                issue_bcast;
-  lane_ctl_t [Lanes-1:0] acc_ctl;
-  xval_t     [Lanes-1:0] lane_a;
-  bval_t     [Lanes-1:0] lane_b;
-  acc_t      [Lanes-1:0] lane_init;
-  logic      [Lanes-1:0] res_valid;
-  dst_e      [Lanes-1:0] res_dst;
-  xaddr_t    [Lanes-1:0] res_addr;
-  acc_t      [Lanes-1:0] res_value;
-  logic      [Lanes-1:0] lane_busy;
-  logic                  lanes_busy;
+  lane_ctl_t [Lanes-1:0]           issue_ctl;
+  bcast_t                          issue_bcast;
+  logic      [Lanes-1:0][NumX-1:0] issue_a_select;  // decoded issue_ctl.a_addr
+  logic      [ NumX-1:0]           issue_bcast_select;  // decoded issue_bcast.addr
+  lane_ctl_t [Lanes-1:0]           acc_ctl;
+  xval_t     [Lanes-1:0]           lane_a;
+  bval_t     [Lanes-1:0]           lane_b;
+  acc_t      [Lanes-1:0]           lane_init;
+  logic      [Lanes-1:0]           res_valid;
+  dst_e      [Lanes-1:0]           res_dst;
+  xaddr_t    [Lanes-1:0]           res_addr;
+  acc_t      [Lanes-1:0]           res_value;
+  logic      [Lanes-1:0]           lane_busy;
+  logic                            lanes_busy;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     pyr_comb_ref_lane u_lane (
@@ -234,13 +236,18 @@ module pyr_comb_ref
   bval_t bcast_value;
   xval_t bcast_x;
 
+  // Work store reads are an AND-OR over the decoded address.
+  function automatic logic [$bits(xval_t)-1:0] pick(input xval_t entry, input logic select);
+    return select ? entry : '0;
+  endfunction
+
   always_comb begin
-    bcast_x = '0;
+    logic [$bits(xval_t)-1:0] bits;
+    bits = '0;
     for (int unsigned i = 0; i < NumX; i++) begin
-      if (issue_bcast.addr == XAddrW'(i)) begin
-        bcast_x = x_q[i];
-      end
+      bits = bits | pick(x_q[i], issue_bcast_select[i]);
     end
+    bcast_x = bits;
   end
 
   always_comb begin
@@ -258,13 +265,13 @@ module pyr_comb_ref
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      xval_t raw;
-      raw = '0;
+      xval_t                     raw;
+      logic  [$bits(xval_t)-1:0] bits;
+      bits = '0;
       for (int unsigned i = 0; i < NumX; i++) begin
-        if (issue_ctl[lane].a_addr == XAddrW'(i)) begin
-          raw = x_q[i];
-        end
+        bits = bits | pick(x_q[i], issue_a_select[lane][i]);
       end
+      raw = bits;
       case (issue_ctl[lane].amode)
         A_INIT: begin
           if (issue_ctl[lane].a_addr < xaddr_t'(TapBase)) begin
@@ -616,31 +623,33 @@ module pyr_comb_ref
   assign final_shift = ShiftW'(int'(exp_n_q) + int'(exp_p_q) + int'(exp_e_q) - int'(energy_lead_q));
 
   pyr_comb_ref_seq u_seq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .start      (seq_start),
-      .num_taps   (num_taps_q),
-      .wstream    (wstream_q),
-      .kmax       (kmax_q),
-      .pivot_valid(pivot_valid_q),
-      .pivot_exp  (pivot_exp_q),
-      .final_ready(have_n_q && have_p_q),
-      .copy_shift (copy_shift),
-      .final_shift(final_shift),
-      .lanes_busy (lanes_busy),
-      .step_done  (step_done),
-      .issue_ctl  (issue_ctl),
-      .issue_bcast(issue_bcast),
-      .step_start (step_start),
-      .step_op    (step_op),
-      .pivot_used (pivot_used),
-      .run_done   (run_done),
-      .running    (running)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .start             (seq_start),
+      .num_taps          (num_taps_q),
+      .wstream           (wstream_q),
+      .kmax              (kmax_q),
+      .pivot_valid       (pivot_valid_q),
+      .pivot_exp         (pivot_exp_q),
+      .final_ready       (have_n_q && have_p_q),
+      .copy_shift        (copy_shift),
+      .final_shift       (final_shift),
+      .lanes_busy        (lanes_busy),
+      .step_done         (step_done),
+      .issue_ctl         (issue_ctl),
+      .issue_bcast       (issue_bcast),
+      .issue_a_select    (issue_a_select),
+      .issue_bcast_select(issue_bcast_select),
+      .step_start        (step_start),
+      .step_op           (step_op),
+      .pivot_used        (pivot_used),
+      .run_done          (run_done),
+      .running           (running)
   );
 
   logic unused_top;
 
-  assign unused_top = ^{running, in_chan.noise, in_chan.snr_db, in_chan.cir_db, in_chan.freq_error};
+  assign unused_top = ^{running, issue_bcast.addr[XAddrW-1:3], in_chan.noise, in_chan.snr_db, in_chan.cir_db, in_chan.freq_error};
 
 endmodule

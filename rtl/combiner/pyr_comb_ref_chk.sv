@@ -3,19 +3,21 @@ module pyr_comb_ref_chk
   import pyr_pkg::*;
   import pyr_comb_ref_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  clear,
-    input logic                  in_valid,
-    input logic                  in_ready,
-    input logic                  out_valid,
-    input logic                  out_ready,
-    input taps_t                 out_h_ref,
-    input logic      [      2:0] out_stream,
-    input logic                  busy_q,
-    input logic      [      3:0] num_taps_q,
-    input lane_ctl_t [Lanes-1:0] issue_ctl,
-    input bcast_t                issue_bcast
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            clear,
+    input logic                            in_valid,
+    input logic                            in_ready,
+    input logic                            out_valid,
+    input logic                            out_ready,
+    input taps_t                           out_h_ref,
+    input logic      [      2:0]           out_stream,
+    input logic                            busy_q,
+    input logic      [      3:0]           num_taps_q,
+    input lane_ctl_t [Lanes-1:0]           issue_ctl,
+    input bcast_t                          issue_bcast,
+    input logic      [Lanes-1:0][NumX-1:0] issue_a_select,
+    input logic      [ NumX-1:0]           issue_bcast_select
 );
 
   localparam int unsigned MaxJobCycles = 450;
@@ -157,6 +159,26 @@ module pyr_comb_ref_chk
   a_self_mode :
   assert property (@(posedge clk) disable iff (!rst_n || clear) !self_mode_bad)
   else $error("pyr_comb_ref: self product with a mode other than A_X or A_RAW4");
+
+  // DECODED ADDRESSES
+  logic select_bad;
+
+  always_comb begin
+    select_bad = 1'b0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (issue_ctl[lane].valid && (issue_a_select[lane] != NumX'(1) << issue_ctl[lane].a_addr)) begin
+        select_bad = 1'b1;
+      end
+      if (issue_ctl[lane].valid && !issue_ctl[lane].self_b && (issue_bcast.mode == B_X)
+          && (issue_bcast_select != NumX'(1) << issue_bcast.addr)) begin
+        select_bad = 1'b1;
+      end
+    end
+  end
+
+  a_select_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) !select_bad)
+  else $error("pyr_comb_ref: decoded work store address differs from the issued one");
 
   a_no_read_hazard :
   assert property (@(posedge clk) disable iff (!rst_n || clear) !read_hazard)

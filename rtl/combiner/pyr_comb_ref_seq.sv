@@ -3,27 +3,29 @@ module pyr_comb_ref_seq
   import pyr_pkg::*;
   import pyr_comb_ref_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      clear,
-    input  logic                      start,
-    input  logic        [        3:0] num_taps,     // 1 to 7
-    input  logic        [        2:0] wstream,
-    input  logic        [        2:0] kmax,
-    input  logic                      pivot_valid,
-    input  logic        [RsqExpW-1:0] pivot_exp,
-    input  logic                      final_ready,
-    input  logic signed [ ShiftW-1:0] copy_shift,
-    input  logic signed [ ShiftW-1:0] final_shift,
-    input  logic                      lanes_busy,
-    input  logic                      step_done,
-    output lane_ctl_t   [  Lanes-1:0] issue_ctl,
-    output bcast_t                    issue_bcast,
-    output logic                      step_start,
-    output op_e                       step_op,
-    output logic                      pivot_used,
-    output logic                      run_done,
-    output logic                      running
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                clear,
+    input  logic                                start,
+    input  logic        [        3:0]           num_taps,            // 1 to 7
+    input  logic        [        2:0]           wstream,
+    input  logic        [        2:0]           kmax,
+    input  logic                                pivot_valid,
+    input  logic        [RsqExpW-1:0]           pivot_exp,
+    input  logic                                final_ready,
+    input  logic signed [ ShiftW-1:0]           copy_shift,
+    input  logic signed [ ShiftW-1:0]           final_shift,
+    input  logic                                lanes_busy,
+    input  logic                                step_done,
+    output lane_ctl_t   [  Lanes-1:0]           issue_ctl,
+    output bcast_t                              issue_bcast,
+    output logic        [  Lanes-1:0][NumX-1:0] issue_a_select,
+    output logic        [   NumX-1:0]           issue_bcast_select,
+    output logic                                step_start,
+    output op_e                                 step_op,
+    output logic                                pivot_used,
+    output logic                                run_done,
+    output logic                                running
 );
 
   localparam int unsigned PcW = 6;
@@ -361,27 +363,46 @@ module pyr_comb_ref_seq
 
   assign scale_shift = ShiftW'(7 + int'(pivot_exp));
 
+  // The work store addresses are decoded here, a cycle ahead of the read, because the
+  // decode in front of the 108-to-1 read and the normalizing shift did not fit one cycle.
+  lane_ctl_t [Lanes-1:0] next_ctl;
+  bcast_t                next_bcast;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (issue && (int'(batch_q) * Lanes + lane < int'(rows))) begin
+        next_ctl[lane] = make_ctl(
+          entry.op,
+          entry.par,
+          int'(batch_q) * Lanes + lane,
+          int'(term_q),
+          int'(num_taps),
+          kmax,
+          scale_shift,
+          copy_shift,
+          final_shift
+        );
+      end else begin
+        next_ctl[lane] = '0;
+      end
+    end
+    next_bcast = make_bcast(entry.op, entry.par, int'(term_q), wstream);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_ctl <= '0;
+      issue_ctl      <= '0;
+      issue_a_select <= '0;
     end else if (clear) begin
-      issue_ctl <= '0;
+      issue_ctl      <= '0;
+      issue_a_select <= '0;
     end else begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (issue && (int'(batch_q) * Lanes + lane < int'(rows))) begin
-          issue_ctl[lane] <= make_ctl(
-              entry.op,
-              entry.par,
-              int'(batch_q) * Lanes + lane,
-              int'(term_q),
-              int'(num_taps),
-              kmax,
-              scale_shift,
-              copy_shift,
-              final_shift
-          );
+        issue_ctl[lane] <= next_ctl[lane];
+        if (next_ctl[lane].valid) begin
+          issue_a_select[lane] <= NumX'(1) << next_ctl[lane].a_addr;
         end else begin
-          issue_ctl[lane] <= '0;
+          issue_a_select[lane] <= '0;
         end
       end
     end
@@ -389,7 +410,8 @@ module pyr_comb_ref_seq
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      issue_bcast <= make_bcast(entry.op, entry.par, int'(term_q), wstream);
+      issue_bcast        <= next_bcast;
+      issue_bcast_select <= NumX'(1) << next_bcast.addr;
     end
   end
 
