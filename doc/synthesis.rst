@@ -14,11 +14,11 @@ We judge timing by the verdict that synthesis gives on its estimate of the layou
 Present figures
 ---------------
 
-Each column is one ``make synth`` run. "Before" is the tree before the reset change described below, "after" the tree with it and with the registered demapper clear. For MON4 the column "gain shift" adds the gain shift of the combiner's recursion summed a stage earlier (see below), and the last column the combiner's words narrowed to its error budget (`Word lengths from the error budget`_), which is the present RTL.
+Each column is one ``make synth`` run. "Before" is the tree before the reset change described below, "after" the tree with it and with the registered demapper clear. For MON4 the column "gain shift" adds the gain shift of the combiner's recursion summed a stage earlier (see below), the column "narrowed" the combiner's words narrowed to its error budget (`Word lengths from the error budget`_), and the last column the work store read of the combiner's reference unit with registered selects (`Work store read of the reference unit`_), which is the present RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 14 14 14 14 15 15
+   :widths: 12 12 12 12 12 13 13 14
 
    * - figure
      - MON1 before
@@ -26,6 +26,7 @@ Each column is one ``make synth`` run. "Before" is the tree before the reset cha
      - MON4 before
      - MON4 after
      - MON4 gain shift
+     - MON4 narrowed
      - MON4 present
    * - cells
      - 649,965
@@ -34,6 +35,7 @@ Each column is one ``make synth`` run. "Before" is the tree before the reset cha
      - 1,198,254
      - 1,203,493
      - 1,141,241
+     - 1,140,461
    * - registers
      - 149,588
      - 149,613
@@ -41,6 +43,7 @@ Each column is one ``make synth`` run. "Before" is the tree before the reset cha
      - 216,427
      - 216,428
      - 211,636
+     - 212,142
    * - area, µm²
      - 162,620
      - 162,485
@@ -48,7 +51,9 @@ Each column is one ``make synth`` run. "Before" is the tree before the reset cha
      - 360,549
      - 361,210
      - 352,986
+     - 352,953
    * - memory macros
+     - 237
      - 237
      - 237
      - 237
@@ -62,6 +67,7 @@ Each column is one ``make synth`` run. "Before" is the tree before the reset cha
      - missed by 195 ps
      - met with 48 ps to spare
      - missed by 221 ps
+     - met with 78 ps to spare
    * - latest path
      - loader, ``g_derot[0].u_derotator.sample_q_s1`` to ``q_sin_s2``
      - channel estimator, ``job_taps_q`` to ``u_seq.base_q``
@@ -69,10 +75,12 @@ Each column is one ``make synth`` run. "Before" is the tree before the reset cha
      - combiner, ``u_rls.k_s18`` to ``u_rls.gain_re_s19``
      - combiner, ``u_rls.g_ge[1].u_ri.out_p`` to ``u_rls.w_im_q``
      - combiner reference, ``u_ref.u_seq.issue_ctl`` to ``g_lane[0].u_lane.u_mult.a_re_s1``
+     - prefilter ``wr_bank_q`` to the combiner's ``u_recomb.u_noise_db.x_s1``
    * - latest path from ``rst_n``
      - 259 ps, to ``u_channelizer.u_history`` read data
      - none listed
      - 211 ps, to ``s_axis_ant3_tready``
+     - none listed
      - none listed
      - none listed
      - none listed
@@ -269,7 +277,7 @@ Open items
 
 - The thirteen history banks of the channelizer (64 x 32 each) stay in flops in MON1, about 26,600 registers and a tenth of the gates. Moving them into macros would need a wrapper limit below 4,096 bits.
 - The channelizer's 64-bit input count is reached from the antenna ``tvalid`` ports through the input handshake (50 ps to spare in the MON1 "after" run).
-- MON4 misses the clock by 221 ps in the combiner's reference unit, from a lane address through the work store read and the normalizing shift into the lane's a operand (see `Present figures`_). The tree before the change to the reference unit's self products missed by 123 ps on the same read into a b operand, and the tree before the narrowed words met with 48 ps. Registering the work store read would take the shift off the path, but it lengthens the unit's 393 cycles, and a first job into an empty stage has 16 cycles to spare.
+- MON4 meets the clock with 78 ps to spare after the reference unit's work store read was changed (`Work store read of the reference unit`_). That margin rests on one run (see the draw of cells under `Present figures`_).
 - ``doc/known_issues.rst`` still lists many small macros as an issue, and ``doc/units/prefilter.rst`` still gives 12 register files of 32x46 for the burst buffer.
 - The 128x64 register file does not route clean in any floorplan we tried, because of the supply rails of its LEF view (see ``doc/layout.rst``). The wrapper no longer takes that shape, and the present builds hold none.
 
@@ -456,3 +464,70 @@ The combiner is still 1.48 times the 300,000 cells we aim at. The steps left, la
 - The weight step k conj(e) runs once per update and shares no multipliers. Three products instead of four per weight would need k_re + k_im, one more add in the stage that rounds the gain, which has no time for it, or one more cycle in the decision-directed loop, which has none either.
 - The reference unit runs in the first 393 cycles after a transfer. In a stream of jobs the previous job is then in its recursion, and its recombination and the recursion side keep the dot product engine busy, so neither has idle multipliers to lend. Only the first job into an empty stage finds them free.
 - The combiner's copy of the prefilter's solver solves both halves at once in two lanes in 1,120 cycles, while the combiner needs the left half's filter only after the right half. One lane solving the halves in turn would take out a lane if the left solve fits in the right half's pass (about 1,100 cycles), but the solver's interface would change.
+
+Work store read of the reference unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the narrowed words MON4 missed the clock by 221 ps from a lane address of the reference unit (``u_ref.u_seq.issue_ctl``) through the decode of the address, the 108-to-1 work store read and the normalizing shift into the lane's a operand. With ideal clocks that path had −1,395 ps, and about 1,900 ps of it went to the address decode and its buffered fan-out before the first data gate. The tree before the change to the self products missed by 123 ps on the same read into a b operand. The combiner alone met the clock with 73 ps to spare.
+
+The sequencer now decodes every lane address and the broadcast address into a one-hot select in the cycle in which it issues the term, and registers it beside the term. The read is an AND-OR over the 108 entries with that select and still happens in the issue cycle, so neither its latency nor its rate changes and the cycle counts stay as they were. The reference unit's checker asserts that each select is the decode of its term's address.
+
+We measured:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - figure
+     - before
+     - after
+   * - reference unit alone, cells
+     - 96,845
+     - 89,776
+   * - reference unit alone, registers
+     - 9,188
+     - 9,716
+   * - reference unit alone, verdict
+     - met with 44 ps to spare
+     - met with 20 ps to spare
+   * - MON4, cells
+     - 1,141,241
+     - 1,140,461
+   * - MON4, registers
+     - 211,636
+     - 212,142
+   * - MON4, verdict
+     - missed by 221 ps
+     - met with 78 ps to spare
+   * - MON4, latest path
+     - ``u_ref.u_seq.issue_ctl`` to ``g_lane[0].u_lane.u_mult.a_re_s1``
+     - prefilter ``wr_bank_q`` to the combiner's ``u_recomb.u_noise_db.x_s1``
+   * - MON4, worst slack with ideal clocks
+     - −1,395 ps
+     - −908 ps, in the combiner's recombination buffer bypass
+
+The reference unit alone was run with ``make synth SYNTH_TOP=pyr_comb_ref SYNTH_FLIST=rtl/combiner/synth.f SYNTH_DIR=build/synth_ref`` and MON4 with the MON4 command above. Alone, the unit meets the clock in both trees because synthesis spends the spare time on area there. None of the 20 paths that the MON4 report lists is in the reference unit. The combiner alone has not been synthesized again with the change.
+
+Cycle counts with the change, measured by the testbenches:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - figure
+     - cycles
+     - make target
+   * - reference job, most over every test (L = 7)
+     - 393
+     - ``test-comb_ref_cycles``
+   * - job in a stream, worst
+     - 3,892
+     - ``test-comb_stage``
+   * - first job into an empty stage
+     - 4,419 to 4,484
+     - ``test-comb_stage``
+   * - first job into an empty stage
+     - 4,466
+     - ``test-combiner_flow``
+
+``test-combiner_flow`` still holds the first job to 4,000 cycles and fails on it, as before the change.

@@ -162,7 +162,39 @@ The sequencer steps through a fixed program of ops. A lane op issues one term pe
 
 An op waits for the lanes to drain only where it reads results of the op before it early. CHOL j + 1 and WE start as soon as their first read of the previous op's results falls six cycles after that op began. SELRAW and the rsqrt of E\ :sub:`raw` fall into the wait for the first pivot. A selection takes two cycles for the pairwise and final compares.
 
-We measured 393 cycles from the transfer in to ``out_valid`` for L = 7, the most over every test, which is within the budget of about 400. The Cholesky part takes about 205 cycles, and 8 x 12 of them are the rsqrt latency of the pivots, which no amount of lanes removes. Shorter L needs fewer cycles.
+We measured 393 cycles from the transfer in to ``out_valid`` for L = 7, the most over every test (``make test-comb_ref_cycles``, ``make test-comb_ref_main`` and ``make test-comb_ref_reset``), which is within the budget of about 400. The Cholesky part takes about 205 cycles, and 8 x 12 of them are the rsqrt latency of the pivots, which no amount of lanes removes. Shorter L needs fewer cycles.
+
+Timing
+------
+
+The work store reads are 108-to-1 multiplexers in front of the multiplier input registers. The normalizing shift of the modes A_INIT and A_RAW4 sits between a lane's read and its a operand, and the rounding shifter between the accumulator and the result register. To keep the address decode out of the read, the sequencer decodes each lane address and the broadcast address to a one-hot select in the cycle it issues the term and registers the select beside the term. The read is then an AND-OR over the 108 entries. It still happens in the issue cycle, so the write latency, the hazard rule and the cycle counts above are unchanged. The b of a self product is rounded from the raw entry, which gives the same value because self products use only the modes A_X and A_RAW4.
+
+The unit alone is synthesized by ``make synth SYNTH_TOP=pyr_comb_ref SYNTH_FLIST=rtl/combiner/synth.f SYNTH_DIR=build/synth_ref``, like the builds (synthesis notes).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - figure
+     - address decoded at the read
+     - decoded select registered
+   * - cells
+     - 96,845
+     - 89,776
+   * - registers
+     - 9,188
+     - 9,716
+   * - area, µm²
+     - 12,700
+     - 12,181
+   * - verdict at 2,778 ps
+     - met with 44 ps to spare
+     - met with 20 ps to spare
+   * - latest path (ideal clocks)
+     - ``g_lane[3].u_lane.ctl_s3`` to ``acc_q``, −62 ps
+     - ``g_lane[1].u_lane.u_mult.b_im_s1`` to ``ri_s2``, −63 ps
+
+Synthesis spends any slack on area, so alone the unit meets the clock either way, and the estimate's latest path runs in a lane's accumulator in both runs. The run with the registered select has 7 % fewer cells. With it the latest read path (``u_seq.issue_a_select`` to ``g_lane[2].u_lane.u_mult.a_re_s1``) has −46 ps with ideal clocks. The read decides the margin only in MON4 (synthesis notes).
 
 Accuracy
 --------
@@ -201,10 +233,9 @@ The testbench ``tb_comb_ref`` drives jobs with random gaps (the first in the fir
    * - ``comb_ref_cycles``
      - 20 back-to-back jobs with the output always ready, every job within 400 cycles
 
-Every test checks the taps above L, the stream, the held output while stalled and one job at a time. The checker ``pyr_comb_ref_chk`` asserts the handshakes, that no job runs longer than 450 cycles, that taps above L are zero, that no term reads a work entry that an earlier term has still to write, and that a self product (b the rounded a) is issued only with the modes A_X and A_RAW4. We checked that the hazard assertion and the testbench both fail when the chained start is made three cycles early.
+Every test checks the taps above L, the stream, the held output while stalled and one job at a time. The checker ``pyr_comb_ref_chk`` asserts the handshakes, that no job runs longer than 450 cycles, that taps above L are zero, that no term reads a work entry that an earlier term has still to write, that a self product (b the rounded a) is issued only with the modes A_X and A_RAW4, and that every registered select is the decode of the address issued with it. We checked that the hazard assertion and the testbench both fail when the chained start is made three cycles early, and that the select assertion fails in ``make test-comb_ref_cycles`` when the lane selects are decoded from the address with its lowest bit inverted.
 
 Not covered:
 
 - ``NumAnt`` = 1. The unit always works on eight streams, which is the MON4 build.
 - Results on indefinite covariances, where the model has none.
-- Timing of the unit alone. It is synthesized inside the combiner and MON4 only (synthesis notes). The work store reads are 108-to-1 multiplexers in front of the multiplier input registers, and the rounding shifter sits between the accumulator and the result register. In one MON4 run the latest path ran from a lane's address through the work store read and the normalizing shift into the lane's b operand of a self product. The b of a self product is now rounded from the raw entry, which gives the same value because self products use only the modes A_X and A_RAW4.
