@@ -222,7 +222,7 @@ Resets
 Unknown state
 -------------
 
-The prototype has no reset, so from power-up until software writes it the filter computes undefined branch outputs, and every bin of those frames is undefined (x in a four-state simulation). The filter, the FFT and the reorder buffer run as usual in that time, and the buffer stores these bins. Only an enabled carrier reads the buffer, so nothing undefined leaves the channelizer while every carrier is disabled.
+The prototype has no reset, so from power-up until software writes it the filter computes undefined branch outputs, and every bin of those frames is undefined (x in a four-state simulation). The filter, the FFT and the reorder buffer run as usual in that time, and the buffer stores these bins. Every carrier reads the buffer in every frame, enabled or not, because a disabled carrier's words keep its frame phase (see the enable section), so undefined words do leave the channelizer for disabled carriers. They reach no window, because a disabled carrier opens none, and once the prototype is written the filter history, the NCO and the resampler of every carrier hold known values again within about 24 bank frames.
 
 We weighed holding off the bin writes until the prototype is known and kept the writes. Knowing that the prototype is complete would take a written flag per coefficient. With a reset, the flags would stop the filter after every ``rst_n`` although the coefficients survive it, so software would have to write the prototype again after each reset. Without a reset, the flags would be as undefined as the coefficients after power-up. Clearing the prototype at reset would change the interface in the same way. Each of these changes what software sees, and none removes an undefined word that a carrier could read.
 
@@ -230,9 +230,9 @@ The checks are therefore placed where a carrier reads the buffer:
 
 - The buffer RAMs are instantiated with ``WRITE_DATA_KNOWN`` cleared, so their wrapper checker requires a known address on every write and read but no known write data.
 - The reorder checker requires the write enable, the read enable, both buffer selects and both addresses to be known in every cycle after reset.
-- It requires the read data of every antenna to be known in the cycle after every read, that is for every carrier the scan reads, and every carrier word to be known.
+- It requires the read data of every antenna to be known in the cycle after every read of a carrier in use, and that carrier's word to be known five cycles later. A carrier is in use while it is enabled and after a disable until the first boundary strobe, while its last window still takes words. The carrier number of every word must be known.
 
-A carrier enabled before the prototype is written after power-up therefore gets undefined words, and the checkers flag them in simulation. Software writes the prototype before it enables the first carrier.
+A carrier enabled before the prototype is written after power-up therefore gets undefined words, and the checkers flag them in simulation. Software writes the prototype before it enables the first carrier. The checks do not cover the last window's words after the boundary strobe that follows a disable (about 80 quarter symbols), because the carrier was enabled, and so checked, until the disable.
 
 ``channelizer_xstart4_4state`` and ``channelizer_xstart1_4state`` run from x. The bench feeds eight frames (256 samples per antenna) before it writes the prototype, with every carrier disabled, and then runs the tone case. To see that the read check can fail, we ran the one-antenna case once with carrier 0 enabled during those frames (``+early_enable=1``, no make target). The read check fired once in each of the eight frames, the word check with it, and the bench counted the words as unexpected. The top-level runs from x (``make test-top_directed_xstart`` and ``make test-mon4_directed_xstart``) pass with the same checks.
 
@@ -286,7 +286,7 @@ The testbench (``dv/unit/channelizer``) drives the antenna sources, strobes, set
    * - ``channelizer_reset``
      - Seven segments joined by ``rst_n`` (mid-stream, 0 to 27 cycles after a sample) and by the soft reset, with antenna valids skewed by up to 3 cycles and a different signal on every antenna. After each release a sample offered in the first cycle must be taken, and the words must match a run from a cleared state. Words cut off by ``rst_n`` may only belong to frames finished less than 900 cycles before it.
    * - ``channelizer_xstart``
-     - Four-state from x only. Eight frames are taken before the prototype is written, with every carrier disabled, then the tone case follows (see `Unknown state`_).
+     - Four-state from x only. Eight frames are taken before the prototype is written, with every carrier disabled, then the tone case follows (see `Unknown state`_). Words of that time are counted and only their carrier numbers are checked. With ``+early_enable=1`` carrier 0 is enabled during those frames, and the reorder checker then fails the run, as it must (run by hand, not in ``make test``).
 
 The bound checkers assert the input handshake (ready low in reset, drain and clear, input count stepping with accepted samples and cleared by the soft reset), the FIFO (no overflow or underflow, count and space flag), the history port (no read and write in one cycle, no drain while the filter reads or a frame waits), the filter run length, the reorder buffer (at most two frames, no write over an unread frame), the scan order, the buffer's enables, addresses and read data (see `Unknown state`_), and the output (every word comes from a read five cycles before, in carrier order, absent antennas zero, no word after a clear).
 

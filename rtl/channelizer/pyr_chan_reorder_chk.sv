@@ -17,6 +17,8 @@ module pyr_chan_reorder_chk
     input logic                         rd_buf_q,
     input logic                         scan_active_q,
     input logic          [CarrierW-1:0] scan_carrier_q,
+    input logic          [NumCarriers-1:0] enable_q,
+    input logic          [NumCarriers-1:0] follow_q,
     input logic                         rd_en,
     input logic          [      BinW:0] rd_addr,
     input logic          [      BinW:0] wr_addr,
@@ -41,8 +43,18 @@ module pyr_chan_reorder_chk
   else $error("writer and reader on the same buffer");
 
   // BUFFER CONTROLS AND READ DATA
-  // The buffer takes unknown bins while the prototype is undefined, so the data is checked
-  // where a carrier reads it. Enables and addresses must be known in every cycle.
+  // Every carrier is read in every frame, but only a carrier in use can bring its words into
+  // a window: one enabled, or disabled and still feeding the window of its last slot. Bins of
+  // the others are unknown while the prototype is undefined, so their data is not checked.
+  // Enables and addresses must be known in every cycle.
+  logic [      NumCarriers-1:0] in_use;
+  logic [(1 << CarrierW)-1:0] in_use_view;
+  logic                       scan_in_use;
+
+  assign in_use      = enable_q | ~follow_q;
+  assign in_use_view = (1 << CarrierW)'(in_use);
+  assign scan_in_use = in_use_view[scan_carrier_q];
+
   a_buffer_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {fft_reorder_valid, rd_en, wr_buf_q, rd_buf_q}
@@ -53,8 +65,16 @@ module pyr_chan_reorder_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({wr_addr, rd_addr}))
   else $error("unknown reorder buffer address");
 
+  a_in_use_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({enable_q, follow_q}))
+  else $error("unknown carrier enable in the reorder buffer");
+
   a_buffer_read_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rd_en) |-> !$isunknown(lane_rd_data))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rd_en && scan_in_use
+  ) |-> !$isunknown(
+      lane_rd_data
+  ))
   else $error("unknown bin read for carrier %0d", $past(scan_carrier_q));
 
   // SCAN ORDER
@@ -87,8 +107,16 @@ module pyr_chan_reorder_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(chan_nco_valid))
   else $error("unknown carrier word valid");
 
-  a_word_known :
+  a_word_carrier_known :
   assert property (@(posedge clk) disable iff (!rst_n) chan_nco_valid |-> !$isunknown(
+      chan_nco_word.carrier
+  ))
+  else $error("unknown carrier number in a carrier word");
+
+  a_word_known :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_nco_valid && $past(
+      rd_en && scan_in_use, WordDelay
+  ) |-> !$isunknown(
       chan_nco_word
   ))
   else $error("unknown carrier word");
@@ -132,6 +160,8 @@ bind pyr_chan_reorder pyr_chan_reorder_chk #(
     .rd_buf_q               (rd_buf_q),
     .scan_active_q          (scan_active_q),
     .scan_carrier_q         (scan_carrier_q),
+    .enable_q               (enable_q),
+    .follow_q               (follow_q),
     .rd_en                  (rd_en),
     .rd_addr                (rd_addr),
     .wr_addr                (wr_addr),

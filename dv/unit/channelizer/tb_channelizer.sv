@@ -139,6 +139,7 @@ module tb_channelizer #(
   int                    checks;
   int                    errors;
   int                    words_seen;
+  int                    early_words;
   int                    clipped_seen;
   int                    max_latency;
   longint                first_accept_cycle;
@@ -443,7 +444,12 @@ module tb_channelizer #(
     end
     fire_flag = fire;
 
-    if (chan_nco_valid) begin
+    // Before the prototype is written every carrier's word still leaves, disabled or not,
+    // with unknown bins. Only its carrier number is checked then.
+    if (chan_nco_valid && (phase == PH_EARLY || phase == PH_EARLY_WAIT)) begin
+      check(!$isunknown(chan_nco_word.carrier), "unknown carrier number before the prototype");
+      early_words++;
+    end else if (chan_nco_valid) begin
       check_word();
     end
     cycle++;
@@ -642,8 +648,9 @@ module tb_channelizer #(
         end
       end
 
-      // Frames before the prototype is written. The bins are unknown, no carrier is enabled,
-      // and no word may leave. With +early_enable carrier 0 is enabled, which must fail.
+      // Frames before the prototype is written. The bins are unknown and no carrier is enabled,
+      // so no word may carry a known sample yet. With +early_enable carrier 0 is enabled, and
+      // the reorder checker must then refuse its unknown bins.
       PH_EARLY: begin
         for (int ant = 0; ant < int'(NumAnt); ant++) begin
           ant_chan_valid[ant] = 1'b1;
@@ -659,7 +666,9 @@ module tb_channelizer #(
       PH_EARLY_WAIT: begin
         phase_count++;
         if (phase_count >= 2 * SpecFrameCycles) begin
-          $display("early: %0d samples taken before the prototype was written", mon_accepted);
+          $display("early: %0d samples taken and %0d words out before the prototype was written",
+                   mon_accepted, early_words);
+          check(early_words > 0, "no carrier word before the prototype was written");
           regs_chan_settings = '0;
           mon_accepted = 0;
           total_accepted = 0;
