@@ -198,7 +198,8 @@ def run_with_changes(words, carriers, cfg, tables, codes, committed, commits, ge
                 flag = changed or (committed and chain.sequence == 0)
                 changed = False
                 if MODEL_ENABLES:
-                    samples, desc = chain.capture(st, flag)
+                    chain.next_changed = flag
+                    samples, desc = chain.capture(st)
                 else:
                     samples, desc = chain.capture(st)
                     desc.settings_changed = flag
