@@ -57,7 +57,12 @@ Missed targets and weaknesses
 - **C/I and same-midamble interferers.** An interferer with the same midamble within the tap span is fitted into the taps and is not seen by C/I in either build (MON1 reads 27.7 dB at SNR 30 dB and a true C/I of 0 dB). MON4 C/I reads about 7 dB above SNR with no interferer. MON1 C/I is C/(I+N) and equals the SNR.
 - **Filter memory after an input stall.** The stall flag marks windows that hold words from both sides of a stall. The first words after a stall are still computed partly from samples before it, for about 33 words (24 bank frames), and a window that opens among them is not flagged.
 - **Window lost to a geometry change.** A write to ``WINDOW`` or ``GUARD`` that moves a window's opening point from ahead of its carrier to behind it loses that window, at most one per carrier, and counts it only if it was due at the late opening. With ``ENABLE`` low around the change nothing is counted.
-- **CI time on two cores.** ``.ci/run`` took 94 minutes on two cores, 81 of them in the test stage (running note), against the half hour that CI aims at. The 13 top-level runs take 73 minutes of processor time and the 41 Verilator builds 41, and the lengths of the top-level cases are set in their generators, so sharing builds and reusing cases cannot bring the stage much lower.
+- **Set-up of the top-level tests.** A disabled carrier's commit is now taken at its next frame boundary once carrier words flow, about 58,000 input samples after the input starts. The top-level benches therefore feed zeros until their first commits are taken, about 235,000 extra cycles in MON1 and over 500,000 in MON4 for every top-level test. Committing before the first input sample (taken at once by the idle rule) would avoid it and has not been tried.
+- **Bin change in a disabling commit.** A disabled carrier's bin follows its setting from the first boundary strobe after the disable, but the window of its last slot takes words up to quarter symbol 5047, 47 quarter symbols past the boundary. A commit that disables a carrier and changes its bin in one write therefore fills the last 47 quarter symbols of that window from the new bin. They lie past the end of a burst even at the latest timing (+8 symbols), but inside the prefilter's span. Found by reasoning, not tested.
+- **Runs from unknown state.** ``make test-top_directed_xstart`` and ``make test-mon4_directed_xstart`` (outside ``make test``) pass their record checks (14 and 11 records) with every control output known, but now fail on checkers: every carrier's words are made in every frame, so the unknown bins computed before the prototype is written travel on disabled carriers through the NCO, the FIFO and the resampler, whose checkers compare clip flags and data with ``==`` and require known RAM write data (2,135 and 735 NCO and FIFO errors, 2,205 and 805 RAM errors). The reorder checker now checks data only for carriers in use, and the channelizer's own four-state runs pass. The downstream checkers have not been changed to follow.
+- **Model self-test.** ``python3 -m pyrmodel.selftest`` fails on its MON1 urban6 GMSK case (116 of 696 bits wrong, a burst at 40 dB found empty), on this tree and on the tree before it. The self-test is not part of CI.
+- **Test time limits on a loaded machine.** On a machine with a load of about 40 on eight cores the top-level tests (``mon4_directed``, ``mon4_rings``, ``mon4_reset``, ``mon4_interferer``, ``mon4_ber``, ``top_directed``) and two formal proofs passed their limits of 900 s and 600 s and needed 1,000 to 1,750 s. A loaded developer machine can therefore fail CI on time alone.
+- **CI time on two cores.** ``.ci/run`` took 93 minutes 45 seconds on two cores (80 min 48 s in the test stage, running note) before the tests of this landing were added, against the 75 minutes that CI must stay within on such a machine and the half hour it aims at. Since then ``mon4_aligned`` (about 15 processor minutes), ``top_stall``, the three enable tests (which run into their limit of 900 s while they are known failures) and a longer set-up of every top-level test (below) have been added, so a two-core run now takes well over 120 minutes and would not finish in CI's time. The 13 top-level runs took 73 minutes of processor time and the 41 Verilator builds 41, and the lengths of the top-level cases are set in their generators. This landing's CI ran on eight cores.
 - **Formal sizes and progress.** The DMA ring proof runs on two rings of two slots and the dispatch proof on two carriers. Larger rings, rings 2 and 3, and 35 carriers at dispatch rest on the unit tests. The proofs are safety properties, so that a queued job or record eventually leaves rests on simulation. The DMA cover run takes about 4 minutes and is outside the formal stage (``make formal-dma_rings-cover``).
 - **Dispatch checker in simulation.** It has not been seen failing on a deliberate bug in simulation, because the scheduler's own checker fires first.
 - **Timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 14 ps to spare and MON4 with 78 ps (``make synth``). No latest path starts at ``rst_n`` any more. Synthesis draws its cells anew on any change of the text, and one MON4 run of the tree before the recursion's gain shift was moved missed by 195 ps on a register that the estimate launched 444 ps into its clock tree. Neither build has been placed and routed whole.
