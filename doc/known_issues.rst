@@ -23,7 +23,7 @@ Failing tests
    * - ``sync_cochannel_a1``
      - The same case with one antenna is flagged in 67.0 % of 800 pairs, because the two bursts' cross term hides the weaker peak, and 16.9 % of the pairs are found empty by the channel estimator.
    * - ``mon4_stall``
-     - Not yet run to the end on the present RTL. A run was stopped in the set-up at 500,000 cycles (41,600 zero samples fed, commits still pending, no error) for lack of time on a loaded machine. The case runs about 1.7 million cycles.
+     - The case holds one antenna's ``tvalid`` low, then two. The block keeps ``tready`` high on all four inputs, as the interface's shared handshake states, and takes no sample while any ``tvalid`` is low. The other antennas' sources see ``tvalid`` and ``tready`` high, which AXI4-Stream counts as a transfer, so the bench's source model stops on unequal accepted counts (antenna 2 one behind antenna 0, at cycle 2,118,354). Either the interface asks the sources to hold their ``tvalid`` together, or ``tready`` must follow every ``tvalid``, which makes a path from input to output port. The records of the case were not reached.
    * - ``top_enable``
      - Not yet run to the end on the present RTL. The case runs 3.45 frames after a set-up of about 58,000 samples, some 6 million cycles, which did not fit in the time left on a loaded machine. Its expected records from the reference model are the same as those of the testbench's own run of the interface document's enable rules (``top_model.run_with_changes``).
    * - ``top_geometry``
