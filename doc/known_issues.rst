@@ -25,9 +25,9 @@ Failing tests
    * - ``mon4_stall``
      - The case holds one antenna's ``tvalid`` low, then two. The block keeps ``tready`` high on all four inputs, as the interface's shared handshake states, and takes no sample while any ``tvalid`` is low. The other antennas' sources see ``tvalid`` and ``tready`` high, which AXI4-Stream counts as a transfer, so the bench's source model stops on unequal accepted counts (antenna 2 one behind antenna 0, at cycle 2,118,354). Either the interface asks the sources to hold their ``tvalid`` together, or ``tready`` must follow every ``tvalid``, which makes a path from input to output port. The records of the case were not reached.
    * - ``top_enable``
-     - Not yet run to the end on the present RTL. The case runs 3.45 frames after a set-up of about 58,000 samples, some 6 million cycles, which did not fit in the time left on a loaded machine. Its expected records from the reference model are the same as those of the testbench's own run of the interface document's enable rules (``top_model.run_with_changes``).
+     - Records after a re-enable do not match the model. Run with a limit of 3,600 s outside CI, it failed 18 checks by cycle 5,500,000, the first on carrier 4, frame 1,610, slot 0, a record for which none of the model's 8 nearest window starts gives the same samples. Not yet narrowed down to the block or the model. The case runs 3.45 frames after a set-up of about 58,000 samples, some 6 million cycles, with its own limit of 2,700 s.
    * - ``top_geometry``
-     - Not yet run to the end on the present RTL. The last run was stopped at 1,000,000 cycles (27,212 samples, 14 records, no error), before the ``WINDOW`` change at sample 59,967, for lack of time on a loaded machine. The case runs about 2.9 million cycles.
+     - Passes on this tree (64 records, 420 s of processor time, 1,115 s of wall time on a loaded machine, so past the default limit of 900 s there), but has not yet passed in a CI run, where the model's enable path failed before a late merge fix. It leaves the list once it has passed in CI.
 
 Missed targets and weaknesses
 -----------------------------
