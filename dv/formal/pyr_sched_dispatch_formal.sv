@@ -11,6 +11,7 @@ module pyr_sched_dispatch_formal
     input window_context_t                  win_disp_open_context_s7,
     input logic            [NumBuffers-1:0] win_disp_close_s7,
     input logic            [  CarrierW-1:0] win_disp_close_carrier_s7,
+    input logic            [NumBuffers-1:0][NumCarriers-1:0] win_disp_stall,
     input logic            [TimestampW-1:0] chan_sched_input_count,
     input logic                             agc_disp_final_done,
     input logic            [    PowerW-1:0] agc_disp_power,

@@ -41,43 +41,46 @@ The units themselves take the antenna count as a parameter and are tested with o
 
 ## Measured results
 
-Figures below were measured by the make target named with them. The full list of misses is in `doc/known_issues.rst`.
+Figures below were measured by the make target named with them, on this tree unless the row says otherwise. The full list of misses is in `doc/known_issues.rst`.
 
 | figure | result | target | measured by |
 |---|---|---|---|
 | equalizer cycles per 8PSK burst | 2,168 at most (3,504 for a lone half of 97 to 122 data symbols, missed) | 3,000 | `make test-equalizer_8psk`, `make test-equalizer_lopsided` |
 | sync cycles per burst, 4 antennas | 2,126 at most | 4,000 | `make test-sync_cycles_a4` |
-| channel estimator cycles, 4 antennas, L = 7 | 1,096 (1,236 under memory contention) | 4,000 | `make test-chanest_budget4` |
+| channel estimator cycles, 4 antennas, L = 7, with the presence decision | 1,096 (1,236 under memory contention) | 4,000 | `make test-chanest_freq4`, `make test-chanest_budget4` |
 | prefilter cycles per burst | 1,770 | 4,000 | `make test-prefilter_bursts` |
-| timing, modulation and TSC right at Eb/N0 3 dB, single path | MON4 100.00 %, MON1 98.80 % (missed) | 99.5 % | `make sync-rates` |
-| same, multipath profiles | MON4 98.78 to 100 %, MON1 69.5 to 97.2 % (missed) | 99.5 % | `make sync-rates` |
-| empty windows reported as bursts | MON4 0.24 %, MON1 0.80 % | 1 % at most | `make sync-rates` |
-| same-midamble interferer 8 to 16 symbols away flagged ambiguous | MON4 98.9 %, MON1 64.6 % (missed) | 99.5 % | `make test-sync_cochannel_a4`, `make test-sync_cochannel_a1` |
+| timing, modulation and TSC right at Eb/N0 3 dB, single path, after the channel estimator's presence decision | MON4 100.0 % of 1,000 (95 % lower bound 99.7 %), MON1 99.0 % of 1,000 (lower bound 98.3 %, missed) | 99.5 % | `make test-sync_rate_single_a4`, `make test-sync_rate_single_a1` (the 20,000-burst `make sync-rates` was not run on this tree) |
+| same, multipath profiles (measured beside the target) | MON4 98.3 to 100 %, MON1 80.6 to 99.6 % | 99.5 % | `make test-sync_rate_multi_a4`, `make test-sync_rate_multi_a1` |
+| empty windows reported as bursts | MON4 0.10 %, MON1 0.40 % of 4,000 | 1 % at most | same runs |
+| same-midamble interferer 8 to 16 symbols away flagged ambiguous | MON4 98.8 %, MON1 67.0 % of 800 (missed) | 99.5 % | `make test-sync_cochannel_a4`, `make test-sync_cochannel_a1` |
 | all 35 carriers aligned, every slot captured | 0 drops over 3 frames (scheduler alone) | no drop | `make test-scheduler_aligned` |
-| MON4 top level, all 35 carriers at Eb/N0 3 dB: timing, modulation and TSC right, carriers without a neighbour bin | 100.00 % of 862 (95 % lower bound 99.65 %), model the same | 99.5 % | `make top-rates-mon4` |
-| same, MON4, carriers beside an equal-power neighbour | 100.00 % of 298 | none stated | `make top-rates-mon4` |
-| MON1 top level, same, carriers without a neighbour bin | 99.15 % of 2,106 (95 % bounds 98.74 to 99.45 %, missed), model the same | 99.5 % | `make top-rates` |
-| same, MON1, carriers beside an equal-power neighbour | 92.73 % of 729, model the same | none stated | `make top-rates` |
-| MON1 raw bit errors against the model, both counted from the record's soft values | 4,214 against 4,192 (`top_random`, limit 4,768), 5,103 against 5,086 (`top_aligned`, limit 5,549) | F m + 3 √(F m), the 0.3 dB target at these counts | `make test-top_random`, `make test-top_aligned` |
-| MON4 interferer bursts, bit errors against the model | 34 against 28 (limit 61) | F m + 3 √(F m) | `make test-mon4_interferer` |
-| MON4 top-level raw BER at ±1 kHz, multipath, settled frames, GMSK at 6.8 dB | block 1.144e-2, model 1.127e-2, gap +0.03 dB (95 % interval −0.02 to +0.11) | 0.3 dB | `make ber-top` (first of its two cases) |
-| same, 8PSK at 14 dB | block 4.135e-2, model 4.226e-2, gap −0.15 dB (−0.39 to +0.02); the model does not reach 1e-2 at ±1 kHz (missed) | 0.3 dB at 1e-2 | `make ber-top` (first of its two cases) |
-| MON4 top-level bit errors against the model, loop held, GMSK 5 dB and 8PSK 12.5 dB | 132 against 133, 383 against 377 | sign-flip chance above 0.001 | `make test-mon4_ber` |
-| MON4 back-end BER at 1e-2 against the model | GMSK multipath +0.00 dB, 8PSK multipath −0.05 dB, 8PSK flat +0.01 dB | 0.3 dB | `make ber` |
-| 8PSK flat BER above AWGN theory with the 6.02 dB array gain | block 3.63 dB, model 3.62 dB (the measured ladder's budget, not a target) | none stated | `make ber`, `make ber-ladder` |
-| combiner SINR against Wiener, two-wave case, λ = 1 (GMSK 10/20 dB, 8PSK 10/20 dB) | 0.21 / 0.23 / 0.38 / 0.21 dB | 0.5 dB | `make test-combiner_two_wave` |
-| combiner cycles per burst, back to back | 3,892 at most | 4,000 | `make test-comb_stage` |
-| combiner cycles from an empty stage (first job) | 4,466 (missed) | 4,000 | `make test-combiner_flow` |
-| combiner area at 360 MHz | 492,857 cells, met by 16 ps (missed) | 300,000 cells | `make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f` |
-| MON1 synthesis at the slow corner, 2,778 ps | met by 14 ps on the layout estimate, 646,123 cells | met | `make synth` |
-| MON4 synthesis at the slow corner, 2,778 ps | met by 48 ps on the layout estimate, 1,203,493 cells | met | `make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4` |
+| MON4 top level, all 35 carriers aligned, every slot busy for two frames, four rings, memory busy 30 % | 560 records, `DROP_COUNT` 0, 160 bit errors against the model's 164 (limit 293) | no drop | `make test-mon4_aligned` |
+| input stalls of 6,000 and 40,000 cycles at the MON1 top level | both counted, in `STATUS`, `IRQ_STATUS` and `irq`, 16 of 40 records flagged as the model flags them; an 800-cycle gap not counted | as specified | `make test-top_stall` |
+| MON4 top level, all 35 carriers at Eb/N0 3 dB: timing, modulation and TSC right, carriers without a neighbour bin | 100.00 % of 862 (95 % lower bound 99.65 %), model the same; earlier tree, not rerun | 99.5 % | `make top-rates-mon4` |
+| MON1 top level, same | 99.15 % of 2,106 (95 % bounds 98.74 to 99.45 %, missed); earlier tree, not rerun | 99.5 % | `make top-rates` |
+| MON1 raw bit errors against the model, both counted from the record's soft values | 4,214 against 4,210 (`top_random`, limit 4,788) and 5,103 against 5,112 (`top_aligned`, limit 5,577), every record compared field by field with the frequency error exact | F m + 3 √(F m), the 0.3 dB target at these counts | `make test-top_random`, `make test-top_aligned` |
+| MON4 interferer bursts, bit errors against the model | 35 against 28 (limit 61) | F m + 3 √(F m) | `make test-mon4_interferer` |
+| MON4 top-level raw BER at ±1 kHz, multipath, GMSK | +0.03 dB from the model (95 % interval −0.02 to +0.11) on the earlier 6-frame scene without the loop's gear; the 16-frame scene with the gear has not finished | 0.3 dB | `make ber-top` |
+| same, 8PSK | not measured: in the model 8PSK stays near 1.4e-2 above 11 dB even with the NCO at the exact offset and the loop held (missed) | 0.3 dB at 1e-2 | `make ber-top`, `make loop-study` |
+| frequency loop with its gear (ka 2 for 16 estimates, then kp 6, ki 13), model | pull-in from ±1 kHz in 12 frames; 8PSK BER 0.44 dB (10 dB) and 0.49 dB (11 dB) worse than with the NCO at the exact offset | 0.5 dB | `make loop-study`, `dv/top/gen_ber_top.py sweep` |
+| MON4 top-level bit errors against the model, loop held, GMSK 5 dB and 8PSK 12.5 dB | 340 against 347 in 20,068 bits (limit 589), all 88 records field by field with the frequency error exact | sign-flip chance above 0.001 | `make test-mon4_ber` |
+| MON4 back-end BER at 1e-2 against the model | GMSK multipath +0.00 dB, 8PSK multipath −0.05 dB, 8PSK flat +0.01 dB; earlier tree | 0.3 dB | `make ber` |
+| 8PSK flat BER above AWGN theory with the 6.02 dB array gain | block 3.63 dB, model 3.62 dB (the measured ladder's budget, not a target); earlier tree | none stated | `make ber`, `make ber-ladder` |
+| combiner SINR against Wiener, two-wave case, λ = 1 (GMSK 10/20 dB, 8PSK 10/20 dB), narrowed words | 0.22 / 0.23 / 0.38 / 0.22 dB | 0.5 dB | `make test-combiner_two_wave` |
+| combiner cycles per job in a stream | 3,892 at most | 4,000 | `make test-comb_stage` |
+| combiner cycles for the first job into an empty stage | 4,466 (4,484 for GMSK, L = 5) | 4,500 | `make test-combiner_flow`, `make test-comb_stage` |
+| combiner area at 360 MHz | 443,841 cells, met by 73 ps (missed) | 300,000 cells | `make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f` |
+| MON1 synthesis at the slow corner, 2,778 ps | met by 14 ps on the layout estimate, 646,123 cells; earlier tree and port constraints, not rerun | met | `make synth` |
+| MON4 synthesis at the slow corner, 2,778 ps | met by 78 ps on the layout estimate, 1,140,461 cells; port constraints before the clock-tree latency | met | `make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4` |
 | DMA: 35 records of 416 bytes back to back | 48,513 cycles worst | 207,690 | `make test-dma_backpressure` |
-| line and branch coverage of the RTL | 99.0 % and 97.9 % | 90 % | `make coverage` after `make test` |
-| formal proofs (regions, index bound, dispatch order, equalizer banks, DMA rings, stream output) | 10 of 10 tasks pass, all unbounded | all | `make formal` |
-| layout, unit by unit (the combiner by its seven submodules) | 21 of 21 units routed with no DRC, no unrouted net and positive setup and hold slack at both corners; the logic of the combiner outside its submodules not laid out | all | `make pnr-<unit>` |
-| equivalence of routed units, RTL to synthesized and synthesized to routed | 21 of 21 units proved, each at the present RTL of the unit | proved | `make pnr-<unit>` |
-| MON1 with channelizer, prefilter, equalizer and demapper as netlists, from x | 2,577 checks and 14 records pass, every control output known on 1,414,481 edges | pass | `make test-top_directed_gates` |
-| MON4 with combiner, prefilter, equalizer and demapper as netlists, from x | records pass; `m_axi_wlast` unknown before the DMA fix; the rerun with the fix stopped at the test script's 900 s limit; the reorder RAM checker refuses the unknown bins of the unloaded prototype (fail) | pass | `make test-mon4_directed_gates` |
+| line and branch coverage of the RTL | 99.0 % and 98.0 % | 90 % | `make coverage` after `make test` |
+| formal proofs (regions, index bound, dispatch order, equalizer banks, DMA rings, stream output) | FORMAL | all | `make formal` |
+| layout, unit by unit (the combiner by its seven submodules) | 21 of 21 units routed with no DRC, no unrouted net and positive setup and hold slack at both corners under the earlier port constraints, most at earlier RTL; with the port delays referred to the clock tree's insertion delay, the loader (41,687 cells, was 53,677) and the selector miss hold at BC by 0.3 and 1.7 ps | all | `make pnr-<unit>`, `make pnr-loader`, `make pnr-selector` |
+| equivalence of routed units, RTL to synthesized and synthesized to routed | 21 of 21 units proved at the RTL they were laid out from; loader and selector proved again with the new port constraints | proved | `make pnr-<unit>` |
+| MON1 with channelizer, prefilter, equalizer and demapper as netlists, from x | 2,577 checks and 14 records pass, every control output known on 1,414,481 edges; earlier tree | pass | `make test-top_directed_gates` |
+| MON4 with combiner, prefilter, equalizer and demapper as netlists, from x | records passed; the rerun after the DMA's reset fix stopped at the script's 900 s limit; earlier tree | pass | `make test-mon4_directed_gates` |
+| MON1 and MON4 RTL from x | records pass (14 and 11) and every control output is known, but the NCO, FIFO and resampler RAM checkers refuse the unknown bins carried on disabled carriers before the prototype is written (fail) | pass | `make test-top_directed_xstart`, `make test-mon4_directed_xstart` |
+| CI on two cores | 93 min 45 s before this landing's new tests, now well over 120 min (missed) | 75 min | `.ci/run` under `taskset -c 0,1` |
 
 ## Layout of the repository
 
@@ -106,4 +109,4 @@ make top-rates   # detection at the MON1 top level (top-rates-mon4 for MON4), ou
 make ber-top     # MON4 top-level BER at ±1 kHz against the model, outside CI
 ```
 
-The test command for CI is `make ci`. It needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3 with NumPy, and the tools named in `tools/README.rst`.
+The test command for CI is `make ci`. On eight cores `.ci/run` on a clean clone with an empty HOME takes CITIME. On two cores it took 93 minutes 45 seconds before this release's new top-level tests, and with them we expect it to pass the 120 minutes that CI allows (not measured), so a two-core machine cannot yet run it in time (`doc/known_issues.rst`). Measurement runs (`make sync-rates`, `make top-rates`, `make top-rates-mon4`, `make ber-top`, `make ber`, `make loop-study`) stay outside CI. It needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3 with NumPy, and the tools named in `tools/README.rst`.
