@@ -14,6 +14,11 @@ module pyr_ram_1r1w #(
     output logic [WIDTH-1:0] rd_data
 );
 
+  // Read by the bound checker only
+  logic unused_write_data_known;
+
+  assign unused_write_data_known = WRITE_DATA_KNOWN;
+
   // MACRO SHAPES
   // The 128x64 register file is left out. Its M4 supply rails end 0.024 um past a third of its
   // pins, and the router cannot keep the end-of-line rule there.
