@@ -68,6 +68,8 @@ We ran ``.ci/run`` on a clean clone of commit b419104 with an empty HOME on two 
 
 The whole run took 93 minutes 45 seconds and counted 273 passed and 0 failed, with 6 known failures apart. The test stage alone is well past the half hour that CI aims at. Its processor time was about 85 minutes in the Verilator runs, 73 of them in the 13 top-level runs, and 41 minutes in the 41 Verilator builds, of which ``tb_mon4`` took 7 and ``tb_mon1`` 5.5. The rest went to the case generators and the four-state runs. The longest runs were ``top_agc`` (492 s), ``top_reset`` (444 s) and ``mon4_reset`` (431 s), each on one core and under the 900 s limit. The copy of the scheduler and equalizer cases for the four-state property runs came after this run and was not timed on two cores.
 
+The tests added after that run (``mon4_aligned``, ``top_stall``, ``top_enable``, ``top_geometry``, ``mon4_stall`` and the scheduler's disable, geometry and stall tests), and the longer set-up that every top-level test now needs before its first commits are taken, have not been timed on two cores. On eight cores, with other runs beside it, the whole ``.ci/run`` took 46 minutes, 37 of them in the test stage, and ``mon4_aligned`` alone ran 944 s.
+
 Designs under lint and elab
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -74,7 +74,7 @@ Figures below were measured by the make target named with them, on this tree unl
 | MON4 synthesis at the slow corner, 2,778 ps | met by 78 ps on the layout estimate, 1,140,461 cells; port constraints before the clock-tree latency | met | `make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4` |
 | DMA: 35 records of 416 bytes back to back | 48,513 cycles worst | 207,690 | `make test-dma_backpressure` |
 | line and branch coverage of the RTL | 99.0 % and 98.0 % | 90 % | `make coverage` after `make test` |
-| formal proofs (regions, index bound, dispatch order, equalizer banks, DMA rings, stream output) | FORMAL | all | `make formal` |
+| formal proofs (regions, index bound, dispatch order, equalizer banks, DMA rings, stream output) | 10 of 10 tasks pass, all unbounded | all | `make formal` |
 | layout, unit by unit (the combiner by its seven submodules) | 21 of 21 units routed with no DRC, no unrouted net and positive setup and hold slack at both corners under the earlier port constraints, most at earlier RTL; with the port delays referred to the clock tree's insertion delay, the loader (41,687 cells, was 53,677) and the selector miss hold at BC by 0.3 and 1.7 ps | all | `make pnr-<unit>`, `make pnr-loader`, `make pnr-selector` |
 | equivalence of routed units, RTL to synthesized and synthesized to routed | 21 of 21 units proved at the RTL they were laid out from; loader and selector proved again with the new port constraints | proved | `make pnr-<unit>` |
 | MON1 with channelizer, prefilter, equalizer and demapper as netlists, from x | 2,577 checks and 14 records pass, every control output known on 1,414,481 edges; earlier tree | pass | `make test-top_directed_gates` |
@@ -109,4 +109,4 @@ make top-rates   # detection at the MON1 top level (top-rates-mon4 for MON4), ou
 make ber-top     # MON4 top-level BER at ±1 kHz against the model, outside CI
 ```
 
-The test command for CI is `make ci`. On eight cores `.ci/run` on a clean clone with an empty HOME takes CITIME. On two cores it took 93 minutes 45 seconds before this release's new top-level tests, and with them we expect it to pass the 120 minutes that CI allows (not measured), so a two-core machine cannot yet run it in time (`doc/known_issues.rst`). Measurement runs (`make sync-rates`, `make top-rates`, `make top-rates-mon4`, `make ber-top`, `make ber`, `make loop-study`) stay outside CI. It needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3 with NumPy, and the tools named in `tools/README.rst`.
+The test command for CI is `make ci`. On eight cores `.ci/run` on a clean clone with an empty HOME took 46 minutes in the last whole run (test stage 37 minutes, with other runs beside it). That run failed lint on a checker-only parameter of the RAM wrapper and two proof tasks on a harness port, both fixed since and checked by `make lint`, `make elab` and `make formal` alone; its test, coverage and mutant stages passed with 8 known failures. On two cores it took 93 minutes 45 seconds before this release's new top-level tests, and with them we expect it to pass the 120 minutes that CI allows (not measured), so a two-core machine cannot yet run it in time (`doc/known_issues.rst`). Measurement runs (`make sync-rates`, `make top-rates`, `make top-rates-mon4`, `make ber-top`, `make ber`, `make loop-study`) stay outside CI. It needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3 with NumPy, and the tools named in `tools/README.rst`.
