@@ -27,7 +27,7 @@ Failing tests
    * - ``top_enable``
      - Records after a re-enable do not match the model. Run with a limit of 3,600 s outside CI, it failed 18 checks by cycle 5,500,000, the first on carrier 4, frame 1,610, slot 0, a record for which none of the model's 8 nearest window starts gives the same samples. Not yet narrowed down to the block or the model. The case runs 3.45 frames after a set-up of about 58,000 samples, some 6 million cycles, with its own limit of 2,700 s.
    * - ``top_geometry``
-     - Passes on this tree (64 records, 420 s of processor time, 1,115 s of wall time on a loaded machine, so past the default limit of 900 s there), but has not yet passed in a CI run, where the model's enable path failed before a late merge fix. It leaves the list once it has passed in CI.
+     - Passes on this tree (64 records, 399 to 420 s of processor time, 399 s of wall time on a quiet machine and 1,115 s on a loaded one, past the default limit of 900 s there), but has not yet passed in a CI run, where the model's enable path failed before a late merge fix. It leaves the list once it has passed in CI.
 
 Missed targets and weaknesses
 -----------------------------
