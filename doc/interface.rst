@@ -154,7 +154,14 @@ No burst crosses a 4 KB boundary.
 Antenna inputs
 ~~~~~~~~~~~~~~
 
-The antenna inputs share one handshake. A sample is taken from every antenna in the cycle in which every ``tvalid`` is high and ``tready`` is high, so the accepted counts of the antennas never differ. ``tready`` is the same signal on every antenna and does not depend on ``tvalid``. An antenna whose ``tvalid`` stays low therefore holds all four inputs, and a long hold is an input stall (`Input stalls`_). The block accepts 12.8 MS/s per antenna with ``tready`` held high after reset. Each accepted sample increments the 64-bit input sample count used for timestamps, starting from 0 after ``rst_n`` and after a soft reset.
+Every antenna input is an AXI4-Stream port of its own. A sample is transferred on a port in every cycle in which its ``tvalid`` and its ``tready`` are both high, whatever the other ports do. Behind each port sits an input FIFO of 32 samples, and ``tready`` is high exactly while that FIFO has room. It comes from registers, never depends on any ``tvalid``, and is low while the logic behind it is in reset and while a soft reset drains (`Resets`_). The block takes one sample from every FIFO in the cycle in which all of them hold one. These joined samples are the block's input: the k-th joined sample holds the k-th sample accepted on every antenna, and the 64-bit input sample count used for timestamps counts joined samples, from 0 after ``rst_n`` and after a soft reset.
+
+- **Skew.** The accepted count of any antenna may run ahead of the joined count by up to 32 samples, and so ahead of the slowest antenna by up to 32. An antenna that is 32 samples ahead of the joined count sees its ``tready`` low until the slowest catches up. Nothing is dropped and nothing is taken twice, so the antennas stay aligned sample for sample however their ``tvalid`` are staggered.
+- **One antenna stopped.** The others fill their FIFOs and are then held by their ``tready``. No joined sample is made meanwhile, so a long stop of one antenna is an input stall of the whole block (`Input stalls`_). When the antenna resumes, joining continues where it stopped.
+- **Rate.** With ``tvalid`` high the block accepts 12.8 MS/s per antenna, and ``tready`` stays high at that rate.
+- **Soft reset.** Samples already accepted and not yet joined are kept, with their FIFOs, through the soft reset. They are the first samples after it, so the antennas stay aligned across it. ``rst_n`` empties every FIFO.
+
+MON1 has the same path with one port.
 
 Register bus
 ~~~~~~~~~~~~
@@ -575,7 +582,7 @@ The block watches the carrier words that its front end makes from the input. A s
 - A gap of 2,200 cycles or more between two accepted samples is always a stall.
 - A gap of up to 1,000 cycles is never a stall. Gaps in between can go either way, and so can gaps next to input that arrives faster than the nominal rate, because the filter bank then works off a backlog.
 - Gaps before the 32nd sample after a reset are never stalls, and from a soft reset request until the first word after that soft reset no stall is detected.
-- The four inputs share one handshake, so an antenna that stops (its ``tvalid`` low) stops every antenna. A stall on one antenna is therefore a stall of all four, and it is detected, counted and flagged for every carrier in the same way.
+- Samples are joined across the antennas before the front end, so an antenna that stops (its ``tvalid`` low) stops the joined input once the others' FIFOs are full. A stall on one antenna is therefore a stall of all four, and it is detected, counted and flagged for every carrier in the same way. The gaps above are gaps between joined samples.
 
 When a stall is detected, ``STALL_COUNT`` increments and ``STALL`` is raised in ``IRQ_STATUS``. ``STATUS.STALLED`` reads 1 from then until the first carrier word after the stall, which comes about one filter-bank frame after the input resumes, or until a soft reset. A stall that does not end is counted once. After a soft reset during a stall, ``STALLED`` reads 0 and no new stall is detected until a carrier word has come.
 
@@ -606,8 +613,8 @@ Resets
      - Every register at its reset value (the prototype coefficients excepted), all work discarded, all counters 0, every carrier disabled. While asserted and until the synchronized release, every VALID and READY output is low.
      - A register read in the first cycle after the synchronized release is accepted and returns the reset value. An antenna sample offered then is accepted. Nothing is output.
    * - soft reset
-     - Registers, tables, ring heads, tails, sequence numbers, overrun counts, stop flags and counters kept, ``STATUS.STALLED`` cleared. Jobs in flight are discarded, so both table banks are idle unless active. Inputs stop accepting at once. The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Then the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
-     - Register accesses are served throughout. An antenna sample offered in the first cycle after ``SOFT_RESET`` reads 0 is accepted.
+     - Registers, tables, ring heads, tails, sequence numbers, overrun counts, stop flags and counters kept, ``STATUS.STALLED`` cleared. Jobs in flight are discarded, so both table banks are idle unless active. Inputs stop accepting at once, and the antenna input FIFOs keep what they hold (`Antenna inputs`_). The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Then the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
+     - Register accesses are served throughout. An antenna sample offered in the first cycle after ``SOFT_RESET`` reads 0 is accepted, unless that antenna's FIFO was left full.
 
 Where requests meet
 -------------------
