@@ -77,6 +77,7 @@ BUILDS     := mon1:pyr_mon1_top:rtl/mon1.f,rtl/mon1_chk.f,rtl/common/sim.f \
               mon4:pyr_mon4_top:rtl/mon4.f,rtl/mon4_chk.f,rtl/common/sim.f
 LINT_UNITS :=
 TEST_TARGETS :=
+REGRESS_TARGETS :=
 
 comma := ,
 check_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(CHECK_ENTRIES))))
@@ -110,6 +111,14 @@ TEST_TARGETS += test-$(1)
 test-$(1)_build := $(call vl_build_target,$(2),$(3))
 endef
 
+# vl_test_regress: as vl_test, for a long run that make regress holds instead of
+# make test. make test-NAME still runs it alone.
+define vl_test_regress
+$(call vl_test,$(1),$(2),$(3),$(4),$(5))
+TEST_TARGETS := $$(filter-out test-$(1),$$(TEST_TARGETS))
+REGRESS_TARGETS += test-$(1)
+endef
+
 # Team tool steps (elab, synth, the second simulator) come first, so that the
 # unit and top-level makefiles can use their functions.
 -include tools/tools.mk
@@ -123,13 +132,14 @@ CHECK_ENTRIES = $(LINT_UNITS) \
   $(foreach b,$(BUILDS),$(if $(wildcard $(firstword $(subst $(comma), ,$(word 3,$(subst :, ,$(b)))))),$(b)))
 CHECK_NAMES = $(foreach e,$(CHECK_ENTRIES),$(word 1,$(subst :, ,$(e))))
 
-.PHONY: help test lint mutants ci clean list
+.PHONY: help test regress lint mutants ci clean list
 
 help:
 	@echo "make lint      Verilator and slang on the builds and registered units"
 	@echo "make elab      synthesis in lint mode: latches, loops, drivers"
 	@echo "make test      every registered unit and top-level test"
 	@echo "make test-X    one test"
+	@echo "make regress   the multi-frame runs outside CI"
 	@echo "make coverage  line, branch and cover-point counts of the tests that ran"
 	@echo "make formal    SymbiYosys proofs and cover runs"
 	@echo "make mutants   mutant runs of the active units"
@@ -139,6 +149,7 @@ help:
 
 list:
 	@echo "tests: $(TEST_TARGETS:test-%=%)"
+	@echo "regression tests: $(REGRESS_TARGETS:test-%=%)"
 	@echo "checked designs: $(CHECK_NAMES)"
 
 # TESTS
@@ -161,6 +172,12 @@ test:
 	@rm -f $(BUILD)/exe/*/failed
 	@$(if $(TEST_TARGETS),$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_ORDER) || true,echo "no tests are registered")
 	@$(ROOT)/dv/scripts/summary.sh $(TEST_TARGETS:test-%=%)
+
+# Multi-frame runs outside CI, with the same checks; the known failures apply.
+regress:
+	@rm -rf $(BUILD)/results
+	@$(if $(REGRESS_TARGETS),$(MAKE) --no-print-directory -k -j$(JOBS) $(REGRESS_TARGETS) || true,echo "no regression tests are registered")
+	@$(ROOT)/dv/scripts/summary.sh $(REGRESS_TARGETS:test-%=%)
 
 # LINT
 lint:
