@@ -375,7 +375,9 @@ The testbench (``dv/unit/nco``) drives words, strobes, estimates, settings, clea
    * - ``nco_reset``, ``nco_reset_ant1``
      - Random traffic with three ``rst_n`` pulses of 1 to 5 cycles and three clears in mid-stream, words in flight at each, and a word in the first cycle after each release. Words before a reset may be lost only as the 8-cycle latency implies.
 
-The bound checkers assert input ranges, the fixed latency and tags of every word, zero absent antennas, no word after a clear, quiet outputs in reset, that a carrier's word in force changes only 7 cycles after its strobe or after a clear, the strobe spacing and the gap between a strobe and its carrier's next word. The checker of the estimate hold asserts that a held estimate always waits for a strobe still to come, that every strobe makes an apply three cycles later, and the bounds of the late pulse counter.
+The bound checkers assert input ranges, the fixed latency and tags of every word, zero absent antennas, no word after a clear, quiet outputs in reset, that a carrier's word in force changes only 7 cycles after its strobe or after a clear, the strobe spacing and the gap between a strobe and its carrier's next word.
+
+Until the prototype is written after power-up, the words of carriers out of use are unknown in a four-state run (channelizer document, Unknown state), and they pass through the NCO like any other. The checker therefore compares the clip flag with ``===``. It requires the output valid to be known in every cycle, the carrier number of every output word to be known, and the output word to be known whenever its input word was. A carrier in use has known input words, so an unknown that the NCO adds to it fails the run. The checker of the estimate hold asserts that a held estimate always waits for a strobe still to come, that every strobe makes an apply three cycles later, and the bounds of the late pulse counter.
 
 We have not tested strobes or estimates for carrier numbers 35 to 63 (the checker flags them) or a word within 6 cycles of its carrier's strobe (defined above, flagged by the checker).
 

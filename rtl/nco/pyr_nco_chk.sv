@@ -142,14 +142,17 @@ module pyr_nco_chk
   logic [Latency-1:0]               in_valid_q;
   logic [Latency-1:0][CarrierW-1:0] in_carrier_q;
   logic [Latency-1:0]               in_clipped_q;
+  logic [Latency-1:0]               in_known_q;
   logic [Latency-1:0]               clear_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_q   <= '0;
+      in_known_q   <= '0;
       clear_seen_q <= '1;
     end else begin
       in_valid_q   <= {in_valid_q[Latency-2:0], chan_nco_valid};
+      in_known_q   <= {in_known_q[Latency-2:0], !$isunknown(chan_nco_word)};
       clear_seen_q <= {clear_seen_q[Latency-2:0], 1'b0} | {Latency{regs_dp_clear}};
     end
   end
@@ -168,11 +171,39 @@ module pyr_nco_chk
                    |-> nco_resamp_valid == in_valid_q[Latency-1])
   else $error("pyr_nco: output valid does not follow the input by %0d cycles", Latency);
 
+  // The clip flag is compared with === because a carrier out of use may carry an unknown
+  // word before the prototype is written. The flag must still come out exactly as it went in.
   a_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
                    nco_resamp_valid |-> nco_resamp_word.carrier == in_carrier_q[Latency-1]
-                   && nco_resamp_word.clipped == in_clipped_q[Latency-1])
+                   && nco_resamp_word.clipped === in_clipped_q[Latency-1])
   else $error("pyr_nco: output carrier or clip flag does not match its input");
+
+  // UNKNOWN DATA
+  // A word that entered known must leave known, so a carrier in use, whose words the reorder
+  // checker holds known, cannot pick up an unknown here.
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(nco_resamp_valid))
+  else $error("pyr_nco: unknown output valid");
+
+  a_carrier_known :
+  assert property (@(posedge clk) disable iff (!rst_n) nco_resamp_valid |-> !$isunknown(
+      nco_resamp_word.carrier
+  ))
+  else $error("pyr_nco: unknown carrier number on an output word");
+
+  a_word_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   nco_resamp_valid && in_known_q[Latency-1] |-> !$isunknown(
+      nco_resamp_word
+  ))
+  else
+    $error(
+        "pyr_nco: unknown output word of carrier %0d from a known input",
+        $sampled(
+            nco_resamp_word.carrier
+        )
+    );
 
   a_no_output_after_clear :
   assert property (@(posedge clk) disable iff (!rst_n) regs_dp_clear |=> !nco_resamp_valid)
