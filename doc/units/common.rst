@@ -95,7 +95,7 @@ The timing views of the macros give read data after the rising edge but say noth
      - as for ``pyr_ram_1p``
    * - ``WRITE_DATA_KNOWN``
      - param
-     - checker only: 1 (default) requires known data on every write, 0 leaves the data to the user's checker
+     - checker only: 1 (default) requires known data on every write over a known word, 0 leaves the data to the user's checker
    * - ``wr_en``, ``wr_addr``, ``wr_data``
      - in
      - write port
@@ -314,9 +314,9 @@ Checkers
 
 Each block has a checker ``pyr_<block>_chk`` that is bound into every instance. The checkers cover:
 
-- RAMs: the address is below ``DEPTH`` and the controls are known whenever an enable is high. The write data of ``pyr_ram_1r1w`` is not checked where ``WRITE_DATA_KNOWN`` is 0, which only the channelizer's reorder buffer uses.
+- RAMs: the address is below ``DEPTH`` and the controls are known whenever an enable is high. ``pyr_ram_1p`` requires known write data on every write. ``pyr_ram_1r1w`` requires it on every write to an address that holds a known word, and lets an unknown word be written only over a word that is still unknown from power-up. The resampler writes the words of carriers out of use into its history in this way before the prototype is written (channelizer document, Unknown state), and the resampler's checker judges which of them must be known. Once an address has held a known word, an unknown write to it fails. The write data is not checked where ``WRITE_DATA_KNOWN`` is 0, which only the channelizer's reorder buffer uses.
 - Reset synchronizer: the output is low whenever the input was low at an edge, rises exactly ``STAGES`` edges after a release, and never sooner.
-- FIFO and skid buffer: ready and valid low in reset, the fill count against a count of transfers, no write when full and no valid when empty, ready exactly when there is room, output held while stalled, and the order of the data against a shadow queue. For the FIFO also: no transfer offered during a clear, empty after it.
+- FIFO and skid buffer: ready and valid low in reset, the fill count against a count of transfers, no write when full and no valid when empty, ready exactly when there is room, output held while stalled, and the order of the data against a shadow queue. The FIFO checker compares the words with ``===``, so a word must leave exactly as it entered, unknown bits included. Whether a word may be unknown is for the checkers of the FIFO's producer and consumer to judge, because the resampler's queue carries unknown words of carriers out of use. For the FIFO also: no transfer offered during a clear, empty after it.
 - Divider: ready and valid low in reset, the result exactly ``WIDTH`` + 1 cycles after the request, no request taken while busy, a one-cycle result, and quotient · denominator + remainder = numerator with the remainder below the denominator.
 - Pipelines: valid low in reset, ``out_valid`` equal to ``in_valid`` delayed by the latency, known outputs. The complex multiplier's checker also recomputes the product, and the reciprocal square root's checks the zero flag and the mantissa range.
 

@@ -118,8 +118,12 @@ module pyr_fifo_chk #(
   else $error("pyr_fifo: output changed while stalled");
 
   // ORDER
+  // Words are compared with ===, so an unknown word that went in must come out as the same
+  // unknown word, and a known one must come out known. Whether a word may be unknown at all
+  // is for the checkers of the FIFO's producer and consumer to judge.
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n) out_fire |-> out_data == shadow_q[shadow_rd_q])
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_fire |-> out_data === shadow_q[shadow_rd_q])
   else $error("pyr_fifo: output out of order");
 
 endmodule

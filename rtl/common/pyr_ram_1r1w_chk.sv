@@ -32,12 +32,29 @@ module pyr_ram_1r1w_chk #(
   assert property (@(posedge clk) disable iff (!armed) wr_en |-> !$isunknown(wr_addr))
   else $error("pyr_ram_1r1w: unknown write address");
 
+  // WRITE DATA
   // A user that clears WRITE_DATA_KNOWN may store words that are never read, and checks the
-  // read side itself.
+  // read side itself. Otherwise an unknown word may only be written over a word still unknown
+  // from power-up, so that a user whose first words are unknown in simulation (the resampler
+  // history) can flush them. An address that once held a known word must never take an unknown
+  // one.
   if (WRITE_DATA_KNOWN) begin : g_wr_data_known
+    bit stored_known[DEPTH];
+
+    initial stored_known = '{default: 1'b0};
+
+    always @(posedge clk) begin
+      if (armed && wr_en === 1'b1 && !$isunknown(wr_addr) && 32'(wr_addr) < DEPTH) begin
+        stored_known[wr_addr] <= !$isunknown(wr_data);
+      end
+    end
+
     a_wr_data_known :
-    assert property (@(posedge clk) disable iff (!armed) wr_en |-> !$isunknown(wr_data))
-    else $error("pyr_ram_1r1w: unknown write data");
+    assert property (@(posedge clk) disable iff (!armed)
+                     wr_en && stored_known[wr_addr] |-> !$isunknown(
+        wr_data
+    ))
+    else $error("pyr_ram_1r1w: unknown write data over the known word at %0d", wr_addr);
   end else begin : g_wr_data_free
     logic unused_wr_data;
 
