@@ -171,6 +171,8 @@ Beyond the bit-exact comparison, the testbench makes three checks of its own on 
 
 Across the suite every one of the 1040 positions is interpolated. The bound checkers assert input ranges, that the queue never overflows and is popped at most every second cycle, that a carrier never has two words in the sequencer and that a strobe's write never meets its carrier's word there, positions below 1040, windows of at most 312 steps, every ramp step within the limit and only inside the window, weights summing to one within 2 · 2^-17, zero absent antennas, no output after a clear and quiet outputs in reset.
 
+Until the prototype is written after power-up, the words of carriers out of use are unknown in a four-state run (channelizer document, Unknown state). They pass through the queue and into the history of their carrier like any other word. The checker requires the queue's valid and count, the valids and carrier numbers of the word stages, the positions, windows and ramp limit, and the weights to be known in every cycle. For the data it predicts which taps of each window are known, from the words as they leave the queue and from what it predicted for the carrier's history, and it requires those taps and the history taps read for them to be known. When all four taps are known, the window register and the output must be known too. A carrier in use has known words, so its windows are checked in full, and an unknown that the resampler adds to one fails the run. The history RAM's own checker lets an unknown word be written only over a word that is still unknown from power-up (common blocks document, Checkers).
+
 We have not tested a guard point of 625 or more (no ramp), a change of the configuration while a ramp runs, or words of one carrier closer than the checker allows.
 
 Synthesis of the MON4 unit alone at the slow corner, with the history macros as black boxes, meets the 2,778 ps clock by its layout estimate with 185 ps to spare: 48,840 cells, 10,181 of them flops, 8,479 µm² of standard cells. The longest path is the p · μ product of the weights (18 x 17 bits), a little wider than the 16 x 16 guide, with registers at both ends. The unit has not been placed and routed.

@@ -9,7 +9,9 @@ module pyr_resampler_chk
     localparam int unsigned LeftW = 9,
     localparam int unsigned RampMaxW = 7,
     localparam int unsigned StepW = 8,
-    localparam int unsigned WeightW = 19
+    localparam int unsigned WeightW = 19,
+    localparam int unsigned TapW = 1 + NumAnt * $bits(iq_t),  // clip flag and samples
+    localparam int unsigned HistW = 3 * TapW
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -39,7 +41,12 @@ module pyr_resampler_chk
     input logic                                             apply_valid_b,
     input logic             [   CarrierW-1:0]               apply_carrier_b,
     input logic                                             weight_valid_f1,
-    input logic             [            3:0][ WeightW-1:0] weight_f1
+    input logic             [            3:0][ WeightW-1:0] weight_f1,
+    input logic             [       TapW-1:0]               fifo_tap,
+    input logic                                             primed_window,
+    input logic             [      HistW-1:0]               history_rd_bits,
+    input logic             [     4*TapW-1:0]               window,
+    input logic             [     4*TapW-1:0]               window_f1
 );
 
   localparam int unsigned FifoDepth = 24;
@@ -163,6 +170,164 @@ module pyr_resampler_chk
                    && weight_sum <= WeightOne + WeightSlack)
   else $error("pyr_resampler: weights sum to %0d", weight_sum);
 
+  // CONTROL KNOWN
+  // Enables, counts and carrier numbers must be known in every cycle, whatever the data.
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        pop,
+        fifo_valid,
+        fifo_count,
+        word_valid_q,
+        apply_valid_b,
+        weight_valid_f1,
+        resamp_sched_valid
+      }
+  ))
+  else $error("pyr_resampler: unknown enable or queue count");
+
+  for (genvar s = 1; s <= WordStages; s++) begin : g_carrier_known
+    a_carrier_known :
+    assert property (@(posedge clk) disable iff (!rst_n) word_valid_q[s] |-> !$isunknown(
+        carrier_q[s]
+    ))
+    else $error("pyr_resampler: unknown carrier number in word stage %0d", s);
+  end
+
+  a_state_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pos_q, left_q, ramp_max_q}))
+  else $error("pyr_resampler: unknown carrier state");
+
+  a_primed_known :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid_q[WordStages] |-> !$isunknown(
+      primed_window
+  ))
+  else $error("pyr_resampler: unknown history flag");
+
+  a_weight_known :
+  assert property (@(posedge clk) disable iff (!rst_n) weight_valid_f1 |-> !$isunknown(weight_f1))
+  else $error("pyr_resampler: unknown interpolation weights");
+
+  // UNKNOWN DATA
+  // Words of a carrier out of use are unknown until the prototype is written, and they pass
+  // through the queue and the history like any other. The resampler must add no unknown of its
+  // own, so the checker predicts which taps of each window are known from the words popped
+  // and the history it has predicted, and requires those taps, the history read and the output
+  // to be known. A carrier in use has known words, so its windows are checked in full.
+  localparam int unsigned WindowTaps = 4;
+
+  logic [       WordStages:1]                 tap_known_q;  // newest word known when popped
+  logic [(1 << CarrierW)-1:0][WindowTaps-2:0] history_known_q;
+  logic [     WindowTaps-2:0]                 stored_known;
+  logic [     WindowTaps-1:0]                 window_expect;
+
+  assign stored_known  = history_known_q[carrier_q[WordStages]];
+  assign window_expect = {tap_known_q[WordStages], primed_window ? stored_known : '1};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_known_q <= '0;
+    end else begin
+      if (pop) begin
+        tap_known_q[1] <= !$isunknown(fifo_tap);
+      end
+      for (int unsigned s = 2; s <= WordStages; s++) begin
+        if (word_valid_q[s-1]) begin
+          tap_known_q[s] <= tap_known_q[s-1];
+        end
+      end
+    end
+  end
+
+  // The history keeps the three newest taps of the window, oldest first.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_known_q <= '0;
+    end else if (word_valid_q[WordStages]) begin
+      history_known_q[carrier_q[WordStages]] <= window_expect[WindowTaps-1:1];
+    end
+  end
+
+  for (genvar k = 0; k < WindowTaps; k++) begin : g_window_tap
+    if (k < WindowTaps - 1) begin : g_stored
+      a_history_read_known :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       word_valid_q[WordStages] && primed_window && stored_known[k]
+                       |-> !$isunknown(
+          history_rd_bits[k*TapW+:TapW]
+      ))
+      else
+        $error(
+            "pyr_resampler: unknown history tap %0d read for carrier %0d",
+            k,
+            $sampled(
+                carrier_q[WordStages]
+            )
+        );
+    end
+
+    a_window_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     word_valid_q[WordStages] && window_expect[k]
+                     |-> !$isunknown(
+        window[k*TapW+:TapW]
+    ))
+    else
+      $error(
+          "pyr_resampler: unknown window tap %0d of carrier %0d from known words",
+          k,
+          $sampled(
+              carrier_q[WordStages]
+          )
+      );
+  end
+
+  // The window register is loaded with the window and serves the one or two outputs of its
+  // word. The filter takes it with the weights in F1 and gives the sample four cycles later.
+  localparam int unsigned FilterDelay = 4;
+
+  logic                 loaded_known_q;
+  logic [FilterDelay:1] window_known_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_known_q <= 1'b0;
+      window_known_q <= '0;
+    end else begin
+      if (word_valid_q[WordStages]) begin
+        loaded_known_q <= &window_expect;
+      end
+      window_known_q <= {window_known_q[FilterDelay-1:1], weight_valid_f1 && loaded_known_q};
+    end
+  end
+
+  a_window_register_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   weight_valid_f1 && loaded_known_q |-> !$isunknown(
+      window_f1
+  ))
+  else $error("pyr_resampler: unknown window register from known words");
+
+  a_output_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   resamp_sched_valid && window_known_q[FilterDelay]
+                   |-> !$isunknown(
+      resamp_sched_word
+  ))
+  else
+    $error(
+        "pyr_resampler: unknown output of carrier %0d from known words",
+        $sampled(
+            resamp_sched_word.carrier
+        )
+    );
+
+  a_output_carrier_known :
+  assert property (@(posedge clk) disable iff (!rst_n) resamp_sched_valid |-> !$isunknown(
+      resamp_sched_word.carrier
+  ))
+  else $error("pyr_resampler: unknown carrier number on an output word");
+
   // OUTPUT
   if (NumAnt < MaxAnt) begin : g_absent
     a_absent_output_zero :
@@ -225,5 +390,10 @@ bind pyr_resampler pyr_resampler_chk #(
     .apply_valid_b            (apply_valid_b),
     .apply_carrier_b          (apply_carrier_b),
     .weight_valid_f1          (weight_valid_f1),
-    .weight_f1                (weight_f1)
+    .weight_f1                (weight_f1),
+    .fifo_tap                 ($bits(fifo_out.tap)'(fifo_out.tap)),
+    .primed_window            (primed_held_q[WordStages]),
+    .history_rd_bits          (history_rd_bits),
+    .window                   ($bits(window)'(window)),
+    .window_f1                ($bits(window_f1)'(window_f1))
 );
