@@ -293,3 +293,15 @@ The bound checkers assert the input handshake (ready low in reset, drain and cle
 We have not tested prototype writes during a running frame (the outcome is defined but not modelled) or strobes for carrier numbers 35 to 63 (the checker flags them, the channelizer ignores them).
 
 Synthesis of the MON4 unit alone at the slow corner, with the macros as black boxes, meets the 2,778 ps clock by its layout estimate: 116,847 cells, 24,895 of them flops (13,824 for the prototype, 4,096 for the input FIFO), 22,600 µm² of standard cells. The longest path is the AGC mantissa product. The FFT twiddle products (up to 22 x 16 bits) and the MAC products (18 x 16 bits) are a little wider than the 16 x 16 guide, with registers at both ends. The unit has not been placed and routed.
+
+Unknown words after the channelizer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The undefined words of carriers out of use travel on through the NCO, the resampler's queue and its history, and they end at the scheduler, which takes no word of a carrier without an open window. We kept the filter bank writing every bin, for the reasons given in `Unknown state`_, and made the checkers of those blocks follow the reorder checker's rule instead. Enables, counts and carrier numbers must be known in every cycle, and data must be known wherever it was made from known words:
+
+- The NCO's checker requires a known output word for every known input word, and it compares the clip flag with ``===``.
+- The FIFO's checker compares every word with ``===``, so a word must leave the queue exactly as it entered.
+- The resampler's checker predicts which taps of each window are known, from the words it pops and from the carrier's history, and requires those taps, their history read, the window register and the output to be known.
+- The 1R1W RAM checker lets an unknown word be written only over a word that is still unknown from power-up.
+
+A carrier in use has known words at the reorder buffer, so an unknown that one of these blocks adds to such a carrier fails that block's checker, and the burst memory's checker still requires known write data for every word taken into a window. Both top-level runs from x pass with these checkers (``make test-top_directed_xstart``, 14 records, and ``make test-mon4_directed_xstart``, 11 records). To see that the checks can fail, we ran the MON1 case once with unknowns forced into enabled carriers (by hand, no make target): into the NCO's input register for carrier 7, into word stage 5 of the resampler for carrier 19 and into its window register for carrier 34. The NCO's word check fired on carrier 7 only, the window and history checks on carrier 19, the window register check on carrier 34 and the output check on 19 and 34. The RAM checkers of the history and of the sync unit's region store and the burst memory's checker fired on the same words further on.
