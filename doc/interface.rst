@@ -267,7 +267,7 @@ Global registers
    * - 0x054
      - ``COMBINER``
      - RW
-     - [15:0] forgetting factor Q0.16, 0 means 1.0 (reset 0xFD71, about 0.99)
+     - [15:0] forgetting factor Q0.16, 0 means 1.0 (reset 0xFD71, about 0.99). The supported range is 0xE000 (0.875) to 1.0. A write of 0x0001 to 0xDFFF stores 0xE000, and a read returns the value in force.
    * - 0x058
      - ``SOFT``
      - RW

@@ -66,6 +66,7 @@
 #define PYR_TIMING_RAMP_MAX(x)   (((uint32_t)(x) & 0xFFu) << 8)  /* 1/256 sample */
 
 #define PYR_COMBINER             0x0054u                          /* lambda Q0.16, 0 is 1.0 */
+#define PYR_COMBINER_LAMBDA_MIN  0xE000u                          /* codes 1 to 0xDFFF act as this */
 #define PYR_SOFT                 0x0058u                          /* soft-bit scale K */
 
 /* DMA RINGS (MON4) */

@@ -111,6 +111,7 @@ module pyr_regs
   localparam logic [15:0] AddrTimingLoop = 16'h0050;
   localparam logic [15:0] AddrCombiner = 16'h0054;
   localparam logic [15:0] AddrSoft = 16'h0058;
+  localparam logic [15:0] LambdaMin = 16'hE000;  // 0.875, lowest forgetting factor held
 
   typedef enum logic [2:0] {
     REGION_GLOBAL,
@@ -373,7 +374,12 @@ module pyr_regs
         AddrCombiner: begin
           logic [31:0] lambda_word;
           lambda_word = merge({16'd0, regs_cfg.forget_lambda}, w_data_held, w_strb_held);
-          regs_cfg.forget_lambda <= lambda_word[15:0];
+          // Code 0 stands for 1.0, so only codes 1 to LambdaMin - 1 are raised.
+          if (lambda_word[15:0] != '0 && lambda_word[15:0] < LambdaMin) begin
+            regs_cfg.forget_lambda <= LambdaMin;
+          end else begin
+            regs_cfg.forget_lambda <= lambda_word[15:0];
+          end
         end
         AddrSoft: begin
           logic [31:0] soft_word;

@@ -1,22 +1,25 @@
 // Bound assertions for the register block.
-module pyr_regs_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        s_axil_awvalid,
-    input logic        s_axil_awready,
-    input logic        s_axil_bvalid,
-    input logic        s_axil_bready,
-    input logic [ 1:0] s_axil_bresp,
-    input logic        s_axil_arvalid,
-    input logic        s_axil_arready,
-    input logic        s_axil_rvalid,
-    input logic        s_axil_rready,
-    input logic [31:0] s_axil_rdata,
-    input logic [ 1:0] s_axil_rresp,
-    input logic        regs_dp_drain,
-    input logic        regs_dp_clear,
-    input logic        ctrl_bank,
-    input logic [ 1:0] bank_idle
+module pyr_regs_chk
+  import pyr_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  s_axil_awvalid,
+    input logic                  s_axil_awready,
+    input logic                  s_axil_bvalid,
+    input logic                  s_axil_bready,
+    input logic           [ 1:0] s_axil_bresp,
+    input logic                  s_axil_arvalid,
+    input logic                  s_axil_arready,
+    input logic                  s_axil_rvalid,
+    input logic                  s_axil_rready,
+    input logic           [31:0] s_axil_rdata,
+    input logic           [ 1:0] s_axil_rresp,
+    input logic                  regs_dp_drain,
+    input logic                  regs_dp_clear,
+    input logic                  ctrl_bank,
+    input logic           [ 1:0] bank_idle,
+    input global_config_t        regs_cfg
 );
 
   localparam logic [1:0] RespSlverr = 2'b10;
@@ -85,7 +88,22 @@ module pyr_regs_chk (
                                               && !s_axil_arready && !s_axil_bvalid
                                               && !s_axil_rvalid);
 
+  // FORGETTING FACTOR
+  localparam logic [15:0] LambdaMin = 16'hE000;
+
+  a_lambda_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_cfg.forget_lambda == '0 || regs_cfg.forget_lambda >= LambdaMin)
+  else $error("pyr_regs: forgetting factor 0x%h below 0x%h", regs_cfg.forget_lambda, LambdaMin);
+
+  logic unused_cfg;
+
+  assign unused_cfg = ^regs_cfg;
+
   // COVER
+  c_lambda_held :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_cfg.forget_lambda == LambdaMin);
+
   c_slverr :
   cover property (@(posedge clk) disable iff (!rst_n)
                   (b_fire && s_axil_bresp == RespSlverr) || (r_fire && s_axil_rresp == RespSlverr));

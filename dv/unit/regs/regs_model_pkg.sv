@@ -41,6 +41,7 @@ package regs_model_pkg;
   localparam logic [31:0] SyncMask = 32'h00FF_FFFF;
   localparam logic [31:0] TimingLoopMask = 32'h0000_FF0F;
   localparam logic [31:0] CombinerMask = 32'h0000_FFFF;
+  localparam logic [15:0] LambdaMin = 16'hE000;  // codes 1 to 0xDFFF are stored as this
   localparam logic [31:0] SoftMask = 32'h0000_00FF;
   localparam logic [31:0] IrqMask = 32'h0000_00FF;
 
@@ -552,7 +553,12 @@ package regs_model_pkg;
         RegGuard: config_reg[2] = merge(config_reg[2], data, strb, GuardMask);
         RegSync: config_reg[3] = merge(config_reg[3], data, strb, SyncMask);
         RegTimingLoop: config_reg[4] = merge(config_reg[4], data, strb, TimingLoopMask);
-        RegCombiner: config_reg[5] = merge(config_reg[5], data, strb, CombinerMask);
+        RegCombiner: begin
+          config_reg[5] = merge(config_reg[5], data, strb, CombinerMask);
+          if (config_reg[5][15:0] != 16'h0 && config_reg[5][15:0] < LambdaMin) begin
+            config_reg[5] = {16'h0, LambdaMin};
+          end
+        end
         RegSoft: config_reg[6] = merge(config_reg[6], data, strb, SoftMask);
         default: ;
       endcase

@@ -1263,6 +1263,50 @@ module tb_regs #(
     check_outputs("read-only");
   endtask
 
+  // Writes below, at and above the lowest forgetting factor. The expected codes are written
+  // out here from the register's rule rather than taken from the model.
+  typedef struct packed {
+    logic [31:0] data;
+    logic [3:0]  strb;
+    logic [15:0] held;
+  } lambda_write_t;
+
+  localparam int unsigned NumLambdaWrites = 14;
+  localparam lambda_write_t LambdaWrites[NumLambdaWrites] = '{
+      '{32'h0000_0001, 4'hF, 16'hE000},
+      '{32'h0000_4100, 4'hF, 16'hE000},
+      '{32'h0000_C000, 4'hF, 16'hE000},
+      '{32'h0000_DFFF, 4'hF, 16'hE000},
+      '{32'h0000_E000, 4'hF, 16'hE000},
+      '{32'h0000_E001, 4'hF, 16'hE001},
+      '{32'h0000_FD71, 4'hF, 16'hFD71},
+      '{32'h0000_FFFF, 4'hF, 16'hFFFF},
+      '{32'h0000_0000, 4'hF, 16'h0000},
+      '{32'hFFFF_1234, 4'hF, 16'hE000},
+      '{32'h0000_FD71, 4'hF, 16'hFD71},
+      '{32'h0000_1200, 4'h2, 16'hE000},
+      '{32'h0000_0005, 4'h1, 16'hE005},
+      '{32'h0000_FD71, 4'h3, 16'hFD71}
+  };
+
+  task automatic test_lambda_range();
+    logic [31:0] value;
+    phase = "lambda range";
+    bus_plain();
+    foreach (LambdaWrites[k]) begin
+      write_check(RegCombiner, LambdaWrites[k].data, LambdaWrites[k].strb);
+      read_check(RegCombiner);
+      read_value(RegCombiner, value);
+      check(value == {16'h0, LambdaWrites[k].held}, $sformatf(
+            "COMBINER after %h strb %b reads %h, expected %h", LambdaWrites[k].data,
+            LambdaWrites[k].strb, value, LambdaWrites[k].held));
+      check(regs_cfg.forget_lambda == LambdaWrites[k].held, $sformatf(
+            "forget_lambda %h after %h strb %b, expected %h", regs_cfg.forget_lambda,
+            LambdaWrites[k].data, LambdaWrites[k].strb, LambdaWrites[k].held));
+    end
+    check_outputs("lambda range");
+  endtask
+
   task automatic test_status_inputs();
     phase = "status inputs";
     bus_plain();
@@ -2288,6 +2332,7 @@ module tb_regs #(
     test_reset_values();
     test_table_fill();
     test_fields();
+    test_lambda_range();
     test_status_inputs();
     test_rings();
     test_irq();
