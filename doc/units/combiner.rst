@@ -62,7 +62,7 @@ Every burst starts the recursion from w = 0 and the inverse factor L\ :sub:`0` =
 
 A larger load regularizes the weights of the short burst, and in exploratory runs of the model (not kept in the repository) δ = 2 lowered the loss of the two-wave case below by 0.05 to 0.14 dB a cell. We keep δ = 2\ :sup:`−7` because P contains the interferer. With an interferer 20 dB above the desired signal at SNR 20 dB the load 2P would be about 140 times the noise eigenvalue, and it would hide the interferer's weaker directions (its second T/2 phase, its own echoes) from the solve. A load tied to a noise estimate would avoid that, but the channel estimator's residual contains the interferer as well.
 
-``forget_lambda`` is Q0.16, and 0 means λ = 1. We recommend λ = 1 for static channels such as the two-wave case. The reset value 0xFD71 (0.990005) also meets the SINR target there (see below). The recursion accepts λ above 0.25. A direction that the inputs never excite (a dead element) grows in the factor by λ\ :sup:`−1/2` per update, and from the start 16·y ≤ 16 it saturates at 32 after about 2 ln 2 / (−ln λ) updates, 138 at the reset value. Such a direction carries no gain, so the weights should not be affected, but the factor then departs from the model's. An input of zero power is taken as P = 1 by the recursion, and the weights stay zero. The recursion's test ``comb_rls_random`` drives both cases, a dead element at each of the three λ and a burst with no input, and the weights and errors follow the model.
+``forget_lambda`` is Q0.16, and 0 means λ = 1. We recommend λ = 1 for static channels such as the two-wave case. The reset value 0xFD71 (0.990005) also meets the SINR target there (see below). The recursion accepts λ above 0.25, and the register holds every code below 0xE000 (0.875) but 0 at 0xE000 (see `Lower end of λ`_). A direction that the inputs never excite (a dead element) grows in the factor by λ\ :sup:`−1/2` per update, and from the start 16·y ≤ 16 it saturates at 32 after about 2 ln 2 / (−ln λ) updates, 138 at the reset value. Such a direction carries no gain, so the weights should not be affected, but the factor then departs from the model's. An input of zero power is taken as P = 1 by the recursion, and the weights stay zero. The recursion's test ``comb_rls_random`` drives both cases, a dead element at each of the three λ and a burst with no input, and the weights and errors follow the model.
 
 Output SINR on the two-wave case
 --------------------------------
@@ -440,7 +440,7 @@ The beam pattern of the final weights (mean over the 64 GMSK bursts at 20 dB, as
      - −17.69
      - −12.26
 
-At λ = 0xE000 (0.875, 16 bursts, ``fixed_figures.py 16 5303 0xE000``) the excess stays at below 0.005 dB in the mean of every cell except 8PSK at 10 dB, where decision errors move single bursts either way (−0.12 ± 0.23 dB). Near λ's lower limit (0x4100, 16 bursts, seed 5304) the combiner loses 13 to 28 dB in double precision already, because it forgets the training within a few updates, and fixed point changes that by −7.7 to +2.3 dB a cell and by up to 24 dB on single bursts. Directions that such a λ leaves unexcited saturate the factor within a few updates. The register accepts these values, but they are of no use for a burst of 142 updates.
+At λ = 0xE000 (0.875, 16 bursts, ``fixed_figures.py 16 5303 0xE000``) the excess stays at below 0.005 dB in the mean of every cell except 8PSK at 10 dB, where decision errors move single bursts either way (−0.12 ± 0.23 dB). Near λ's lower limit (0x4100, 16 bursts, seed 5304) the combiner loses 13 to 28 dB in double precision already, because it forgets the training within a few updates, and fixed point changes that by −7.7 to +2.3 dB a cell and by up to 24 dB on single bursts. Directions that such a λ leaves unexcited saturate the factor within a few updates. Such values are of no use for a burst of 142 updates, and the register no longer takes them.
 
 The RTL's loss equals the double-precision model's to 0.01 dB in every cell of ``make test-combiner_two_wave`` (first table of this section), as the fixed-point model predicts.
 
@@ -480,6 +480,90 @@ The RTL's loss equals the double-precision model's to 0.01 dB in every cell of `
      - 45.31 / 45.31 / −6.5
 
 The error power stops falling once the training ends (update 21 for L = 7), because the decision-directed updates bring the noise of the data symbols, any decision errors and, at λ = 0.99, the forgetting. At 24 LSB rms (the smallest level the test drives) the error power is near 1 LSB² and the output rounding makes up most of it.
+
+Lower end of λ
+~~~~~~~~~~~~~~
+
+The register holds a write of any code from 0x0001 to 0xDFFF at 0xE000 (λ = 0.875), and a read returns 0xE000. Code 0 (λ = 1) and the codes from 0xE000 up are stored as written. The words of the recursion were sized for λ down to 0.25 (recursion document, Error budget), but with a smaller λ the fixed-point recursion leaves double precision on single bursts at high SNR, because the directions the burst does not excite grow in the factor and saturate it sooner.
+
+We placed the lower end with ``make comb-rls-lambda-range``, which runs ``fixed_figures.py`` on 32 two-wave bursts a cell (seed 5306) at each code. The budget gives fixed point 0.1 dB. We count it as held at a code when no burst at 20 or 30 dB loses more than that against double precision and no cell at 10 dB does so in the mean. At 10 dB decision errors move single bursts either way in both arithmetics, so the single bursts there are not a measure of the word lengths.
+
+.. list-table:: Fixed-point excess against double precision on the two-wave case, dB
+   :header-rows: 1
+   :widths: 16 14 22 16 16 16
+
+   * - code
+     - λ
+     - largest cell mean
+     - worst burst, 10 dB
+     - worst burst, 20 dB
+     - worst burst, 30 dB
+   * - 0xC800
+     - 0.781
+     - 0.867 (8PSK, 30 dB)
+     - 0.006
+     - 0.017
+     - 19.533
+   * - 0xD000
+     - 0.813
+     - 0.161 (8PSK, 30 dB)
+     - 0.012
+     - 0.012
+     - 1.611
+   * - 0xD800
+     - 0.844
+     - 0.010 (8PSK, 30 dB)
+     - 0.098
+     - 0.009
+     - 0.917
+   * - 0xDC00
+     - 0.859
+     - 0.001
+     - 0.009
+     - 0.012
+     - 0.025
+   * - 0xE000
+     - 0.875
+     - 0.001
+     - 0.006
+     - 0.008
+     - 0.019
+
+Every cell at 10 and 20 dB stays below 0.005 dB in the mean at every code, so the losses come from the 30 dB cells, where the noise no longer hides a saturated direction. 0xDC00 is the lowest code that held the budget. We chose 0xE000, the round value above it, which leaves one step of 0x400 and is the λ at which the recursion's own tests already drive a dead element (``comb_rls_random``) and the two-wave updates (``comb_rls_twowave``). At 0xE000 the excess is as small as at λ = 1 (0.019 dB on the worst burst in both). Note that double precision itself loses 1.6 to 4.9 dB against the Wiener solution there, so the SINR target is met only near λ = 1 and the reset value.
+
+``make test-combiner_lambda_low`` runs the two-wave case at 0xE000 through the combiner, 24 bursts a cell (seed 5205), with the recursion's checker, which asserts the invariants (``rls_gamma_ok``, ``rls_diag_ok``) on every update. It holds z, c and σ² to the model as ``combiner_two_wave`` does, and the RTL's mean SINR in every cell to at most 0.1 dB below the model's.
+
+.. list-table:: ``make test-combiner_lambda_low``, mean SINR of 24 bursts, dB
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - cell
+     - RTL
+     - model
+     - Wiener
+     - RTL loss
+   * - GMSK, 10 dB
+     - 14.71
+     - 14.71
+     - 16.47
+     - 1.76
+   * - GMSK, 20 dB
+     - 22.92
+     - 22.92
+     - 24.98
+     - 2.06
+   * - 8PSK, 10 dB
+     - 11.92
+     - 11.91
+     - 16.59
+     - 4.67
+   * - 8PSK, 20 dB
+     - 22.86
+     - 22.86
+     - 24.92
+     - 2.06
+
+No assertion fired. Of the 96 bursts, 70 are away from decision boundaries and were held one by one (worst z deviation 0.003 of the tolerance), and 23 of the other 26 were within the same bounds, against the 75 % required.
 
 Number formats
 --------------

@@ -22,3 +22,17 @@ $(eval $(call vl_test,comb_rls_twowave,tb_comb_rls,$(COMB_RLS_FLISTS),+seed=21,c
 $(eval $(call vl_test,comb_rls_multipath,tb_comb_rls,$(COMB_RLS_FLISTS),+seed=22,comb-rls-gen-multipath))
 $(eval $(call vl_test,comb_rls_random,tb_comb_rls,$(COMB_RLS_FLISTS),+seed=23,comb-rls-gen-random))
 $(eval $(call vl_test,comb_rls_events,tb_comb_rls,$(COMB_RLS_FLISTS),+seed=24,comb-rls-gen-events))
+
+# LOWER END OF LAMBDA
+# The fixed-point recursion against double precision on the two-wave bursts, at codes around
+# the register's lower end, 32 bursts a cell. Outside make test.
+COMB_RLS_LAMBDA_CODES ?= 0xC800 0xD000 0xD800 0xDC00 0xE000
+
+.PHONY: comb-rls-lambda-range
+comb-rls-lambda-range:
+	@mkdir -p $(BUILD)/comb_rls_lambda
+	@for code in $(COMB_RLS_LAMBDA_CODES); do \
+	  $(PYTHON) $(ROOT)/dv/unit/comb_rls/fixed_figures.py 32 5306 $$code \
+	    > $(BUILD)/comb_rls_lambda/$$code.txt; \
+	  sed -n '1,8p' $(BUILD)/comb_rls_lambda/$$code.txt; \
+	done

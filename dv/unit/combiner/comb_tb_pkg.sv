@@ -32,6 +32,7 @@ package comb_tb_pkg;
   string casedir;
   int unsigned num_jobs;
   bit two_wave;
+  bit model_target;  // cells held to the model's SINR instead of the Wiener target
   real dev_of_sigma2;
   real dev_floor;
   logic [MidambleLen-1:0] midamble[2][NumTsc];
@@ -245,6 +246,7 @@ package comb_tb_pkg;
     void'($fscanf(fd, "%d %d %f %f", num_jobs, flag, dev_of_sigma2, dev_floor));
     $fclose(fd);
     two_wave = (flag != 0);
+    model_target = (flag == 2);
     if (num_jobs == 0 || num_jobs > MaxJobs) $fatal(1, "comb_tb_pkg: %0d jobs", num_jobs);
     read_tables();
     read_jobs();

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Stimulus and expected values for the combiner testbench.
 
-usage: gen_combiner.py CASE OUTDIR, CASE one of two_wave, model, invariants, flow.
+usage: gen_combiner.py CASE OUTDIR, CASE one of two_wave, lambda_low, model, invariants, flow.
 """
 
 import dataclasses
@@ -19,7 +19,7 @@ from pyrmodel import params as P  # noqa: E402
 from pyrmodel import tables as T  # noqa: E402
 from pyrmodel.stimulus import GMSK, PSK8, ROTATION  # noqa: E402
 
-SEEDS = {"two_wave": 5201, "model": 5202, "invariants": 5203, "flow": 5204}
+SEEDS = {"two_wave": 5201, "model": 5202, "invariants": 5203, "flow": 5204, "lambda_low": 5205}
 
 # SIZES
 ZPAD = P.ZPAD
@@ -34,6 +34,7 @@ IQ_BITS = 12
 CH_SCALE = 8.0  # ChFrac 3 on the 12-bit scale
 LAMBDA_ONE = 0
 LAMBDA_RESET = 0xFD71
+LAMBDA_LOW = 0xE000  # the register's lower end
 LOOP_QUALITY = 24
 
 # Bank 1 has its own layout (145 symbols) and its training sequences in another order, so a
@@ -427,9 +428,9 @@ def two_wave_sinr(job, snr_db):
     return figures
 
 
-def case_two_wave(rng, banks, count):
+def case_two_wave(rng, banks, count, lambda_code=LAMBDA_ONE):
     jobs = []
-    settings = (LAMBDA_ONE, 7, 7, LOOP_QUALITY)
+    settings = (lambda_code, 7, 7, LOOP_QUALITY)
     cells = [(GMSK, 10.0), (GMSK, 20.0), (PSK8, 10.0), (PSK8, 20.0)]
     for cell, (modulation, snr_db) in enumerate(cells):
         noise_var = 10.0 ** (-snr_db / 10.0)
@@ -656,7 +657,7 @@ def self_check(job):
 
 def write_case(outdir, mode, jobs, banks):
     with open(os.path.join(outdir, "meta.txt"), "w") as f:
-        f.write("{} {} {:.6f} {:.6f}\n".format(len(jobs), 1 if mode == "two_wave" else 0,
+        f.write("{} {} {:.6f} {:.6f}\n".format(len(jobs), SINR_MODES.get(mode, 0),
                                              DEV_OF_SIGMA2, DEV_FLOOR))
     with open(os.path.join(outdir, "tables.txt"), "w") as f:
         for b in range(2):
@@ -672,7 +673,7 @@ def write_case(outdir, mode, jobs, banks):
             f.write("\n".join(buffer_lines(j)) + "\n")
     with open(os.path.join(outdir, "expect.txt"), "w") as f:
         f.write("\n".join(expect_line(j) for j in jobs) + "\n")
-    if mode == "two_wave":
+    if mode in SINR_MODES:
         with open(os.path.join(outdir, "sinr.txt"), "w") as f:
             for j in jobs:
                 f.write("\n".join(sinr_lines(j)) + "\n")
@@ -690,7 +691,7 @@ def report(mode, jobs):
         print("job {:3d} {:48s} sigma2 {:10.1f} stream {} {} min gamma {:.3e} min diag {:.3e} clips {}".format(
             j["index"], j["label"], j["sigma2"], j["stream"],
             "margin {:.3f}".format(j.get("margin", 0.0)), j["min_gamma"], j["min_diag"], j["clips"]))
-    if mode == "two_wave":
+    if mode in SINR_MODES:
         for cell in range(4):
             rows = [j["sinr"] for j in jobs if j["cell"] == cell]
             gap = np.array([r["wiener"] - r["model"] for r in rows])
@@ -703,9 +704,14 @@ def report(mode, jobs):
                       np.mean([r["all_taps"] for r in rows])))
 
 
-COUNTS = {"two_wave": 48, "model": 64, "invariants": 10, "flow": 100}
+COUNTS = {"two_wave": 48, "model": 64, "invariants": 10, "flow": 100, "lambda_low": 24}
 CASES = {"two_wave": case_two_wave, "model": case_model, "invariants": case_invariants,
-         "flow": case_flow}
+         "flow": case_flow,
+         "lambda_low": lambda rng, banks, count: case_two_wave(rng, banks, count, LAMBDA_LOW)}
+
+# The bench holds the two-wave cells to the Wiener target (1) or, below the reset value of
+# lambda where estimation alone loses more than the target, to the model's SINR (2).
+SINR_MODES = {"two_wave": 1, "lambda_low": 2}
 
 
 def main():

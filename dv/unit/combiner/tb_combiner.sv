@@ -8,6 +8,7 @@ module tb_combiner
   localparam int unsigned Budget = 4000;  // a job behind the previous one, from its departure
   localparam int unsigned FirstBudget = 4500;  // a job into an empty stage, from its transfer
   localparam real GapTarget = 0.5;  // dB of SINR below the Wiener solution
+  localparam real ModelBudget = 0.1;  // dB of SINR below the model, the fixed-point budget
   localparam real LooseShare = 0.75;  // bursts near a decision boundary that must still agree
   localparam real SigmaRelative = 0.02;
   localparam real SigmaFloor = 1.0;  // ChW LSB on the square root of sigma2
@@ -715,7 +716,17 @@ module tb_combiner
             cell_model[c] / real'(cell_count[c]), wiener, wiener - rtl,
             wiener - cell_model[c] / real'(cell_count[c]), cell_train[c] / real'(cell_count[c]),
             cell_all_taps_gap[c] / real'(cell_count[c]));
-        if (wiener - rtl > GapTarget) begin
+        if (model_target) begin
+          if (cell_model[c] / real'(cell_count[c]) - rtl > ModelBudget) begin
+            fail($sformatf(
+                 "two-wave %s SNR %0d dB: RTL %.2f dB below the model, budget %.1f dB",
+                 (c / 2) ? "8PSK" : "GMSK",
+                 (c % 2) ? 20 : 10,
+                 cell_model[c] / real'(cell_count[c]) - rtl,
+                 ModelBudget
+                 ));
+          end
+        end else if (wiener - rtl > GapTarget) begin
           fail($sformatf(
                "two-wave %s SNR %0d dB: RTL %.2f dB below Wiener, target %.1f dB",
                (c / 2) ? "8PSK" : "GMSK",

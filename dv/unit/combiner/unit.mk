@@ -22,6 +22,9 @@ $(eval $(call vl_test,combiner_model,tb_combiner,$(COMB_TB_FLISTS),$(COMB_MODEL_
 # update, so the test is told whether the build has it and fails without it.
 COMB_RLS_CHECKER := $(words $(shell grep -l pyr_comb_rls_chk $(ROOT)/rtl/combiner/chk.f 2> /dev/null))
 $(eval $(call vl_test,combiner_invariants,tb_combiner,$(COMB_TB_FLISTS),+rls_checker=$(COMB_RLS_CHECKER) $(COMB_ERRS),comb-gen-invariants))
+# The two-wave case at the lowest forgetting factor the register holds, against the model's
+# values and SINR, with the recursion's invariants asserted.
+$(eval $(call vl_test,combiner_lambda_low,tb_combiner,$(COMB_TB_FLISTS),+rls_checker=$(COMB_RLS_CHECKER) $(COMB_ERRS),comb-gen-lambda_low))
 $(eval $(call vl_test,combiner_flow,tb_combiner,$(COMB_TB_FLISTS),$(COMB_FLOW_ARGS) $(COMB_ERRS),comb-gen-flow))
 comb-gen-resets:
 	@mkdir -p $(BUILD)/tests/combiner_resets
@@ -35,6 +38,7 @@ $(eval $(call vl_test,combiner_resets,tb_combiner,$(COMB_TB_FLISTS),$(subst +che
 # It checks the generator, the models and the scoreboard before and apart from the RTL.
 COMB_STANDIN_FLISTS := rtl/common/common.f dv/unit/combiner/standin.f dv/unit/combiner/tb.f
 COMB_STANDIN_ARGS_two_wave := $(COMB_ERRS)
+COMB_STANDIN_ARGS_lambda_low := $(COMB_ERRS)
 COMB_STANDIN_ARGS_model := $(COMB_MODEL_ARGS) $(COMB_ERRS)
 COMB_STANDIN_ARGS_invariants := $(COMB_ERRS)
 COMB_STANDIN_ARGS_flow := $(COMB_FLOW_ARGS) $(COMB_ERRS)
@@ -46,4 +50,4 @@ combiner-standin-%: comb-gen-standin_%
 
 combiner-standin:
 	@$(MAKE) --no-print-directory -k combiner-standin-two_wave combiner-standin-model \
-	  combiner-standin-invariants combiner-standin-flow
+	  combiner-standin-invariants combiner-standin-flow combiner-standin-lambda_low
