@@ -297,7 +297,7 @@ Synthesis of the MON4 unit alone at the slow corner, with the macros as black bo
 Unknown words after the channelizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The undefined words of carriers out of use travel on through the NCO, the resampler's queue and its history, and they end at the scheduler, which takes no word of a carrier without an open window. We kept the filter bank writing every bin, for the reasons given in `Unknown state`_, and made the checkers of those blocks follow the reorder checker's rule instead. Enables, counts and carrier numbers must be known in every cycle, and data must be known wherever it was made from known words:
+The undefined words of carriers out of use travel on through the NCO, the resampler's queue and its history, and they end at the scheduler, which takes no word of a carrier without an open window. We kept the filter bank writing every bin and made the checkers of those blocks follow the reorder checker's rule instead. Holding the writes back would need a record of which coefficients are defined, which the prototype cannot keep because it survives both resets (see `Unknown state`_), while the undefined words reach no window. Enables, counts and carrier numbers must be known in every cycle, and data must be known wherever it was made from known words:
 
 - The NCO's checker requires a known output word for every known input word, and it compares the clip flag with ``===``.
 - The FIFO's checker compares every word with ``===``, so a word must leave the queue exactly as it entered.
