@@ -45,8 +45,8 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-7
      - A reset in mid-transfer leaves a DMA burst half written, a register write without response, a stream record without ``tlast``, or the antennas out of step.
      - high
-     - ``rst_n`` is asserted with the interconnect and sources. The soft reset drains the ports before clearing the datapath. The antenna inputs share one handshake.
-     - ``channelizer_reset*``, ``regs_mon1``, ``stream_out_flow``, ``demapper_flow``, ``top_reset``.
+     - ``rst_n`` is asserted with the interconnect and sources. The soft reset drains the ports before clearing the datapath. Each antenna has its own handshake and input FIFO, and samples are joined behind the FIFOs by index (rows JOIN-1 to JOIN-9).
+     - ``channelizer_reset*``, ``channelizer_skew*``, ``regs_mon1``, ``stream_out_flow``, ``demapper_flow``, ``top_reset``, ``mon4_skew``.
    * - DR-8
      - A DMA error on one ring stalls the whole output or loses records uncounted, and a full ring with writes in flight puts the overrun count on the wrong record.
      - medium
@@ -342,3 +342,43 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - low
      - Synthesis of the unit was rerun: 46,651 cells, 10,630 flops, the clock met by the layout estimate with 8 ps to spare (125 ps before), the longest path through the gear decision.
      - ``make synth`` of the unit
+   * - JOIN-1
+     - All four sources hold ``tvalid`` high without a break. The rule "a sample is joined in every cycle in which every FIFO holds one" would feed the front end at up to 360 M samples/s, far above what it takes, and the text said nothing of backpressure.
+     - high
+     - A set is joined only when every FIFO holds a sample and the front end takes one. The front end takes at most one joined sample every 11.9 cycles in MON4 and 4.0 in MON1, and input above that fills the FIFOs and drops ``tready``. Nothing is lost.
+     - ``channelizer_burst4``, ``channelizer_burst1`` (every ``tvalid`` high for 150 frames, a FIFO full for 52,570 and 14,391 cycles)
+   * - JOIN-2
+     - ``rst_n`` alone in mid-traffic while antenna 0 leads antenna 1 by 3 samples empties both FIFOs, so after the release the antennas run 3 samples apart for good.
+     - high
+     - No design change. The interface already requires the sources to be reset with ``rst_n``, and the section now says that alignment after ``rst_n`` rests on that and that ``rst_n`` alone in mid-traffic does not keep it.
+     - ``channelizer_reset*`` (FIFOs ahead emptied by ``rst_n``)
+   * - JOIN-3
+     - Antenna 0 loses 64 samples upstream while the others run on, and joining then pairs samples that are 64 sample periods apart.
+     - high
+     - No design change. Samples are joined by index, and a source that loses samples breaks alignment under any handshake without the block being able to see it. The section states that a source must not drop samples and that recovery is ``rst_n`` with the sources.
+     - Document only
+   * - JOIN-4
+     - A sample accepted in the cycle in which the ``CTRL`` write that sets ``SOFT_RESET`` takes effect could be joined and cleared or kept, so the first sample after the soft reset was not defined. Keeping whatever the front end had not yet taken, the first fix, left that choice to the front end's progress, which the ports cannot see (found by the designer).
+     - medium
+     - The inputs are held from the cycle after the write takes effect until ``SOFT_RESET`` reads 0. Joining goes on during the drain, and the clear waits until some FIFO is empty, so every complete set is discarded with the datapath and only the samples by which the leading antennas were ahead are kept.
+     - ``channelizer_reset*``, ``channelizer_skew*``, ``make formal`` (``chan_join``), ``top_reset``, ``mon4_reset``
+   * - JOIN-5
+     - Antenna 0 stops for 1,000 cycles and then runs at the nominal rate. The other FIFOs stay full and their ``tready`` is high only after each join, so "``tready`` stays high at the nominal rate" was false.
+     - medium
+     - Wording: ``tready`` stays high at the nominal rate while no FIFO is full, and an antenna k samples behind keeps the others' FIFOs k fuller until it catches up by delivering faster than nominal.
+     - ``channelizer_skew*``
+   * - JOIN-6
+     - The stall text said a stopped antenna stops the joined input once the others' FIFOs are full, about 900 cycles after it in fact stops, so a test written from it would accept a missed stall.
+     - medium
+     - Wording: the joined input stops at once, the others are held once their FIFOs are full, and the joined gap equals the stopped antenna's own gap.
+     - ``mon4_stall``
+   * - JOIN-7
+     - An antenna that never starts after a reset, or that stops before a soft reset, is never flagged, because stall detection waits for a first carrier word, and no register says which antenna is missing.
+     - medium
+     - ``STATUS.ANT_FULL`` gives one registered bit per antenna, set while its input FIFO is full, so software sees which antennas wait for a stopped one. The stall rule is not changed, and the case is listed among the known weaknesses.
+     - ``regs_mon4``, ``regs_mon1``, ``channelizer_skew*`` (checked every cycle)
+   * - JOIN-8
+     - "``tready`` is high exactly while that FIFO has room" contradicted the next sentence (low in reset and during the drain), and ``tready`` rises one join after the limit, not when the slowest has caught up.
+     - low
+     - Wording fixed.
+     - Document only
