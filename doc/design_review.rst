@@ -45,7 +45,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-7
      - A reset in mid-transfer leaves a DMA burst half written, a register write without response, a stream record without ``tlast``, or the antennas out of step.
      - high
-     - ``rst_n`` is asserted with the interconnect and sources. The soft reset drains the ports before clearing the datapath. Each antenna has its own handshake and input FIFO, and samples are joined behind the FIFOs by index (rows JOIN-1 to JOIN-9).
+     - ``rst_n`` is asserted with the interconnect and sources. The soft reset drains the ports before clearing the datapath. Each antenna has its own handshake and input FIFO, and samples are joined behind the FIFOs by index (rows JOIN-1 to JOIN-8).
      - ``channelizer_reset*``, ``channelizer_skew*``, ``regs_mon1``, ``stream_out_flow``, ``demapper_flow``, ``top_reset``, ``mon4_skew``.
    * - DR-8
      - A DMA error on one ring stalls the whole output or loses records uncounted, and a full ring with writes in flight puts the overrun count on the wrong record.
