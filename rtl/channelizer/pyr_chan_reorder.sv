@@ -124,23 +124,32 @@ module pyr_chan_reorder
 
   assign strobe_gain = split_gain(sched_chan_strobe.gain);
 
-  // The frame and slot of a strobe are for the scheduler's own bookkeeping.
-  logic [FrameW+SlotW-1:0] unused_strobe;
-
-  assign unused_strobe = {sched_chan_strobe.frame, sched_chan_strobe.slot};
-
   // The enable is taken one cycle late so that a bin written together with it is already
-  // latched. A disabled carrier's bin follows the setting only from the first boundary strobe
-  // after the disable, because the window of the last slot before it still takes its words.
+  // latched. After a disable the old bin is held from the boundary strobe to the carrier's
+  // strobe for slot 3, because the window of the last slot still takes words up to 127 quarter
+  // symbols past the boundary (727 after an early frame move).
+  localparam logic [SlotW-1:0] ReleaseSlot = SlotW'(3);
+
   logic [NumCarriers-1:0] follow_q;
+  logic [NumCarriers-1:0] hold_q;
+  logic                   strobe_release;
+  logic [     FrameW-1:0] unused_strobe_frame;
+
+  assign strobe_release = sched_chan_strobe.boundary || (sched_chan_strobe.slot == ReleaseSlot);
+  assign unused_strobe_frame = sched_chan_strobe.frame;
 
   for (genvar carrier = 0; carrier < NumCarriers; carrier++) begin : g_carrier
     logic strobe_hit;
     logic boundary_hit;
+    logic hold_start;
+    logic release_hit;
 
     assign strobe_hit = sched_chan_strobe_valid &&
         (sched_chan_strobe.carrier == CarrierW'(carrier));
     assign boundary_hit = strobe_hit && sched_chan_strobe.boundary;
+    assign hold_start = boundary_hit && !follow_q[carrier] && !hold_q[carrier] &&
+        !regs_chan_settings[carrier].enable;
+    assign release_hit = strobe_hit && hold_q[carrier] && strobe_release;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -153,17 +162,26 @@ module pyr_chan_reorder
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         follow_q[carrier] <= 1'b1;
-      end else if (regs_dp_clear || boundary_hit) begin
+        hold_q[carrier]   <= 1'b0;
+      end else if (regs_dp_clear) begin
         follow_q[carrier] <= !regs_chan_settings[carrier].enable;
+        hold_q[carrier]   <= 1'b0;
+      end else if (hold_start) begin
+        hold_q[carrier] <= 1'b1;
+      end else if (boundary_hit || release_hit) begin
+        follow_q[carrier] <= !regs_chan_settings[carrier].enable;
+        hold_q[carrier]   <= 1'b0;
       end else if (enable_q[carrier]) begin
         follow_q[carrier] <= 1'b0;
+        hold_q[carrier]   <= 1'b0;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         bin_q[carrier] <= '0;
-      end else if (regs_dp_clear || (follow_q[carrier] && !enable_q[carrier]) || boundary_hit) begin
+      end else if (regs_dp_clear || (follow_q[carrier] && !enable_q[carrier]) ||
+                   (boundary_hit && !hold_start) || release_hit) begin
         bin_q[carrier] <= regs_chan_settings[carrier].bin;
       end
     end

@@ -5,26 +5,28 @@ module pyr_chan_reorder_chk
 #(
     parameter int unsigned NumAnt = 4
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         regs_dp_clear,
-    input logic                         fft_reorder_valid,
-    input logic                         sched_chan_strobe_valid,
-    input logic          [CarrierW-1:0] strobe_carrier,
-    input logic                         strobe_boundary,
-    input logic          [         1:0] ready_q,
-    input logic                         wr_buf_q,
-    input logic                         rd_buf_q,
-    input logic                         scan_active_q,
-    input logic          [CarrierW-1:0] scan_carrier_q,
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            regs_dp_clear,
+    input logic                            fft_reorder_valid,
+    input logic                            sched_chan_strobe_valid,
+    input logic          [   CarrierW-1:0] strobe_carrier,
+    input logic                            strobe_boundary,
+    input logic          [            1:0] ready_q,
+    input logic                            wr_buf_q,
+    input logic                            rd_buf_q,
+    input logic                            scan_active_q,
+    input logic          [   CarrierW-1:0] scan_carrier_q,
     input logic          [NumCarriers-1:0] enable_q,
     input logic          [NumCarriers-1:0] follow_q,
-    input logic                         rd_en,
-    input logic          [      BinW:0] rd_addr,
-    input logic          [      BinW:0] wr_addr,
-    input bin_iq_t       [  NumAnt-1:0] lane_rd_data,
-    input logic                         chan_nco_valid,
-    input carrier_word_t                chan_nco_word
+    input logic          [NumCarriers-1:0] hold_q,
+    input logic          [       BinW-1:0] bin_q                  [NumCarriers],
+    input logic                            rd_en,
+    input logic          [         BinW:0] rd_addr,
+    input logic          [         BinW:0] wr_addr,
+    input bin_iq_t       [     NumAnt-1:0] lane_rd_data,
+    input logic                            chan_nco_valid,
+    input carrier_word_t                   chan_nco_word
 );
 
   localparam int unsigned WordDelay = 5;
@@ -47,7 +49,7 @@ module pyr_chan_reorder_chk
   // a window: one enabled, or disabled and still feeding the window of its last slot. Bins of
   // the others are unknown while the prototype is undefined, so their data is not checked.
   // Enables and addresses must be known in every cycle.
-  logic [      NumCarriers-1:0] in_use;
+  logic [    NumCarriers-1:0] in_use;
   logic [(1 << CarrierW)-1:0] in_use_view;
   logic                       scan_in_use;
 
@@ -66,8 +68,30 @@ module pyr_chan_reorder_chk
   else $error("unknown reorder buffer address");
 
   a_in_use_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({enable_q, follow_q}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({enable_q, follow_q, hold_q}))
   else $error("unknown carrier enable in the reorder buffer");
+
+  // HELD BIN AFTER A DISABLE
+  logic [NumCarriers-1:0][BinW-1:0] bin_held;
+
+  for (genvar carrier = 0; carrier < NumCarriers; carrier++) begin : g_hold
+    assign bin_held[carrier] = bin_q[carrier];
+
+    a_hold_not_following :
+    assert property (@(posedge clk) disable iff (!rst_n) hold_q[carrier] |-> !follow_q[carrier])
+    else $error("carrier %0d follows its bin setting while holding the old bin", carrier);
+
+    a_bin_held :
+    assert property (@(posedge clk) disable iff (!rst_n) hold_q[carrier] && $past(
+        hold_q[carrier]
+    ) |-> bin_held[carrier] == $past(
+        bin_held[carrier]
+    ))
+    else $error("carrier %0d changed its bin while its last window was open", carrier);
+  end
+
+  c_hold_release :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(|hold_q));
 
   a_buffer_read_data_known :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -162,6 +186,8 @@ bind pyr_chan_reorder pyr_chan_reorder_chk #(
     .scan_carrier_q         (scan_carrier_q),
     .enable_q               (enable_q),
     .follow_q               (follow_q),
+    .hold_q                 (hold_q),
+    .bin_q                  (bin_q),
     .rd_en                  (rd_en),
     .rd_addr                (rd_addr),
     .wr_addr                (wr_addr),
