@@ -21,3 +21,14 @@ $(eval $(call vl_test,scheduler_moves,tb_scheduler,$(SCHED_FLISTS),+load_prob=90
 $(eval $(call vl_test,scheduler_disable,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-disable))
 $(eval $(call vl_test,scheduler_geometry,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-geometry))
 $(eval $(call vl_test,scheduler_stall,tb_scheduler,$(SCHED_FLISTS),+load_prob=90,scheduler-gen-stall))
+
+# Reorder buffer and scheduler back to back, for the bin of each captured window
+SCHED_FRONT_FLISTS := rtl/common/common.f rtl/common/sim.f rtl/common/chk.f rtl/scheduler/rtl.f \
+  rtl/scheduler/chk.f dv/unit/scheduler/front.f
+
+scheduler-front-gen-%:
+	@mkdir -p $(BUILD)/tests/scheduler_front_$*
+	@cd $(ROOT)/dv/unit/scheduler && PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=$(ROOT)/dv/model \
+	  $(PYTHON) gen_front.py $* $(BUILD)/tests/scheduler_front_$* > $(BUILD)/tests/scheduler_front_$*/gen.log
+
+$(eval $(call vl_test,scheduler_front_disable,tb_sched_front,$(SCHED_FRONT_FLISTS),+verilator+error+limit+100,scheduler-front-gen-disable))
