@@ -73,6 +73,23 @@ RESAMPLER_START = toplevel.CarrierChain.START
 class TracingChain(toplevel.CarrierChain):
     """Carrier chain that also notes where each window lies on the input stream."""
 
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.floop.tuning = self._tuning(0)
+
+    def _tuning(self, frame):
+        return (self.ccfg.bin, int(self.ccfg.enabled_in(frame)))
+
+    # An enable change retunes the carrier at its boundary strobe, as a bin change does.
+    # The loop starts again from the committed NCO word at the disable and again at the
+    # enable, and the estimate that the strobe carries is applied after the restart.
+    def strobe(self, g, slot_next):
+        if slot_next.slot == 0:
+            cc = self.ccfg
+            self.floop.boundary(cc.nco_freq, cc.loop_kp_shift, cc.loop_ki_shift, cc.loop_acq_kp_shift,
+                                cc.loop_acq_count, self._tuning(slot_next.frame))
+        return super().strobe(g, slot_next)
+
     def capture(self, st, *args, **kwargs):
         samples, desc = super().capture(st, *args, **kwargs)
         pos = self.positions
