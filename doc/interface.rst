@@ -569,8 +569,8 @@ Carrier enable and disable
 
 The frame model of every carrier runs from the release of ``rst_n`` or of the soft reset, whether the carrier is enabled or not. A disabled carrier's frame phase advances with the input exactly as an enabled carrier's does, and its frame number and ``FRAME_NOW`` keep counting. Enable and disable are commits like any other and are taken at the decision for the next frame (`Where requests meet`_). Before the input starts, a carrier's enable is taken at once, and its frame model starts with the first sample.
 
-- **Disable.** Every window that opened before the decision finishes and yields its record, the window of the last slot of the old frame included. With the defaults that window closes 47 quarter symbols (about 12 symbols) into the first disabled frame. No window of a disabled frame opens, and nothing is counted for the disable. A new ``bin`` written with the disable takes effect at the guard strobe before the boundary, as for an enabled carrier, so the last window's burst comes from the old bin.
-- **Enable.** From slot 0 of the first enabled frame, the windows open at the input samples and with the frame numbers they would have had if the carrier had never been disabled, unless the same commit moves the frame or loads a frame number. The first record after the enable carries the settings-changed flag, and ``sequence`` continues from the last record before the disable.
+- **Disable.** Every window that opened before the decision finishes and yields its record, the window of the last slot of the old frame included. With the defaults that window closes 47 quarter symbols (about 12 symbols) into the first disabled frame, and at most 127 with other window settings or 727 when the same commit moves the frame earlier. No window of a disabled frame opens, and nothing is counted for the disable. The front end keeps the old ``bin`` for the carrier until its guard strobe for slot 3 of the first disabled frame, so every window that opened before the decision is filled from the old bin to its last sample. The disable retunes the carrier at the guard strobe before the boundary, so the samples of the last window past that strobe are derotated by the restarted frequency loop.
+- **Enable.** From slot 0 of the first enabled frame, the windows open at the input samples and with the frame numbers they would have had if the carrier had never been disabled, unless the same commit moves the frame or loads a frame number. The enable retunes the carrier, so its frequency loop starts again from ``SET_NCO`` with the acquisition gain, and not from the frequency it had before the disable. The first record after the enable carries the settings-changed flag, and ``sequence`` continues from the last record before the disable.
 - **Length of a disable.** The active set changes only at a decision, so a carrier whose disable is taken at the decision before frame F and whose enable is taken at the decision before frame F + k captures no window of frames F to F + k − 1, with k at least 1. The shadow set must not be written while ``COMMIT`` is pending, because the decision reads it over several cycles. To undo a disable, software waits until ``COMMIT`` reads 0 and commits the enable.
 - **Disable or enable with a frame move.** A commit that moves the frame earlier skips the windows of the old frame that have not opened (see `Where requests meet`_). Whether a skipped window was due, and so counted in ``SUPPRESS_COUNT``, is judged by the settings in force before the commit, so an enable combined with such a move counts nothing and a disable combined with it counts the skipped windows that the enabled carrier would have captured.
 

@@ -172,7 +172,7 @@ A commit that moves the frame earlier by d quarter symbols (0 < d < 2,500, taken
 
 The register block copies the shadow set and clears ``COMMIT`` at the clock edge that samples the take, which is 6 cycles after the word. Words of the same carrier that are up to 5 cycles behind in the pipeline were placed with the old offset, so they take their positions and settings from the shadow set instead. This is the one forwarding path of the unit.
 
-A commit that disables or enables a carrier is decided like any other. The carrier's words never stop, so the window of slot 7 of the old frame, opened before the disabling decision, receives all its samples and yields its job, and the windows after an enabling decision sit where they would have been had the carrier never been disabled.
+A commit that disables or enables a carrier is decided like any other. The carrier's words never stop, so the window of slot 7 of the old frame, opened before the disabling decision, receives all its samples and yields its job, and the windows after an enabling decision sit where they would have been had the carrier never been disabled. That window closes up to 127 quarter symbols past the boundary (727 after an early move), after the channelizer strobe that carries ``boundary``. The channelizer therefore holds a disabled carrier's old bin from that strobe until the carrier's channelizer strobe for slot 3, which takes effect 1,274 quarter symbols past the boundary at the earliest, so a bin written with the disable never reaches the window.
 
 Words stop only before the input starts and in a stall, and then a disabled carrier has no D to wait for. A carrier that is disabled and has sent no word for a whole tick period of 2,048 cycles is idle. The tick is the last cycle of each period of a free-running 11-bit counter, which reads 0 in the first cycle after ``rst_n`` is released or ``regs_dp_clear`` ends, and a carrier is idle at a tick in cycle t if none of its words entered the unit in cycles t − 2048 to t − 1, so 2,049 to 4,096 cycles after its last word. Every carrier is idle after either reset. A commit for an idle carrier is taken in the cycle after ``COMMIT`` is seen (later if a word's take holds that cycle), one carrier a cycle, and the carrier then waits for its next D. Its phase is kept. Windows are never closed for want of words, so an idle carrier's open windows wait for its words like any other's.
 
@@ -359,11 +359,22 @@ The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words,
      - A job released twice, a job released by both ports in one cycle, a free region released and read: the checker counts exactly 3 release faults and 1 read fault.
    * - ``scheduler_disable``
      - Seven carriers with traffic on every slot, whose words never stop. Carriers disabled with the window of slot 7 open, which finishes with its job, and enabled again after one frame (the enable written as soon as the disable is taken) and after three frames, with every window after the enable at the position it has in a run without the disable. A disable combined with an early move decided in slot 3 with its window open (the skipped windows counted) and an enable combined with an early move (nothing counted), two carriers disabled together, a disable that also retunes the bin, and three disable and enable cycles on one carrier. Nothing else is counted as suppressed.
+   * - ``scheduler_front_disable``
+     - Reorder buffer and scheduler back to back: 34 windows of four carriers read back sample by sample against the bins they opened on, three of them disabled with the window of slot 7 open (below).
    * - ``scheduler_geometry``
      - ``ENABLE`` low for 120 to 1,500 cycles around changes of ``WINDOW.pre`` (31 to 7 and back, 20 to 0) and ``GUARD`` (616 to 24 and back) that move D, the opening points and the strobe points past carriers in both directions, a change with a pending commit, and one change with ``ENABLE`` high. One decision per frame, no repeated window or strobe, and only the late windows that were due counted as suppressed.
    * - ``scheduler_stall``
      - Words 2,048 cycles apart (2,047 empty cycles, no stall) and 2,049 cycles apart (2,048 empty cycles, a stall), stalls of 3,000 to 40,000 cycles in mid-window on all carriers, a stall whose first word after it is the last sample of one window and sample 0 of the next, a long start-up delay and a soft reset during a stall (neither counted, and the stalled level low after the clear), and a second stall before every carrier has had a word after the first. Every stall pulse, the stalled level and every descriptor's stall flag are checked.
    * - ``scheduler_moves``
      - Seven carriers with traffic on every slot and frame numbers starting 2 to 4 below the wrap. 33 moves of 1 to 2,500 quarter symbols in both directions (among them 560 to 625 earlier, decided while the window of slot 7 is open and before some of its strobes), then a short pre-window (7 symbols) with early moves of 615 to 622 that leave owed strobes on a take word which also carries the slot 0 channelizer strobe. The generator checks with the model that no (frame, slot) is captured twice or out of order, that every skipped one is counted, and that strobes of a kind never repeat or go back.
+
+``scheduler_front_disable`` runs a second testbench (``tb_sched_front``) in which the channelizer's reorder buffer feeds the scheduler directly, one word per carrier and bank frame, and takes its strobes, so the bin of every window sample is the reorder buffer's own. A source stands in for the FFT and writes random 24-bit bins, 160 cycles a bank frame. ``gen_front.py`` runs ``sched_model.py`` on the same word order to find every window and its first word, and the expected sample is the bin of the carrier's first setting, scaled by the top-level model's AGC at gain code 0. The testbench reads every window back through the loader's client and compares each sample. Without the NCO and the resampler in between, a strobe takes effect on the carrier's next word, about 11 words earlier than in the block, so a bin that switches too early shows in more samples here. The case has four carriers:
+
+- carrier 5 disabled together with a bin change to the bin of carrier 12,
+- carrier 12 enabled throughout on that bin,
+- carrier 30 disabled without a bin change,
+- carrier 19 disabled with a bin change and a frame move 600 quarter symbols earlier.
+
+Before the hold of a disabled carrier's bin was added to the reorder buffer, the case failed on three windows: slot 7 of carrier 5 (39 of 376 samples from the new bin, from sample 337) and slots 6 and 7 of carrier 19 (27 and 339 samples).
 
 Run ``make test-scheduler_<name>``. Each test takes about one minute, most of it the build. We have not tested: carrier numbers above 34 on the stream (they are dropped at the input), the shadow offset rewritten while ``COMMIT`` is pending, offsets from 5000 to 8191, or the real word rate. Four-state simulation and formal runs of the checkers have not been made for this unit alone.
