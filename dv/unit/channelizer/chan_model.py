@@ -172,6 +172,9 @@ def agc(value, gain):
 
 # CARRIER WORDS
 
+RELEASE_SLOT = 3  # strobe that ends the hold of a disabled carrier's bin
+
+
 class CarrierState:
     """Per-carrier settings, latched bin and gain as the channelizer holds them."""
 
@@ -180,9 +183,10 @@ class CarrierState:
         self.setting_bin = [s[1] for s in settings]
         self.bin = list(self.setting_bin)
         self.gain = [0] * NUM_CARRIERS
-        # A disabled carrier's bin follows its setting from a reset, or from the first
-        # boundary strobe after its disable.
+        # A disabled carrier's bin follows its setting from a reset. After a disable the old
+        # bin is held from the boundary strobe to the carrier's strobe for slot 3.
         self.follow = [not e for e in self.enable]
+        self.hold = [False] * NUM_CARRIERS
 
     def set(self, carrier, enable, bin_):
         if self.follow[carrier] and not self.enable[carrier]:
@@ -191,12 +195,16 @@ class CarrierState:
         self.setting_bin[carrier] = bin_
         if enable:
             self.follow[carrier] = False
+            self.hold[carrier] = False
 
-    def strobe(self, carrier, gain, boundary):
+    def strobe(self, carrier, gain, boundary, slot):
         self.gain[carrier] = gain
-        if boundary:
+        if boundary and not (self.follow[carrier] or self.hold[carrier] or self.enable[carrier]):
+            self.hold[carrier] = True
+        elif boundary or (self.hold[carrier] and slot == RELEASE_SLOT):
             self.bin[carrier] = self.setting_bin[carrier]
             self.follow[carrier] = not self.enable[carrier]
+            self.hold[carrier] = False
 
 
 def carrier_words(bins, num_ant, settings, events, num_frames):
@@ -217,11 +225,11 @@ def carrier_words(bins, num_ant, settings, events, num_frames):
                 state.set(ev["carrier"], ev["enable"], ev["bin"])
         for ev in events:
             if ev["frame"] == m and ev["kind"] == "strobe":
-                state.strobe(ev["carrier"], ev["gain"], ev["boundary"])
+                state.strobe(ev["carrier"], ev["gain"], ev["boundary"], ev["frame"] % 8)
         for ev in events:
             if ev["frame"] == m and ev["kind"] == "edge":
                 if ev["delta"] == 0:
-                    state.strobe(ev["carrier"], ev["gain"], ev["boundary"])
+                    state.strobe(ev["carrier"], ev["gain"], ev["boundary"], ev["frame"] % 8)
                 else:
                     late.append(ev)
         for c in range(NUM_CARRIERS):
@@ -240,5 +248,5 @@ def carrier_words(bins, num_ant, settings, events, num_frames):
             words.append({"frame": m, "carrier": c, "clipped": int(clipped), "sample": sample,
                           "gain": state.gain[c], "bin": k})
         for ev in late:
-            state.strobe(ev["carrier"], ev["gain"], ev["boundary"])
+            state.strobe(ev["carrier"], ev["gain"], ev["boundary"], ev["frame"] % 8)
     return words
