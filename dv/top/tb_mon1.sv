@@ -8,14 +8,14 @@ module tb_mon1;
   localparam int HangCycles = 2_000_000;
   localparam int RecordWaitCycles = 900_000;
   localparam int SettleCycles = 160_000;
-  localparam int CommitSamples = 70_000;  // more than a frame, which holds every carrier's first decision
+  localparam int CommitCycles = 5_000;  // idle commits wait at most 4,096 cycles for the idle rule
   localparam int CutWindow = 3_000;  // samples before a cut segment's end where the cut may fall
-  localparam int PrerollSamples = 8_000;
   localparam int ProgressEvery = 500_000;
   localparam int GeometryHold = 2_500;  // cycles of ENABLE low after a WINDOW or GUARD write
   localparam int StallArm = 64;  // samples before a gap at which the source is told
   localparam int StallSeen = 2_400;  // cycles into a gap by which a stall must be detected
   localparam int StallCleared = 4_000;  // cycles after the input resumes by which STALLED must fall
+  localparam longint SegmentSlack = 2 * RecordWaitCycles + SettleCycles + 400_000;
 
   // REGISTER MAP
   localparam logic [15:0] RegId = 16'h0000;
@@ -209,8 +209,7 @@ module tb_mon1;
   string casedir;
   int cadence_num = 225;
   int cadence_den = 8;
-  int preroll_num = 0;
-  int preroll_den = 1;
+  int unused_preroll[2];  // set-up cadence that the generator still writes
   int sink_ready_low = 0;
   bit drop_free = 1'b1;
   int num_tables = 1;
@@ -279,7 +278,7 @@ module tb_mon1;
       if (got != 1) break;
       case (word)
         "cadence": got = $fscanf(fd, "%d %d", cadence_num, cadence_den);
-        "preroll_cadence": got = $fscanf(fd, "%d %d", preroll_num, preroll_den);
+        "preroll_cadence": got = $fscanf(fd, "%d %d", unused_preroll[0], unused_preroll[1]);
         "sink_ready_low": got = $fscanf(fd, "%d", sink_ready_low);
         "zero_errors": got = $fscanf(fd, "%d", zero_errors);
         "drop_free": got = $fscanf(fd, "%d", drop_free);
@@ -465,8 +464,28 @@ module tb_mon1;
     end
   end
 
+  // Cycle budget of the case: every stream at its cadence, every input gap, and the
+  // longest waits of a segment's set-up and end. It stands in for a wall-clock limit.
+  longint unsigned cycle_limit = 0;
+
+  function automatic void set_cycle_limit();
+    cycle_limit = 0;
+    foreach (segment_samples[s]) begin
+      cycle_limit += longint'(segment_samples[s]) * cadence_num / cadence_den + SegmentSlack;
+    end
+    foreach (action_kind[k]) begin
+      if (action_kind[k] == "stall") cycle_limit += longint'(action_first[k]);
+    end
+    $display("cycle limit %0d", cycle_limit);
+  endfunction
+
   // Watchdog
   always @(posedge clk) begin
+    if (cycle_limit != 0 && cycle > cycle_limit) begin
+      errors++;
+      $error("case not done within its limit of %0d cycles", cycle_limit);
+      finish();
+    end
     if (cycle - last_progress > HangCycles) begin
       errors++;
       $error("no sample, record beat or register response for %0d cycles", HangCycles);
@@ -628,30 +647,28 @@ module tb_mon1;
     end
   endtask
 
-  // The commits of disabled carriers are decided at the frame boundary like any
-  // other, and a frame model advances only with the input, so zeros are fed until
-  // every carrier has made its first decision.
+  // No carrier word has been made since the reset, so the interface takes the commits
+  // of the still disabled carriers without a frame decision. The input stays idle
+  // until every commit reads 0.
   task automatic wait_commits();
     logic [31:0] data;
-    longint start;
+    longint unsigned start;
+    longint taken;
     bit pending;
-    start   = accepted;
+    start = cycle;
+    taken = accepted;
     pending = 1'b1;
-    while (pending) begin
+    while (pending && cycle - start <= CommitCycles) begin
       pending = 1'b0;
-      if (u_ant.queue.size() < PrerollSamples / 4) begin
-        for (int n = 0; n < PrerollSamples; n++) u_ant.push('0);
-      end
       foreach (carrier_number[k]) begin
         reg_read(carrier_reg(carrier_number[k], Commit), data);
         if (data[0]) pending = 1'b1;
       end
-      if (pending && accepted - start > CommitSamples) begin
-        check(1'b0, $sformatf(
-              "commits of disabled carriers not taken after %0d samples", accepted - start));
-        return;
-      end
     end
+    check(!pending, $sformatf(
+          "commits of disabled carriers not taken %0d cycles after the set-up", cycle - start));
+    check(accepted == taken, "antenna sample accepted while the commits were pending");
+    $display("cycle %0d: set-up commits taken, polled for %0d cycles", cycle, cycle - start);
     foreach (carrier_number[k]) begin
       int c;
       c = carrier_number[k];
@@ -750,7 +767,7 @@ module tb_mon1;
           record_starts - starts
           ));
     check(data[0] == 1'b1, "ENABLE lost in the soft reset");
-    if (!cut) recommit();
+    if (!cut) recommit(next_segment);
     if (cut) segment_done(current_segment, 1'b1);
     load_segment(next_segment);
     clear_counters();
@@ -758,12 +775,27 @@ module tb_mon1;
 
   // Only a commit sets the settings-changed flag, and a soft reset clears it. The
   // soft reset that starts a case follows the setup's commits of disabled carriers,
-  // so they are committed again with the same settings. A soft reset that cuts a
-  // segment is not followed by a commit, and the next segment's first records must
-  // come without the flag.
-  task automatic recommit();
-    foreach (carrier_number[k]) reg_write(carrier_reg(carrier_number[k], Commit), 32'h1);
+  // so they are committed again. A soft reset that cuts a segment is not followed by
+  // a commit, and the next segment's first records must come without the flag.
+  // A carrier action at sample 0 goes into this commit, taken at the decision before
+  // frame 0, because the shadow set must not be written while it is pending.
+  task automatic recommit(input int segment);
+    foreach (carrier_number[k]) begin
+      int c;
+      c = carrier_number[k];
+      foreach (action_kind[j]) begin
+        if (start_action(j, segment) && int'(action_first[j]) == c) begin
+          carrier_shadow(c, 32'(action_second[j]));
+        end
+      end
+      reg_write(carrier_reg(c, Commit), 32'h1);
+    end
   endtask
+
+  function automatic bit start_action(input int index, input int segment);
+    return segment_actions[index] == segment && action_sample[index] == 0 &&
+        action_kind[index] == "carrier";
+  endfunction
 
   // RC counters clear on a write of any value.
   task automatic clear_counters();
@@ -790,8 +822,8 @@ module tb_mon1;
     u_ant.stop();
     repeat (5) @(negedge clk);
     fed_base = accepted;
-    load_zeros(PrerollSamples);
-    u_ant.start(preroll_num, preroll_den);
+    load_zeros(1);
+    u_ant.start(0, 1);
     active_bank = 0;
     rst_n = 1'b1;
     released = cycle;
@@ -808,6 +840,10 @@ module tb_mon1;
         first_sample = cycle;
       end
     join
+    u_ant.stop();
+    repeat (2) @(posedge clk);
+    check(fed() == 1, $sformatf("%0d antenna samples accepted after rst_n, one was offered", fed()
+          ));
     check(resp == RespOkay && data == (first ? AgcReset : 32'h0), $sformatf(
           "first read after rst_n: response %0d, data 0x%08h", resp, data));
     check(read_done - released <= MaxSyncCycles, $sformatf(
@@ -858,7 +894,7 @@ module tb_mon1;
   // gaps, each at a sample count of the segment.
   task automatic run_actions(input int segment);
     foreach (action_kind[k]) begin
-      if (segment_actions[k] != segment) continue;
+      if (segment_actions[k] != segment || start_action(k, segment)) continue;
 
       // A gap is armed ahead of its sample, so the source never offers that sample.
       if (action_kind[k] == "stall") begin
@@ -874,6 +910,7 @@ module tb_mon1;
         "active": active_check(int'(action_first[k]), 32'(action_second[k]));
         "geometry": geometry_change(32'(action_first[k]), 32'(action_second[k]));
         "stall": input_stall(action_sample[k], int'(action_first[k]));
+        "retune": state[int'(action_first[k])].retune_g.push_back(int'(action_second[k]));
         default: check(1'b0, $sformatf("unknown action %s", action_kind[k]));
       endcase
     end
@@ -1048,6 +1085,7 @@ module tb_mon1;
     bit match;
     carrier_state cs;
     cs = state[c];
+    while (cs.retune_g.size() != 0) retune(cs);
     reg_read(carrier_reg(c, NcoNow), data);
     offset = cs.offset;
     rate   = cs.rate;
@@ -1067,10 +1105,10 @@ module tb_mon1;
     check(u_sink.errors == 0 && u_ant.errors == 0 && u_axil.protocol_errors == 0,
           "a bus-functional model saw an error");
     if (errors == 0 && checks > 0 && records_checked > 0) begin
-      $display("TEST PASSED %0d checks, %0d records", checks, records_checked);
+      $display("TEST PASSED %0d checks, %0d records, %0d cycles", checks, records_checked, cycle);
     end else begin
-      $display("TEST FAILED %0d errors in %0d checks, %0d records", errors, checks,
-               records_checked);
+      $display("TEST FAILED %0d errors in %0d checks, %0d records, %0d cycles", errors, checks,
+               records_checked, cycle);
     end
     $finish;
   endtask
@@ -1082,6 +1120,7 @@ module tb_mon1;
     read_plan();
     read_images();
     for (int s = 0; s < num_segments; s++) read_expected(s);
+    set_cycle_limit();
     u_sink.ready_low_percent = sink_ready_low;
     reset_states();
 

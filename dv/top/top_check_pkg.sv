@@ -243,6 +243,7 @@ package top_check_pkg;
     int pending_g[$];
     longint pending_timing[$];
     longint pending_freq[$];
+    int retune_g[$];  // first slot after each commit that retunes the carrier
     bit blind;  // a record was dropped, so the loops hold estimates the testbench never saw
     bit diverged;  // a loop estimate differed from the model's, so its samples differ too
     bit last_exact;
@@ -260,6 +261,21 @@ package top_check_pkg;
   // round(x / 2^k) as carrier recovery and the resampler take it, floor(x / 2^k + 1/2)
   function automatic longint round_shift(input longint value, input int shift);
     return (value >>> shift) + ((value >>> (shift - 1)) & 1);
+  endfunction
+
+  // A commit that changes the enable bit or the bin restarts the frequency loop from
+  // SET_NCO at the first slot of its frame. Estimates due before that slot are lost
+  // with the old loop, and later ones go to the new loop.
+  function automatic void retune(input carrier_state cs);
+    int first;
+    first = cs.retune_g.pop_front();
+    while (cs.pending_g.size() != 0 && cs.pending_g[0] + 2 < first) begin
+      void'(cs.pending_g.pop_front());
+      cs.phase += cs.pending_timing.pop_front();
+      void'(cs.pending_freq.pop_front());
+    end
+    cs.offset = 0;
+    cs.rate   = 0;
   endfunction
 
   // Frequency loop step with the shifts of a SET_CTRL word. A shift of 0 turns its
@@ -664,6 +680,7 @@ package top_check_pkg;
     // the block's own estimates by the carrier recovery rule and must be exact. The
     // grid phase is rebuilt from its own timings by the resampler's rule and gives
     // the burst position that is compared with the model's.
+    while (cs.retune_g.size() != 0 && cs.retune_g[0] <= g) retune(cs);
     while (cs.pending_g.size() != 0 && cs.pending_g[0] <= g - 2) begin
       void'(cs.pending_g.pop_front());
       cs.phase += cs.pending_timing.pop_front();
