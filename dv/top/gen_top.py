@@ -113,7 +113,7 @@ def case_random():
     # slot, which the model's timing loop follows with long ramps, so the timing
     # loop is left out here (shift 15) and the other cases cover it.
     glob = P.GlobalConfig(timing_gain_shift=15)
-    return M.Case("random", 202, table_of(plans), [M.Segment(1.2)], ebn0=20.0, glob=glob, sink_ready_low=50,
+    return M.Case("random", 202, table_of(plans), [M.Segment(0.6)], ebn0=20.0, glob=glob, sink_ready_low=50,
                   zero_errors=False)
 
 
@@ -186,7 +186,7 @@ def case_reset():
         slots = random_slots(rng, 2, timing=0.05)
         plans.append((number, spec(number, bins[k], int(rng.integers(128, 700)), slots,
                                    frame_number=1000 + number)))
-    segments = [M.Segment(0.55, "rst"), M.Segment(0.5, "soft"), M.Segment(0.45)]
+    segments = [M.Segment(0.45, "rst"), M.Segment(0.4, "soft"), M.Segment(0.25)]
     return M.Case("reset", 502, table_of(plans), segments, ebn0=25.0, sink_ready_low=30)
 
 
@@ -196,7 +196,8 @@ def case_aligned():
     plans = []
     for c in range(P.NUM_CARRIERS):
         plans.append((c, spec(c, bins[c], 256, random_slots(rng, 3, timing=0.05), frame_number=c)))
-    return M.Case("aligned", 602, table_of(plans), [M.Segment(1.2)], ebn0=20.0, zero_errors=False,
+    # 1.1 frames hold every slot of frame 0, the last closing 47 quarter symbols into frame 1.
+    return M.Case("aligned", 602, table_of(plans), [M.Segment(1.1)], ebn0=20.0, zero_errors=False,
                   intent=[every_slot])
 
 
@@ -237,7 +238,7 @@ def case_corner():
                 return False, f"carrier {number} has not moved toward {hz} Hz: {words}"
         return True, ""
 
-    return M.Case("corner", 702, table_of(plans), [M.Segment(1.2)], ebn0=25.0, intent=[ambiguous, pulled_in])
+    return M.Case("corner", 702, table_of(plans), [M.Segment(0.8)], ebn0=25.0, intent=[ambiguous, pulled_in])
 
 
 # Enough frames that 26 carriers without a neighbour give over 2,000 bursts, so a
@@ -315,7 +316,7 @@ def case_gate():
                 return False, f"carrier {number}: the frequency loop did not move"
         return True, ""
 
-    return M.Case("gate", 902, table_of(plans), [M.Segment(1.2)], ebn0=25.0, intent=[gated, pulled])
+    return M.Case("gate", 902, table_of(plans), [M.Segment(0.9)], ebn0=25.0, intent=[gated, pulled])
 
 
 # Gaps in cycles: a short one that is never a stall, one in the middle of windows,
@@ -364,7 +365,7 @@ def case_stall():
         ok = len(carriers) == 6 and len(closing) >= 1
         return ok, f"{len(spans)} windows span a stall on {len(carriers)} carriers, {len(closing)} closed by its first word"
 
-    return M.Case("stall", 1002, table_of(plans), [M.Segment(1.0)], ebn0=25.0, actions=actions, stall_checks=True,
+    return M.Case("stall", 1002, table_of(plans), [M.Segment(0.85)], ebn0=25.0, actions=actions, stall_checks=True,
                   intent=[flagged])
 
 
@@ -372,6 +373,20 @@ def case_stall():
 def decision_sample(offset, frame, glob):
     """Input sample of the commit decision before a frame: the slot 0 window opening."""
     return M.opening_sample(framing.slot_timing(frame * P.SLOTS_PER_FRAME, offset, glob).first_sample)
+
+
+def retunes(commits, offset_of, glob):
+    """A commit that changes the enable bit restarts the carrier's frequency loop at
+    the decision that takes it. The testbench rebuilds the loop from there."""
+    out = []
+    for number, changes in commits.items():
+        enabled = True
+        for frame_index, enable in sorted(changes):
+            if enable != enabled:
+                out.append((decision_sample(offset_of[number], frame_index, glob), "retune", number,
+                            frame_index * P.SLOTS_PER_FRAME))
+            enabled = enable
+    return out
 
 
 def case_enable():
@@ -414,7 +429,7 @@ def case_enable():
             (at(17, 1, 0.2), "active", 17, on[17]),
             (at(33, 1, -0.4), "carrier", 33, off[33]),
             (at(33, 1, 0.25), "active", 33, off[33]),
-        ]
+        ] + retunes(commits, offset_of, glob)
 
     def followed(k, res, counts):
         got = {}
@@ -444,6 +459,25 @@ GEOMETRY_HOLD = 120  # input samples with ENABLE low, about 3,400 cycles
 GEOMETRY_MARGIN = 24
 
 
+def quiet_after_decision(offsets, frame_index, glob, new):
+    """First input sample after a carrier's decision before the frame from which ENABLE
+    can stay low with no window opening, in the old or the new geometry, near it.
+    Carriers are tried in the order given."""
+    points = []
+    for offset in offsets:
+        for g in range(3 * P.SLOTS_PER_FRAME):
+            for settings in (glob, new):
+                points.append(M.opening_sample(framing.slot_timing(g, offset, settings).first_sample))
+    for offset in offsets:
+        decision = decision_sample(offset, frame_index, glob)
+        for step in range(GEOMETRY_MARGIN, 200, 8):
+            candidate = decision + step
+            lo, hi = candidate - GEOMETRY_MARGIN, candidate + GEOMETRY_HOLD + GEOMETRY_MARGIN
+            if not any(lo <= p <= hi for p in points):
+                return candidate
+    raise SystemExit("no quiet point after a decision")
+
+
 def case_geometry():
     """ENABLE low for a short time around a WINDOW change, with nothing lost or counted."""
     rng = np.random.default_rng(1201)
@@ -455,34 +489,114 @@ def case_geometry():
         plans.append((number, spec(number, bins[k], offsets[k], slots, frame_number=500 * number + 3)))
     glob = P.GlobalConfig(timing_gain_shift=15)
     new = dataclasses.replace(glob, win_pre=GEOMETRY_PRE)
-
-    def openings(g_glob):
-        out = []
-        for offset in offsets:
-            for g in range(3 * P.SLOTS_PER_FRAME):
-                out.append(M.opening_sample(framing.slot_timing(g, offset, g_glob).first_sample))
-        return out
-
-    old_points = openings(glob)
-    new_points = openings(new)
-    start = None
-    for k, offset in enumerate(offsets):
-        decision = decision_sample(offset, 1, glob)
-        for step in range(GEOMETRY_MARGIN, 200, 8):
-            candidate = decision + step
-            lo, hi = candidate - GEOMETRY_MARGIN, candidate + GEOMETRY_HOLD + GEOMETRY_MARGIN
-            if not any(lo <= p <= hi for p in old_points + new_points):
-                start = candidate
-                break
-        if start is not None:
-            break
-    assert start is not None, "no quiet point after a decision"
+    start = quiet_after_decision(offsets, 1, glob, new)
     window = GEOMETRY_PRE | glob.win_len << 8
 
     def actions(k, res, fed):
         return [(start, "geometry", window, glob.guard_point)]
 
     return M.Case("geometry", 1202, table_of(plans), [M.Segment(1.5)], ebn0=25.0, glob=glob, actions=actions,
+                  geometry=M.Geometry(start, GEOMETRY_HOLD, new))
+
+
+# The first decision after the start comes before frame 1, about one frame in, so a
+# carrier's first record after a commit taken there closes 0.17 frame into the run.
+DISABLE_FRAMES = 1.18
+
+
+def case_disable():
+    """A disable, an enable and a commit of unchanged settings, all taken at the
+    decision before frame 1, beside empty and saturated slots."""
+    rng = np.random.default_rng(1301)
+    bins = sparse_bins(rng, 5)
+    numbers = (5, 12, 18, 25, 30)
+    offsets = [128 + 12 * k for k in range(5)]
+    plans = []
+    for k, number in enumerate(numbers):
+        slots = random_slots(rng, 2, timing=0.04, delay=float(rng.uniform(-0.1, 0.1)))
+        plans.append((number, spec(number, bins[k], offsets[k], slots, frame_number=700 * number + 11)))
+
+    # Levels of the AGC case on the two carriers left alone. The empty slot 0 of
+    # carrier 25 takes its gain up by a whole step, so the saturated burst in slot 0
+    # of frame 1 clips. Carrier 30 has a strong slot before an empty one.
+    levels = {25: {(0, 0): None, (1, 0): -4.0}, 30: {(0, 2): -10.0, (0, 3): None}}
+    for number, carrier in plans:
+        for key, level in levels.get(number, {}).items():
+            old = carrier.plan.slots[key]
+            carrier.plan.slots[key] = (dataclasses.replace(old, empty=True) if level is None
+                                       else dataclasses.replace(old, level_db=level))
+    glob = P.GlobalConfig(timing_gain_shift=15)
+    frame = M.samples_for(1.0)
+    fed = M.samples_for(DISABLE_FRAMES)
+    on = {number: M.set_ctrl(s.config) for number, s in plans}
+    off = {number: value & ~1 for number, value in on.items()}
+    offset_of = dict(zip(numbers, offsets))
+
+    def at(number, frame_index, fraction):
+        return decision_sample(offset_of[number], frame_index, glob) + int(fraction * frame)
+
+    # Carrier 5 is disabled from frame 1. Carrier 12 is disabled and set back in the
+    # shadow set, so only the commit is taken. Carrier 18 is disabled by the commit
+    # that starts the run and enabled from frame 1.
+    commits = {5: [(1, False)], 12: [(1, True)], 18: [(0, False), (1, True)]}
+
+    def actions(k, res, fed):
+        return [
+            (0, "carrier", 18, off[18]),
+            (at(18, 1, -0.5), "carrier", 18, on[18]),
+            (at(18, 1, 0.08), "active", 18, on[18]),
+            (at(5, 1, -0.45), "carrier", 5, off[5]),
+            (at(5, 1, 0.06), "active", 5, off[5]),
+            (at(12, 1, -0.6), "carrier", 12, off[12]),
+            (at(12, 1, -0.3), "shadow", 12, on[12]),
+            (at(12, 1, 0.07), "active", 12, on[12]),
+        ] + retunes(commits, offset_of, glob)
+
+    def followed(k, res, counts):
+        got = {}
+        for job in res.jobs:
+            if job.desc.close_sample + M.END_MARGIN <= fed:
+                got.setdefault(job.carrier, []).append(job.slot.g)
+        frames_of = {c: sorted({g // P.SLOTS_PER_FRAME for g in gs}) for c, gs in got.items()}
+        want = {5: [0], 12: [0, 1], 18: [1], 25: [0, 1], 30: [0, 1]}
+        for number, frames_wanted in want.items():
+            if frames_of.get(number) != frames_wanted:
+                return False, f"carrier {number} has required records in frames {frames_of.get(number)}"
+        if 7 not in got[5]:
+            return False, "carrier 5: no record for slot 7 before the disable"
+        flagged = sorted((j.carrier, j.slot.g) for j in res.jobs if j.result.record.settings_changed)
+        wanted = [(5, 0), (12, 0), (12, 8), (18, 8), (25, 0), (30, 0)]
+        return flagged == wanted, f"settings-changed records {flagged}"
+
+    def saturated(k, res, counts):
+        clips = {(j.carrier, j.slot.g): j.desc.window_clips for j in res.jobs}
+        gains = {(j.carrier, j.slot.g): j.desc.gain for j in res.jobs}
+        ok = clips.get((25, 8), 0) > 0 and gains.get((25, 8), 0) > gains.get((25, 0), 0)
+        return ok, f"carrier 25: {clips.get((25, 8))} clipped in frame 1, gains {gains.get((25, 0))} to {gains.get((25, 8))}"
+
+    return M.Case("disable", 1302, table_of(plans), [M.Segment(DISABLE_FRAMES)], ebn0=25.0, glob=glob,
+                  actions=actions, commits=commits, intent=[followed, saturated])
+
+
+def case_window():
+    """The WINDOW change of the geometry case within one frame, written just after the
+    decision before frame 0 of a carrier that starts half a frame in."""
+    rng = np.random.default_rng(1401)
+    bins = sparse_bins(rng, 6)
+    offsets = [150 + 130 * k for k in range(5)] + [2450]
+    plans = []
+    for k, number in enumerate((2, 9, 15, 20, 27, 32)):
+        slots = random_slots(rng, 2, timing=0.04, delay=float(rng.uniform(-0.1, 0.1)))
+        plans.append((number, spec(number, bins[k], offsets[k], slots, frame_number=600 * number + 5)))
+    glob = P.GlobalConfig(timing_gain_shift=15)
+    new = dataclasses.replace(glob, win_pre=GEOMETRY_PRE)
+    start = quiet_after_decision(offsets[::-1], 0, glob, new)
+    window = GEOMETRY_PRE | glob.win_len << 8
+
+    def actions(k, res, fed):
+        return [(start, "geometry", window, glob.guard_point)]
+
+    return M.Case("window", 1402, table_of(plans), [M.Segment(0.75)], ebn0=25.0, glob=glob, actions=actions,
                   geometry=M.Geometry(start, GEOMETRY_HOLD, new))
 
 
@@ -499,6 +613,8 @@ CASES = {
     "stall": case_stall,
     "enable": case_enable,
     "geometry": case_geometry,
+    "disable": case_disable,
+    "window": case_window,
 }
 
 

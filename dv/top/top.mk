@@ -2,9 +2,11 @@
 TOP_FLISTS := rtl/mon1.f rtl/mon1_chk.f rtl/common/sim.f dv/top/tb.f
 TOP_GEN := cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) gen_top.py
 TOP_RUNARGS := +verilator+error+limit+1000
-TOP_TESTS := directed random agc bank reset aligned corner gate stall enable geometry
+TOP_TESTS := directed random bank reset aligned corner gate stall disable window
+TOP_REGRESS_TESTS := agc enable geometry
 TOP_RATES_TIMEOUT ?= 5400
-TOP_ENABLE_TIMEOUT ?= 2700
+TOP_TEST_TIMEOUT ?= 1800
+TOP_REGRESS_TIMEOUT ?= 3600
 
 # top-gen-NAME writes the case into build/tests/top_NAME; the case is NAME up to
 # its first underscore, so top_directed_4state gets the directed case.
@@ -13,8 +15,15 @@ top-gen-%:
 	@$(TOP_GEN) $(firstword $(subst _, ,$*)) $(BUILD)/tests/top_$* > $(BUILD)/tests/top_$*/gen.log
 
 $(foreach t,$(TOP_TESTS),$(eval $(call vl_test,top_$(t),tb_mon1,$(TOP_FLISTS),$(TOP_RUNARGS),top-gen-$(t))))
-# Three and a half frames take longer than the default limit of one test.
-test-top_enable: TEST_TIMEOUT = $(TOP_ENABLE_TIMEOUT)
+
+# Runs of more than about one frame, in make regress. top_disable and top_window reach
+# their features in make test.
+$(foreach t,$(TOP_REGRESS_TESTS),$(eval $(call vl_test_regress,top_$(t),tb_mon1,$(TOP_FLISTS),$(TOP_RUNARGS),top-gen-$(t))))
+
+# The testbench stops a case at its own cycle budget, so the wall-clock limit only
+# catches a simulator that hangs, and it is set for a loaded machine.
+$(TOP_TESTS:%=test-top_%): TEST_TIMEOUT = $(TOP_TEST_TIMEOUT)
+$(TOP_REGRESS_TESTS:%=test-top_%): TEST_TIMEOUT = $(TOP_REGRESS_TIMEOUT)
 $(eval $(call fourstate_test,top_directed_4state,tb_mon1,$(TOP_FLISTS),,top-gen-directed_4state,pyr_mon1_top))
 
 # Statistical run outside make test: detection at Eb/N0 3 dB and all 280 slots.
