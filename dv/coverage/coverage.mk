@@ -10,6 +10,8 @@ COVERAGE_TESTS ?=
 .PHONY: coverage
 
 # Merges the tests that ran since the last make test, or only COVERAGE_TESTS if given.
+# The runs of make regress never count.
 coverage:
 	@$(PYTHON) $(ROOT)/dv/coverage/coverage.py --root $(ROOT) --build $(BUILD) \
-	  $(if $(COVERAGE_TESTS),--tests $(COVERAGE_TESTS))
+	  $(if $(COVERAGE_TESTS),--tests $(COVERAGE_TESTS)) \
+	  $(if $(REGRESS_TARGETS),--regress $(REGRESS_TARGETS:test-%=%))

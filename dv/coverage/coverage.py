@@ -59,8 +59,9 @@ def has_process(root, path):
 
 
 # TESTS THAT RAN
-def collect_inputs(build, tests):
-    """Coverage file of every passing test, and the problems found on the way."""
+def collect_inputs(build, tests, regress=()):
+    """Coverage file of every passing test, and the problems found on the way. Tests of
+    make regress are listed but not counted, so the figure is that of make test."""
     results_dir = os.path.join(build, "results")
     if not os.path.isdir(results_dir):
         return [], [], ["no test results in " + results_dir + ", run the tests first"]
@@ -72,6 +73,9 @@ def collect_inputs(build, tests):
             return [], [], ["no result for " + ", ".join(missing)]
     inputs, skipped, problems = [], [], []
     for name in names:
+        if name in regress:
+            skipped.append((name, "in make regress, not counted"))
+            continue
         with open(os.path.join(results_dir, name)) as handle:
             result = handle.read().strip()
         test_dir = os.path.join(build, "tests", name)
@@ -264,6 +268,7 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--test-plan", default="doc/test_plan.rst")
     parser.add_argument("--tests", nargs="*", default=None)
+    parser.add_argument("--regress", nargs="*", default=[])
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
@@ -272,7 +277,7 @@ def main():
     problems = []
 
     # inputs
-    inputs, skipped, found = collect_inputs(args.build, args.tests)
+    inputs, skipped, found = collect_inputs(args.build, args.tests, set(args.regress))
     problems += found
     exclusion_path = os.path.join(root, args.exclusions)
     if not os.path.isfile(exclusion_path):
