@@ -132,7 +132,7 @@ CHECK_ENTRIES = $(LINT_UNITS) \
   $(foreach b,$(BUILDS),$(if $(wildcard $(firstword $(subst $(comma), ,$(word 3,$(subst :, ,$(b)))))),$(b)))
 CHECK_NAMES = $(foreach e,$(CHECK_ENTRIES),$(word 1,$(subst :, ,$(e))))
 
-.PHONY: help test regress lint mutants ci clean list
+.PHONY: help test regress times times-regress lint mutants ci clean list
 
 help:
 	@echo "make lint      Verilator and slang on the builds and registered units"
@@ -140,6 +140,7 @@ help:
 	@echo "make test      every registered unit and top-level test"
 	@echo "make test-X    one test"
 	@echo "make regress   the multi-frame runs outside CI"
+	@echo "make times     processor seconds of the runs and builds of make test"
 	@echo "make coverage  line, branch and cover-point counts of the tests that ran"
 	@echo "make formal    SymbiYosys proofs and cover runs"
 	@echo "make mutants   mutant runs of the active units"
@@ -155,7 +156,7 @@ list:
 # TESTS
 # The top-level tests are the longest, so their builds start first, then the
 # tests in the order of TEST_FIRST, then the unit tests.
-TEST_FIRST  ?= test-mon4_ber test-mon4_reset test-mon4_rings test-mon4_% test-top_agc test-top_reset test-top_%
+TEST_FIRST  ?= test-mon4_ber test-mon4_reset test-mon4_rings test-mon4_% test-top_disable test-top_aligned test-top_random test-top_%
 first_unique = $(if $(1),$(firstword $(1)) $(call first_unique,$(filter-out $(firstword $(1)),$(1))))
 TEST_LEAD    = $(call first_unique,$(foreach p,$(TEST_FIRST),$(filter $(p),$(TEST_TARGETS))))
 TEST_ORDER   = $(call first_unique,$(foreach t,$(TEST_LEAD),$($(t)_build))) \
@@ -178,6 +179,13 @@ regress:
 	@rm -rf $(BUILD)/results
 	@$(if $(REGRESS_TARGETS),$(MAKE) --no-print-directory -k -j$(JOBS) $(REGRESS_TARGETS) || true,echo "no regression tests are registered")
 	@$(ROOT)/dv/scripts/summary.sh $(REGRESS_TARGETS:test-%=%)
+
+# The figures of the last run; make times-regress gives those of make regress.
+times:
+	@$(ROOT)/dv/scripts/cpu_times.sh $(TEST_TARGETS:test-%=%)
+
+times-regress:
+	@$(ROOT)/dv/scripts/cpu_times.sh $(REGRESS_TARGETS:test-%=%)
 
 # LINT
 lint:

@@ -42,6 +42,7 @@ read -r run_wall run_user run_system < "$dir/run.time" 2> /dev/null
   echo "build_wait $build_wait"
   echo "run_wall $run_wall"
   echo "run_cpu $(awk -v u="$run_user" -v s="$run_system" 'BEGIN { print u + s }')"
+  echo "build_dir $exe_dir"
 } > "$dir/times"
 
 if [ $status -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -q '%Error' "$dir/run.log"; then
