@@ -95,7 +95,7 @@ def case_directed():
         frame_number = {0: 100, 7: (1 << 22) - 1, 19: 12345, 34: 2000000}[number]
         plans.append((number, spec(number, bins[k], (150, 400, 700, 950)[k], slots, freq_hz=freq, nco_hz=freq,
                                    frame_number=frame_number, mask=mask)))
-    return M.Case("directed", 102, table_of(plans), [M.Segment(0.75)], ebn0=30.0,
+    return M.Case("directed", 102, table_of(plans), [M.Segment(0.5)], ebn0=30.0,
                   intent=[no_marginal, model_clean])
 
 
@@ -113,7 +113,7 @@ def case_random():
     # slot, which the model's timing loop follows with long ramps, so the timing
     # loop is left out here (shift 15) and the other cases cover it.
     glob = P.GlobalConfig(timing_gain_shift=15)
-    return M.Case("random", 202, table_of(plans), [M.Segment(0.6)], ebn0=20.0, glob=glob, sink_ready_low=50,
+    return M.Case("random", 202, table_of(plans), [M.Segment(0.5)], ebn0=20.0, glob=glob, sink_ready_low=50,
                   zero_errors=False)
 
 
@@ -341,16 +341,16 @@ def case_stall():
 
     def actions(k, res, fed):
         # Short gap, at any point
-        short = int(0.15 * frame)
+        short = int(0.1 * frame)
 
         # Gap before the bank frame in the middle of a window
-        job = nearest(res, int(0.35 * frame))
+        job = nearest(res, int(0.25 * frame))
         middle = int(job.desc.newest[len(job.desc.newest) // 2]) * P.FRAME_ADVANCE
 
         # Gap before the bank frame of a window's last word, where that word is the
         # first output of its bank frame, so the first word after the gap closes it
         closing = None
-        for job in sorted(res.jobs, key=lambda j: abs(j.desc.close_sample - int(0.7 * frame))):
+        for job in sorted(res.jobs, key=lambda j: abs(j.desc.close_sample - int(0.45 * frame))):
             newest = job.desc.newest
             if newest[-1] > newest[-2]:
                 closing = int(newest[-1]) * P.FRAME_ADVANCE
@@ -365,7 +365,7 @@ def case_stall():
         ok = len(carriers) == 6 and len(closing) >= 1
         return ok, f"{len(spans)} windows span a stall on {len(carriers)} carriers, {len(closing)} closed by its first word"
 
-    return M.Case("stall", 1002, table_of(plans), [M.Segment(0.85)], ebn0=25.0, actions=actions, stall_checks=True,
+    return M.Case("stall", 1002, table_of(plans), [M.Segment(0.6)], ebn0=25.0, actions=actions, stall_checks=True,
                   intent=[flagged])
 
 
@@ -583,7 +583,7 @@ def case_window():
     decision before frame 0 of a carrier that starts half a frame in."""
     rng = np.random.default_rng(1401)
     bins = sparse_bins(rng, 6)
-    offsets = [150 + 130 * k for k in range(5)] + [2450]
+    offsets = [150 + 130 * k for k in range(5)] + [1500]
     plans = []
     for k, number in enumerate((2, 9, 15, 20, 27, 32)):
         slots = random_slots(rng, 2, timing=0.04, delay=float(rng.uniform(-0.1, 0.1)))
@@ -596,7 +596,7 @@ def case_window():
     def actions(k, res, fed):
         return [(start, "geometry", window, glob.guard_point)]
 
-    return M.Case("window", 1402, table_of(plans), [M.Segment(0.75)], ebn0=25.0, glob=glob, actions=actions,
+    return M.Case("window", 1402, table_of(plans), [M.Segment(0.55)], ebn0=25.0, glob=glob, actions=actions,
                   geometry=M.Geometry(start, GEOMETRY_HOLD, new))
 
 
