@@ -727,6 +727,12 @@ module tb_mon1;
     check(resp == RespSlverr, $sformatf("byte write to a table answered %0d", resp));
   endtask
 
+  // A read returns the register as it was at some cycle from its address handshake on,
+  // so that handshake bounds the last cycle known to be in the soft reset.
+  longint unsigned read_address_cycle = 0;
+
+  always @(posedge clk) if (axil_arvalid && axil_arready) read_address_cycle <= cycle;
+
   // Soft reset with ENABLE set: drain, clear, then a sample in the first cycle after.
   // Samples may be taken again once a read has returned SOFT_RESET low, never before.
   task automatic soft_reset(input int next_segment, input bit cut);
@@ -749,7 +755,7 @@ module tb_mon1;
     while (data[1]) begin
       reg_read(RegCtrl, data);
       if (data[1]) begin
-        last_busy = cycle;
+        last_busy = read_address_cycle;
         reg_expect(RegId, IdValue, 32'hFFFF_FFFF, "ID during the soft reset");
       end
     end
@@ -757,7 +763,7 @@ module tb_mon1;
     first_ready = ant_tready;
     inputs_held = 1'b0;
     check(held_accept == 0 || held_accept > last_busy, $sformatf(
-          "antenna sample accepted in cycle %0d, before SOFT_RESET read 0 (last read 1 in cycle %0d)",
+          "antenna sample accepted in cycle %0d, in the soft reset (SOFT_RESET read 1 from cycle %0d)",
           held_accept,
           last_busy
           ));
