@@ -55,6 +55,97 @@ Top-level tests
 
 ``dv/top`` holds the MON1 and MON4 testbenches, which share their record checks (``top_check_pkg``). Their tests and pass criteria are described in ``doc/test_top.rst``. They cover single GMSK and 8PSK bursts, random traffic with backpressure, empty and saturated slots (DR-4), a TSC table rewritten under traffic with a refused write, each reset alone in mid-traffic (DR-7), the settings-changed flag after a soft reset with no commit, aligned carriers on both builds (DR-3, DR-9), carriers disabled and enabled again, a window change under a short disable, input stalls, DMA rings and the corner cases of the requirements. The model runs the channelizer, AGC, NCO and resampler in their integer arithmetic, so the records' position, power and measurements are held to tolerances set by the back end's arithmetic. ``make mon4-front`` and ``make top-front-NAME`` compare the loaded bursts and every later stage with the model's, burst by burst, outside ``make test``.
 
+Features in make test and make regress
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+CI runs ``make test``, so every feature of the interface must be reached there at least once, for each build. A top-level test in ``make test`` simulates at most about one TDMA frame after its set-up. Runs of several frames are kept in ``make regress`` with the same checks, and a test moves there only when a shorter test in ``make test`` reaches the same feature. The coverage figure counts the tests of ``make test`` only. Every MON1 case but ``top_directed`` runs in the four-state simulator, which counts no coverage, so ``top_directed`` runs in Verilator.
+
+The set-up of every top-level test writes the registers and commits every carrier before the first antenna sample after the one taken in the first cycle after ``rst_n``. No carrier word has been made then, so the commits of the disabled carriers are taken at once (interface document, section Where requests meet), and the case starts after they have been read back.
+
+The decisions that a commit waits for come once a frame, and the first one after the start comes about one frame in. ``top_disable`` therefore runs 1.18 frames, so that the first records after its commits arrive. ``top_aligned`` runs 1.1 frames, the least that holds every slot of a frame on all 35 carriers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 14 24 20
+
+   * - feature
+     - MON1, make test
+     - MON1, make regress
+     - MON4, make test
+     - MON4, make regress
+   * - capture and records against the model
+     - ``top_directed`` and every other top-level test
+     - 
+     - ``mon4_directed`` and every other MON4 test
+     - 
+   * - both modulations
+     - ``top_directed``, ``top_random``
+     - 
+     - ``mon4_directed``
+     - 
+   * - stream backpressure
+     - ``top_random``, ``top_bank``, ``top_reset``
+     - 
+     - no stream output
+     - 
+   * - DMA rings
+     - no DMA
+     - 
+     - ``mon4_rings``, ``mon4_directed``, ``mon4_aligned``
+     - 
+   * - ring overrun
+     - no DMA
+     - 
+     - ``mon4_rings``, ``mon4_reset``
+     - 
+   * - register and table writes under traffic
+     - ``top_bank`` (table bank), ``top_disable`` (carrier registers), ``top_window`` (``WINDOW``, ``CTRL``)
+     - ``top_enable``, ``top_geometry``
+     - ``mon4_rings`` (ring registers)
+     - 
+   * - shadow commits
+     - ``top_disable`` (a disable written and set back before its decision)
+     - ``top_enable``
+     - 
+     - 
+   * - soft reset and ``rst_n`` under traffic, with an access in the first cycle after each
+     - ``top_reset``
+     - 
+     - ``mon4_reset``
+     - 
+   * - carrier enable and disable
+     - ``top_disable``
+     - ``top_enable``
+     - 
+     - 
+   * - input stalls
+     - ``top_stall``
+     - 
+     - ``mon4_stall``
+     - 
+   * - window geometry change
+     - ``top_window``
+     - ``top_geometry``
+     - 
+     - 
+   * - empty and saturated slots, AGC steps
+     - ``top_disable``
+     - ``top_agc``
+     - 
+     - 
+   * - all 35 carriers aligned, every slot
+     - ``top_aligned``
+     - 
+     - ``mon4_aligned``
+     - 
+   * - run from unknown state
+     - ``top_directed_4state`` and every MON1 case but ``top_directed``, in the four-state simulator
+     - ``top_agc``, ``top_enable``, ``top_geometry``
+     - ``mon4_directed_4state``
+     - 
+
+The MON4 column gives the present test names. ``top_directed_xstart`` and ``mon4_directed_xstart``, which start every register at x, belong to ``make gates`` and not to either set.
+
 Measured targets
 ----------------
 

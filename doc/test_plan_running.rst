@@ -19,7 +19,10 @@ Every check starts from the Makefile at the repository root and writes only belo
      - every registered unit and top-level test, in parallel
      - ``build/tests/<test>/``
    * - ``make test-<test>``
-     - one test
+     - one test, also one of ``make regress``
+     - ``build/tests/<test>/``
+   * - ``make regress``
+     - the top-level runs of several frames, outside CI
      - ``build/tests/<test>/``
    * - ``make coverage``
      - merges the coverage of the Verilator tests that ran, counts the RTL's lines and branches and the test plan's cover points
@@ -70,6 +73,89 @@ The whole run took 93 minutes 45 seconds and counted 273 passed and 0 failed, wi
 
 The tests added after that run (``mon4_aligned``, ``top_stall``, ``top_enable``, ``top_geometry``, ``mon4_stall`` and the scheduler's disable, geometry and stall tests), and the longer set-up that every top-level test now needs before its first commits are taken, have not been timed on two cores. On eight cores, with other runs beside it, the whole ``.ci/run`` took 46 minutes, 37 of them in the test stage, and ``mon4_aligned`` alone ran 944 s.
 
+The MON1 part of ``make test`` has since been cut. Its set-up commits every carrier before the input starts, instead of feeding some 235,000 cycles of zeros until the first frame decisions, every MON1 case of ``make test`` simulates at most 1.18 frames, and the three runs of several frames went to ``make regress``. We ran each MON1 case alone with ``make test-top_<name>`` (``SEED`` 1), first in Verilator and then in the four-state simulator, two runs at a time on the shared eight-core machine at a load of 8 to 30 (Verilator) and 9 to 14 (four-state). ``make times`` gave the Verilator processor seconds, and the four-state figures are the user and system seconds of the make call, compile included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - frames
+     - simulated cycles
+     - Verilator
+     - four-state
+     - result
+   * - ``top_directed``
+     - 0.5
+     - 999,053
+     - 168 s
+     - 32 s
+     - pass
+   * - ``top_random``
+     - 0.5
+     - 1,002,232
+     - 171 s
+     - 29 s
+     - pass
+   * - ``top_bank``
+     - 1.0
+     - 1,829,977
+     - 307 s
+     - 38 s
+     - pass
+   * - ``top_reset``
+     - 0.45, 0.4 and 0.25
+     - 1,887,789
+     - 321 s
+     - 34 s
+     - pass
+   * - ``top_aligned``
+     - 1.1
+     - 2,000,170
+     - 336 s
+     - 45 s
+     - pass
+   * - ``top_corner``
+     - 0.8
+     - 1,497,610
+     - 252 s
+     - 29 s
+     - pass
+   * - ``top_gate``
+     - 0.9
+     - 1,663,675
+     - 277 s
+     - 43 s
+     - pass
+   * - ``top_stall``
+     - 0.6
+     - 1,212,082
+     - 201 s
+     - 44 s
+     - pass
+   * - ``top_disable``
+     - 1.18
+     - 2,128,997
+     - 359 s
+     - 70 s
+     - pass
+   * - ``top_window``
+     - 0.55
+     - 1,082,283
+     - 184 s
+     - 40 s
+     - pass
+
+The four-state column of ``top_directed`` is ``top_directed_4state``. In ``make test`` the Verilator build of ``tb_mon1`` (281 s from an empty compiler cache) and the Verilator run of ``top_directed`` remain beside the four-state runs, which adds up to about 14 processor minutes for the MON1 top level. In ``make regress``, ``top_agc`` (2,826,686 cycles) and ``top_geometry`` (2,660,742 cycles) passed in both simulators, in 491 s and 463 s of Verilator time and 64 s and 86 s of four-state time. ``top_enable`` (5,900,742 cycles, 89 s four-state) failed 7 checks on the first records after its two re-enables, as in the known issues. A two-core run of the whole ``.ci/run`` with this set has not been made.
+
+Regression runs
+~~~~~~~~~~~~~~~
+
+``make regress`` runs the top-level tests that simulate more than about one TDMA frame after their set-up. They keep every check they had in ``make test``, and each feature they reach is also reached by a shorter test of ``make test``, as the test plan's table of top-level features shows. The MON1 runs are ``top_agc``, ``top_enable`` and ``top_geometry``.
+
+- A Verilator test registers itself for ``make regress`` with ``vl_test_regress``, which takes the arguments of ``vl_test``. The MON1 runs are named in ``TOP_REGRESS_TESTS`` and run in the four-state simulator like the other MON1 cases. ``make test-<test>`` still runs such a test alone, and ``make list`` names it under the regression tests.
+- The results are counted as in ``make test``, and the known failures apply.
+- ``make regress`` clears the results of the last ``make test``. ``make coverage`` never counts a regression run, so its figure is that of ``make test``.
+
 Designs under lint and elab
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -94,6 +180,8 @@ A unit registers a test with ``vl_test`` and, for a four-state run from random s
 The tests of one testbench and set of file lists share one Verilator build, which ``dv/scripts/build_tb.sh`` makes as a target of its own, so that no job waits on a build that another test has started. The build is kept in ``build/exe/<testbench>-<key>``, where the key is a hash of the testbench, its file lists, the Verilator options and version, and the text of every ``.sv``, ``.svh``, ``.v``, ``.f`` and ``.vlt`` file under ``rtl/`` and ``dv/``. An edit to any source therefore rebuilds every testbench. A build that fails is marked, and the other tests of that testbench fail as ``build`` without building again. ``make test`` clears the marks when it starts.
 
 The four-state runs of the proofs' properties (``regions_*_4state`` and ``eqbanks_flow_4state``) copy the case folders of the scheduler and equalizer tests that the generators write with the same arguments, instead of generating them again.
+
+The MON1 top-level cases run in the four-state simulator, with the design started from random two-state values drawn from ``SEED``. There a case takes about a quarter of Verilator's processor time and needs no build of its own. ``top_directed`` runs in Verilator, because only Verilator counts line and branch coverage, and on a machine without the four-state simulator every MON1 case runs in Verilator. The MON1 testbench ends a case with a failure when it takes more cycles than its streams, input gaps and waits allow, so its wall-clock limit (``TOP_TEST_TIMEOUT``, 1,800 s, and ``TOP_REGRESS_TIMEOUT``, 3,600 s, in ``make regress``) only stops a simulator that hangs. Reaching either limit is a failure.
 
 ``make test`` lists the builds of the top-level testbenches first, then the top-level tests in the order of ``TEST_FIRST``, then the unit tests. Make starts the case generators and builds in that order and takes up the runs as their inputs are ready, so the two longest builds start at once and the top-level runs, which are the longest, start ahead of the unit runs instead of ending the stage alone on one core.
 
