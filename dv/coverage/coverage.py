@@ -80,17 +80,19 @@ def collect_inputs(build, tests, regress=()):
             result = handle.read().strip()
         test_dir = os.path.join(build, "tests", name)
         data = os.path.join(test_dir, "coverage.dat")
-        # The Verilator runner leaves its build log in the test folder, the four-state runner
-        # does not, and only the first counts coverage.
-        verilator_run = os.path.isfile(os.path.join(test_dir, "build.log"))
+        # The Verilator runner leaves its build log in the test folder and the four-state
+        # runner a status file, and only the first counts coverage. The Verilator runner
+        # removes a status file left by an earlier four-state run of the same name.
+        verilator_run = (os.path.isfile(os.path.join(test_dir, "build.log"))
+                         and not os.path.isfile(os.path.join(test_dir, "status.txt")))
         if result != "PASS":
             skipped.append((name, "failed, not counted"))
+        elif not verilator_run:
+            skipped.append((name, "four-state run, counts no coverage"))
         elif os.path.isfile(data):
             inputs.append(data)
-        elif verilator_run:
-            problems.append(f"{name} passed but wrote no coverage.dat")
         else:
-            skipped.append((name, "four-state run, counts no coverage"))
+            problems.append(f"{name} passed but wrote no coverage.dat")
     if not inputs and not problems:
         problems.append("no passing test wrote coverage")
     return inputs, skipped, problems

@@ -6,7 +6,7 @@ set -u
 name=$1 top=$2 flists=$3 runargs=${4:-}
 dir=$BUILD/tests/$name
 mkdir -p "$dir" "$BUILD/results"
-rm -f "$dir/outcome" "$dir/coverage.dat" "$dir/times"
+rm -f "$dir/outcome" "$dir/coverage.dat" "$dir/times" "$dir/status.txt"
 record() {
   echo "$1" > "$BUILD/results/$name"
   echo "$2" > "$dir/outcome"
