@@ -60,7 +60,7 @@ Features in make test and make regress
 
 CI runs ``make test``, so every feature of the interface must be reached there at least once, for each build. A top-level test in ``make test`` simulates at most about one TDMA frame after its set-up. Runs of several frames are kept in ``make regress`` with the same checks, and a test moves there only when a shorter test in ``make test`` reaches the same feature. The coverage figure counts the tests of ``make test`` only. Every MON1 case but ``top_directed`` runs in the four-state simulator, which counts no coverage, so ``top_directed`` runs in Verilator.
 
-The set-up of every top-level test writes the registers and commits every carrier before the first antenna sample after the one taken in the first cycle after ``rst_n``. No carrier word has been made then, so the commits of the disabled carriers are taken at once (interface document, section Where requests meet), and the case starts after they have been read back.
+The set-up of every MON1 top-level test writes the registers and commits every carrier after the one antenna sample offered in the first cycle after ``rst_n``, before any other. No carrier word has been made then, so the commits of the disabled carriers are taken at once (interface document, section Where requests meet). The case starts once every ``COMMIT`` reads 0, which must happen within 5,000 cycles.
 
 The decisions that a commit waits for come once a frame, and the first one after the start comes about one frame in. ``top_disable`` therefore runs 1.18 frames, so that the first records after its commits arrive. ``top_aligned`` runs 1.1 frames, the least that holds every slot of a frame on all 35 carriers.
 
