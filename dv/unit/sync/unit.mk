@@ -82,9 +82,15 @@ $(eval $(call vl_test,sync_long_multi_a1,tb_sync,$(SYNC_EST_A1),$(SYNC_RATE_ARGS
 TEST_TARGETS := $(filter-out $(SYNC_LONG:%=test-sync_%),$(TEST_TARGETS))
 
 .PHONY: sync-rates
+# 20,000 bursts take longer than the default limit of one test. The target fails if
+# any run fails.
+SYNC_RATES_TIMEOUT ?= 3600
+$(SYNC_LONG:%=test-sync_%): TEST_TIMEOUT = $(SYNC_RATES_TIMEOUT)
 sync-rates:
-	@$(MAKE) --no-print-directory -k $(SYNC_LONG:%=test-sync_%) || true
-	@for t in $(SYNC_LONG); do echo "== sync_$$t"; grep -h '^rate\|^cycles\|^found\|^TEST' $(BUILD)/tests/sync_$$t/run.log; done
+	@status=0; $(MAKE) --no-print-directory -k $(SYNC_LONG:%=test-sync_%) || status=1; \
+	  for t in $(SYNC_LONG); do echo "== sync_$$t"; \
+	    grep -h '^rate\|^cycles\|^found\|^TEST' $(BUILD)/tests/sync_$$t/run.log || status=1; done; \
+	  exit $$status
 
 # MODEL STUDY
 # Timing and presence estimators from the LS taps, on the model only.
