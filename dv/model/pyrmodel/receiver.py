@@ -99,19 +99,19 @@ def process(samples, job, tables, cfg):
     rec.freq_error = ch.freq_word
     rec.low_quality = ch.snr_db < cfg.glob.loop_quality / 4.0
     rec.loops_updated = not (rec.ambiguous or rec.low_quality)
+    return finish(samples, job, rec, sres, ch, tables, cfg)
 
+
+def finish(samples, job, rec, sres, ch, tables, cfg, comb=None, equalize=equalizer.ddfse):
+    """Combiner or selector, prefilter, equalizer and demapper on a window that holds a burst.
+    A study can pass its own combiner result or equalizer."""
     # COMBINER OR SELECTOR
-    # The loader zeroes samples outside the slot's guard strobes, to keep a
-    # neighbouring slot at its own gain out of the burst.
-    loaded = samples
-    if job.guard_open is not None:
-        loaded = np.array(samples, copy=True)
-        loaded[:, : max(job.guard_open, 0)] = 0
-        loaded[:, max(job.guard_close, 0) :] = 0
-    if cfg.mon4:
-        comb = combiner.combine(loaded, sres, ch, tables, cfg)
-    else:
-        comb = combiner.select(loaded, sres, ch, tables, cfg)
+    if comb is None:
+        loaded = loaded_window(samples, job)
+        if cfg.mon4:
+            comb = combiner.combine(loaded, sres, ch, tables, cfg)
+        else:
+            comb = combiner.select(loaded, sres, ch, tables, cfg)
 
     # Noise referred to the input like the power: the selected stream's residual
     # (MON1) or the mean of the streams' (MON4), on the 12-bit full scale.
@@ -137,8 +137,8 @@ def process(samples, job, tables, cfg):
     mod = sres.modulation
     known_r = [int(train[P.MIDAMBLE_LEN - 1 - k]) for k in range(L)]
     known_l = [int(train[k]) for k in range(L)]
-    eq_r = equalizer.ddfse(y_right[P.MIDAMBLE_LEN :], pre_r.b, known_r, mod)
-    eq_l = equalizer.ddfse(y_left, pre_l.b, known_l, mod)
+    eq_r = equalize(y_right[P.MIDAMBLE_LEN :], pre_r.b, known_r, mod)
+    eq_l = equalize(y_left, pre_l.b, known_l, mod)
 
     points = np.full(n_burst, -1, dtype=int)
     points[t0 : t0 + P.MIDAMBLE_LEN] = train
@@ -178,6 +178,17 @@ def process(samples, job, tables, cfg):
         soft=soft_f,
         sigma2_out=sigma2_out,
     )
+
+
+def loaded_window(samples, job):
+    """The window as the loader passes it on. Samples outside the slot's guard strobes are
+    zeroed, to keep a neighbouring slot at its own gain out of the burst."""
+    if job.guard_open is None:
+        return samples
+    loaded = np.array(samples, copy=True)
+    loaded[:, : max(job.guard_open, 0)] = 0
+    loaded[:, max(job.guard_close, 0) :] = 0
+    return loaded
 
 
 def job_for_window(window, **fields):
