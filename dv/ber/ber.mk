@@ -1,3 +1,6 @@
+# The reference model's self-test registers here, beside the studies that run the model.
+include $(ROOT)/dv/model/model.mk
+
 # BACK-END BIT ERROR RATE
 # make ber runs the combiner, prefilter, equalizer and demapper on loaded bursts at every point
 # below and prints the BER of the chain and of the model. It is a measurement and stays out of

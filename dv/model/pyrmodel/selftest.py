@@ -3,10 +3,11 @@
 import math
 import sys
 import time
+from dataclasses import replace
 
 import numpy as np
 
-from . import fixed, measure, receiver, stimulus
+from . import chanest, demap, fixed, measure, receiver, stimulus, sync
 from . import params as P
 from .tables import Tables
 
@@ -14,8 +15,25 @@ HIGH_EBN0 = 40.0
 BURSTS_PER_CASE = 6
 
 
+def given_hypothesis(sres, window, tables, cfg, modulation, tsc):
+    """Sync's LS placement and timing for a given modulation and TSC."""
+    m = sync.MODULATIONS.index(modulation)
+    span = 2 * tables.num_taps
+    start = int(np.argmax(sres.window_metric[m, tsc]))
+    energy = sres.lag_energy[m, tsc]
+    peak = start + int(np.argmax(energy[start : start + span]))
+    timing, code = sync.fit_timing(energy, peak, window.half_sample, cfg)
+    r0 = sync.region_start(window.nominal, tables, cfg)
+    return replace(sres, no_burst=False, ambiguous=False, found_empty=False, modulation=modulation, tsc=tsc,
+                   start=start, peak_lag=peak, timing=timing, timing_code=code,
+                   mid_start=r0 + start + 2 * (tables.num_taps - 1 - P.REF_OFFSET))
+
+
 def exact_cases(tables):
-    """Hard decisions equal the transmitted bits at high SNR."""
+    """Hard decisions equal the transmitted bits at high SNR. A burst that sync takes for the
+    wrong modulation or TSC is decoded again with the right ones, and must then be exact too.
+    Such a miss fails on the single path, where the detection target applies. On urban6 it is
+    counted, because blind detection there has no target and its rates have tests of their own."""
     failures = []
     rows = []
     builds = (("MON4", P.ReceiverConfig(antennas=4)), ("MON1", P.ReceiverConfig(antennas=1, combiner="select")))
@@ -23,24 +41,30 @@ def exact_cases(tables):
         for profile in ("single", "urban6"):
             for mod in (stimulus.GMSK, stimulus.PSK8):
                 rng = np.random.default_rng(100 + len(rows))
-                errors = bits = 0
+                errors = bits = missed = 0
                 start = time.time()
                 for i in range(BURSTS_PER_CASE):
                     case = stimulus.make_case(
                         rng, tables, mod, i % P.NUM_TSC, profile, "static", HIGH_EBN0, cfg.antennas,
                         timing=rng.uniform(-6.0, 6.0), half_sample=i % 2,
                     )
-                    res = receiver.process(case.window.samples, receiver.job_for_window(case.window), tables, cfg)
+                    job = receiver.job_for_window(case.window)
+                    res = receiver.process(case.window.samples, job, tables, cfg)
+                    if res.record.no_burst or res.sync.modulation != mod or res.sync.tsc != case.burst.tsc:
+                        missed += 1
+                        sres = given_hypothesis(res.sync, case.window, tables, cfg, mod, case.burst.tsc)
+                        ch = chanest.estimate(case.window.samples, sres, tables, cfg)
+                        rec = demap.Record(num_taps=tables.num_taps, evm=demap.NO_VALUE)
+                        res = receiver.finish(case.window.samples, job, rec, sres, ch, tables, cfg)
                     n = len(case.burst.bits)
                     bits += n
-                    if res.hard_bits is None or len(res.hard_bits) != n:
-                        errors += n
-                    else:
-                        errors += int(np.count_nonzero(res.hard_bits != case.burst.bits))
+                    errors += int(np.count_nonzero(res.hard_bits != case.burst.bits))
                 per_burst = (time.time() - start) / BURSTS_PER_CASE
-                rows.append((build, profile, mod, errors, bits, per_burst))
+                rows.append((build, profile, mod, errors, bits, missed, per_burst))
                 if errors:
                     failures.append(f"{build} {profile} {mod}: {errors} of {bits} bits wrong")
+                if missed and profile == "single":
+                    failures.append(f"{build} {profile} {mod}: {missed} bursts with a wrong detection")
     return rows, failures
 
 
@@ -82,8 +106,9 @@ def main():
     print("Exact decisions at Eb/N0 %.0f dB, static channels, timing within +-6 symbols" % HIGH_EBN0)
     rows, decision_failures = exact_cases(tables)
     failures += decision_failures
-    for build, profile, mod, errors, bits, per_burst in rows:
-        print(f"  {build} {profile:8} {mod:5} {errors:5d} errors in {bits:5d} bits, {1000 * per_burst:5.1f} ms per burst")
+    for build, profile, mod, errors, bits, missed, per_burst in rows:
+        print(f"  {build} {profile:8} {mod:5} {errors:5d} errors in {bits:5d} bits, {missed} of {BURSTS_PER_CASE} "
+              f"bursts detected wrong, {1000 * per_burst:5.1f} ms per burst")
 
     print("Detection at Eb/N0 3 dB, MON4, modulation right and timing within half a sample")
     for profile in ("single", "urban6"):
@@ -105,9 +130,9 @@ def main():
     if failures:
         for f in failures:
             print("FAIL " + f)
-        print("SELFTEST FAILED")
+        print("TEST FAILED")
         return 1
-    print("SELFTEST PASSED")
+    print("TEST PASSED model self-test")
     return 0
 
 
