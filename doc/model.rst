@@ -235,7 +235,9 @@ The command line writes files with fixed seeds:
    * - ``carriers.txt``
      - bin, frame offset, NCO word, ring, proportional shift, integral shift, slot mask
 
-``python3 -m pyrmodel.selftest`` checks the CORDIC against the points that the channel estimator document gives and against the common blocks' bounds on random inputs, then checks the chain end to end in double precision and prints the figures below. It exits 1 on a failure and ends with ``SELFTEST PASSED``.
+``python3 -m pyrmodel.selftest`` checks the CORDIC against the points that the channel estimator document gives and against the common blocks' bounds on random inputs, then checks the chain end to end in double precision and prints the figures below. It exits 1 on a failure and ends with ``TEST PASSED`` on success. ``make test-model_selftest`` runs it as part of ``make test`` (about 25 s of processor time), with its log in ``build/tests/model_selftest``.
+
+At Eb/N0 40 dB every burst must be decoded without a bit error. A burst that sync takes for the wrong modulation or TSC is decoded again with the right ones, from sync's own placement and timing for that hypothesis, and must then be exact as well. Such a miss fails the run on the single path, where the detection target applies. On urban6 it is counted and printed, because blind detection on multipath is measured by the sync rate tests. The case that used to fail is one of these: a one-antenna GMSK burst on urban6 (TSC 1, 2.95 symbols early) that sync takes for TSC 3 at 40 dB, and that the channel estimator then finds empty. The unit's integer sync takes the same decision. With one antenna the noise floor under the lag energies is 69/64 of the region energy, and the static urban6 channel spreads its energy over so many lags that most of it stays under that floor, so a wrong TSC with two strong lags wins.
 
 Measured figures
 ----------------
@@ -253,7 +255,7 @@ All figures are from the model alone, with the seeds in the code.
    * - MON4, MON1
      - single, urban6
      - GMSK, 8PSK
-     - 0 bit errors in 6 bursts each, 10 to 55 ms per burst
+     - 0 bit errors in 6 bursts each, 20 to 110 ms per burst. One MON1 urban6 GMSK burst detected wrong and decoded exactly with the right TSC
 
 .. list-table:: Combiner SINR on the two-wave case, mean of 60 bursts
    :header-rows: 1
