@@ -90,16 +90,30 @@ def ber_case(seed, frames, carriers, ebn0, preset=False, hold=False):
 
 def streams(case):
     """The antenna words of the case's first segment, drawn exactly as gen_mon4 draws them."""
-    rng = np.random.default_rng(case.seed)
-    plans = [s.plan if s else None for s in case.carriers]
-    fed = M.samples_for(case.segments[0].frames)
-    x, truths = stimulus.wideband_streams(plans, fed + M.TAIL_SAMPLES, rng, G4.ANTENNAS,
-                                          toplevel.frontend_latency(M.RESAMPLER_START), M.noise_dbfs(case),
-                                          tables=Tables())
-    i_words, q_words, clips = stimulus.to_input_words(x)
-    if clips:
-        raise SystemExit(f"{clips} input samples clip")
-    return i_words + 1j * q_words, truths, fed
+    return noise_levels([case])[0]
+
+
+def noise_levels(cases):
+    """Antenna words of cases with the same bursts and their own noise levels, each as streams()
+    gives it. wideband_streams draws the noise after every burst, so the bursts and the unit
+    noise are drawn once and the noise is scaled as complex_noise scales it."""
+    rng = np.random.default_rng(cases[0].seed)
+    plans = [s.plan if s else None for s in cases[0].carriers]
+    fed = M.samples_for(cases[0].segments[0].frames)
+    for case in cases[1:]:
+        assert case.seed == cases[0].seed and [s.plan if s else None for s in case.carriers] == plans
+    signal, truths = stimulus.wideband_streams(plans, fed + M.TAIL_SAMPLES, rng, G4.ANTENNAS,
+                                               toplevel.frontend_latency(M.RESAMPLER_START), None, tables=Tables())
+    unit = rng.normal(size=signal.shape) + 1j * rng.normal(size=signal.shape)
+    out = []
+    for case in cases:
+        variance = (32768.0**2) * 10.0 ** (M.noise_dbfs(case) / 10.0)
+        x = signal + unit * math.sqrt(variance / 2.0)
+        i_words, q_words, clips = stimulus.to_input_words(x)
+        if clips:
+            raise SystemExit(f"{clips} input samples clip")
+        out.append((i_words + 1j * q_words, truths, fed))
+    return out
 
 
 def double_model(words, case):
@@ -157,16 +171,19 @@ def make_case(args):
         G4.generate(case, args.outdir)
     if args.skip_model:
         return
-    words, truths, fed = streams(case)
+    steps = (-SLOPE_STEP_DB, 0.0, SLOPE_STEP_DB)
+    shifted = {step: ber_case(args.seed, args.frames, args.carriers, {m: v + step for m, v in ebn0.items()},
+                              args.preset, args.hold) if step else case for step in steps}
+    together = [step for step in steps if same_bursts(shifted[step], case)]
+    drawn = dict(zip(together, noise_levels([shifted[step] for step in together])))
+    words, truths, fed = drawn[0.0]
     if os.path.exists(os.path.join(args.outdir, "seg0_ant.hex")):
         check_words(os.path.join(args.outdir, "seg0_ant.hex"), words, fed)
 
     points = {}
-    for step in (-SLOPE_STEP_DB, 0.0, SLOPE_STEP_DB):
-        shifted = ber_case(args.seed, args.frames, args.carriers, {m: v + step for m, v in ebn0.items()}, args.preset,
-                           args.hold)
-        w, t, _ = streams(shifted) if step else (words, truths, fed)
-        points[step] = model_bursts(double_model(w, shifted), t, fed)
+    for step in steps:
+        w, t, _ = drawn[step] if step in drawn else streams(shifted[step])
+        points[step] = model_bursts(double_model(w, shifted[step]), t, fed)
         print(f"model at {step:+.1f} dB: " + summary(points[step]))
     meta = dict(seed=args.seed, frames=args.frames, carriers=args.carriers, fed=fed, ebn0=ebn0, preset=args.preset,
                 hold=args.hold, slope_step=SLOPE_STEP_DB, pull_in=PULL_IN_SLOTS, loop=LOOP,
@@ -174,6 +191,12 @@ def make_case(args):
                        for step, bursts in points.items()})
     with open(os.path.join(args.outdir, "ber_model.json"), "w") as f:
         json.dump(meta, f)
+
+
+def same_bursts(one, other):
+    """Two cases whose streams differ only in noise level, so noise_levels can draw them together."""
+    plans = [[s.plan if s else None for s in c.carriers] for c in (one, other)]
+    return one.seed == other.seed and plans[0] == plans[1]
 
 
 def check_words(path, words, fed):
@@ -210,11 +233,14 @@ def summary(bursts):
 def sweep(args):
     """Model BER of both modulations over a set of Eb/N0 shifts, to place the operating point."""
     base = {GMSK: args.ebn0[0], PSK8: args.ebn0[1]} if args.ebn0 else EBN0_AT_TARGET
-    for step in args.steps:
+    cases = [ber_case(args.seed, args.frames, args.carriers, {m: v + step for m, v in base.items()}, args.preset,
+                      args.hold) for step in args.steps]
+    together = [k for k, c in enumerate(cases) if same_bursts(c, cases[0])]
+    drawn = dict(zip(together, noise_levels([cases[k] for k in together])))
+    for k, step in enumerate(args.steps):
         ebn0 = {m: v + step for m, v in base.items()}
-        case = ber_case(args.seed, args.frames, args.carriers, ebn0, args.preset, args.hold)
-        words, truths, fed = streams(case)
-        bursts = model_bursts(double_model(words, case), truths, fed)
+        words, truths, fed = drawn[k] if k in drawn else streams(cases[k])
+        bursts = model_bursts(double_model(words, cases[k]), truths, fed)
         print(f"GMSK {ebn0[GMSK]:.2f} dB, 8PSK {ebn0[PSK8]:.2f} dB: " + summary(bursts), flush=True)
 
 

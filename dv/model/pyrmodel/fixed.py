@@ -186,10 +186,10 @@ def estimate(samples, sres, tables, cfg):
 
     word = tables.midamble_words()[sres.tsc]
     train = [1 - 2 * ((word >> b) & 1) for b in range(P.MIDAMBLE_LEN)]
-    table = tables.pinv(sres.tsc, quantized=True)
+    table = [[int(v) for v in row] for row in tables.pinv(sres.tsc, quantized=True)]
 
     def pinv(k, n):
-        return int(table[k, n])
+        return table[k][n]
 
     h_i, h_q, e_i, e_q, energy, x1, x2 = unit.fit(yi, yq, taps, n_obs, streams, train, pinv)
 
