@@ -91,7 +91,7 @@ ber-mon4-tap:
 # on the same bursts. A run is seed:frames:carriers. Records of a carrier's first 96 slots, while its
 # frequency loop pulls in and settles, are counted apart.
 BER_TOP_GEN     = cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) gen_ber_top.py
-BER_TOP_EBN0    := 6.8 10.5
+BER_TOP_EBN0    := 5.0 12.5
 BER_TOP_RUNS    ?= 9101:16:32 9102:16:32
 BER_TOP_TIMEOUT ?= 25000
 BER_TOP_NAMES   := $(foreach r,$(BER_TOP_RUNS),ber_top_$(firstword $(subst :, ,$(r))))

@@ -29,10 +29,10 @@ OFFSET_HZ = 1000.0
 TARGET = 1e-2
 GAP_TARGET_DB = 0.3
 
-# Operating points of make ber-top, Eb/N0 per antenna. The model's settled 8PSK BER
-# flattens near 1.4e-2 above 11 dB on this scene, even with the loop held, so 8PSK runs
-# at 10.5 dB, near 2e-2, where the slope still gives a gap in dB.
-EBN0_AT_TARGET = {GMSK: 6.8, PSK8: 10.5}
+# Operating points of make ber-top, Eb/N0 per antenna, where the model's settled BER crosses 1e-2.
+# Below 1e-2 the 8PSK slope flattens, because sync takes about 1 % of the bursts for another
+# TSC or for GMSK at any Eb/N0.
+EBN0_AT_TARGET = {GMSK: 5.0, PSK8: 12.5}
 
 # The slope is taken between two model runs this far either side of the operating point.
 SLOPE_STEP_DB = 0.5
@@ -69,7 +69,8 @@ def ber_case(seed, frames, carriers, ebn0, preset=False, hold=False):
             for s in range(P.SLOTS_PER_FRAME):
                 mod = GMSK if (s + k) % 2 == 0 else PSK8
                 level = LEVEL_DB + (boost if mod == PSK8 else 0.0)
-                profile = PROFILES[(f * P.SLOTS_PER_FRAME + s + k) % len(PROFILES)]
+                # The profile steps every second slot, so that both modulations meet every profile.
+                profile = PROFILES[((s + k) // 2 + f) % len(PROFILES)]
                 slots[(f, s)] = stimulus.SlotPlan(mod, int(rng.integers(P.NUM_TSC)), level, profile, "static",
                                                   angle=float(rng.uniform(-50.0, 50.0)),
                                                   timing=float(rng.uniform(-2.0, 2.0)))
