@@ -143,3 +143,14 @@ test-mon4_ber:
 	       printf '%-28s %s\n' mon4_ber "FAIL (gap, see $(BUILD)/tests/mon4_ber/score.log)"; }
 	@grep -qx PASS $(BUILD)/results/mon4_ber
 TEST_TARGETS += test-mon4_ber
+
+# make ber-floor breaks the model's 8PSK errors on the ber-top scene (offset in the NCO, loop held)
+# down by profile and burst outcome, and takes the receiver apart step by step on the same windows.
+BER_FLOOR_EBN0   ?= 12 14 20
+BER_FLOOR_FRAMES ?= 6
+
+.PHONY: ber-floor
+ber-floor:
+	@mkdir -p $(BUILD)/ber_floor
+	@$(PYTHON) $(ROOT)/dv/ber/floor.py run $(BUILD)/ber_floor --frames $(BER_FLOOR_FRAMES) --ebn0 $(BER_FLOOR_EBN0) \
+	  --jobs $(LADDER_JOBS) | tee $(BUILD)/ber_floor/floor.log
