@@ -304,7 +304,7 @@ The scene is built by ``gen_ber_top.py`` on the MON4 case format of ``gen_mon4.p
 
 - 32 carriers on odd bins, so that no two are adjacent, with every slot captured. Even carriers are 1 kHz above their bin and odd carriers 1 kHz below, ``SET_NCO`` is 0 and the loop has the recommended gear (ka = 2 for 16 estimates, then kp = 6 and ki = 13).
 - GMSK and 8PSK alternate by slot, so that the AGC of a slot sees a steady level. GMSK slots are at −40 dBFS and 8PSK slots are raised by the difference of the two Eb/N0 plus 4.77 dB, so that each modulation has its own Eb/N0 per antenna. The carriers sit 10 dB below the other cases because 32 carriers at −30 dBFS clip the 16-bit input, and the generator refuses a case whose input clips.
-- The profiles single, two_path, urban6 and weak_lead take turns from slot to slot, with static taps, a direction uniform within ±50° and a timing uniform within ±2 symbols. urban6 has the longest delay spread, 5 symbols.
+- The profiles single, two_path, urban6 and weak_lead take turns every second slot, so that each modulation meets each profile equally often, with static taps, a direction uniform within ±50° and a timing uniform within ±2 symbols. urban6 has the longest delay spread, 5 symbols.
 - The timing loop is off (``TIMING_LOOP.shift`` 15), because the profiles move the strongest lag by up to a symbol from one burst to the next.
 
 Bits are counted as follows:
@@ -321,11 +321,401 @@ The model is run three times on the same bursts: at the operating point and 0.5 
 Operating points
 ~~~~~~~~~~~~~~~~
 
-We placed the operating points with ``gen_ber_top.py sweep``. On the settled slots the model's GMSK BER was 2.25e-2 at 5 dB, 1.69e-2 at 6 dB, 8.8e-3 at 7 dB and 1.5e-3 at 8 dB (16 carriers, 5 frames, before the loop gear), so GMSK runs at 6.8 dB.
+We placed the operating points with ``gen_ber_top.py sweep DIR 9101 16 16 STEP... --ebn0 6.8 10.5`` (16 carriers, 16 frames, the loop gear, slots counted from 96 on, about 246 settled bursts of each modulation). The model's settled GMSK BER was 1.87e-2 at 4.0 dB, 1.31e-2 at 4.5 dB, 9.81e-3 at 5.0 dB, 7.11e-3 at 5.5 dB and 5.40e-3 at 6.0 dB, so GMSK runs at 5.0 dB. Its settled 8PSK BER was 1.55e-2 at 11.2 dB, 1.15e-2 at 11.7 dB, 1.06e-2 at 12.2 dB, 9.67e-3 at 12.7 dB and 8.27e-3 at 13.2 dB, so 8PSK runs at 12.5 dB. The 8PSK slope there is about 0.1 decades per dB against 0.26 between 11.2 and 11.7 dB, because of the detection floor described below, so its gap in dB will have a wide interval.
 
-With the loop gear (16 carriers, 16 frames, settled from slot 96) the model's 8PSK BER was 4.11e-2 at 9 dB, 2.62e-2 at 10 dB, 1.82e-2 at 11 dB, 1.60e-2 at 12 dB and 1.51e-2 at 13 dB. With the offset in the NCO and the loop held it was 1.43e-2 at 12 dB and 1.34e-2 at 13 dB, so the scene has an 8PSK floor near 1.4e-2 that the loop does not cause. 8PSK therefore runs at 10.5 dB, near 2e-2, where the slope still turns an excess of errors into decibels. ``make ber-top`` fails on the operating-point rule for 8PSK until the model reaches 1e-2 on this scene.
+Before the profiles were spread over both modulations, every 8PSK burst was on two_path or weak_lead and every GMSK burst on single or urban6. GMSK then ran at 6.8 dB, and 8PSK at 10.5 dB, near 2e-2, because the model's settled 8PSK BER stayed near 1.4e-2 above 11 dB even with the offset in the NCO and the loop held.
 
 Before the gear the model's 8PSK BER stayed near 4e-2 from 11 to 14 dB, because the loop took a quarter of every noisy estimate and its word wandered by 200 to 300 Hz. The carrier recovery document, section Loop design study, has the measurements behind the gear.
+
+8PSK floor in the model
+~~~~~~~~~~~~~~~~~~~~~~~
+
+We traced the model's 8PSK errors on this scene with the offset in the NCO and the loop held (``--preset --hold``), so that the loop plays no part. ``make ber-floor`` runs ``dv/ber/floor.py`` on seed 9101, 6 frames and 32 carriers at 8PSK Eb/N0 12, 14 and 20 dB, with GMSK 3.7 dB lower as the operating points were spaced before this study. It scores every 8PSK record of the double-precision model against the sent bits and sorts each burst by its outcome, in this order: no burst, wrong modulation (a record with the other bit count, counted half wrong), wrong TSC, timing more than half a sample from the true delay, and detected right. It then decodes every burst again with one part of the receiver replaced at a time:
+
+.. list-table:: Steps of the study
+   :header-rows: 1
+   :widths: 16 84
+
+   * - step
+     - receiver
+   * - model
+     - the model's own record
+   * - sync
+     - true modulation and TSC, and the 7-tap LS placement that leaves the least of the noise-free burst outside it, with the LS estimate from the midamble
+   * - taps
+     - as sync, with the true 7 taps per stream and the residual covariance of the window against them
+   * - ls9, ls11
+     - as sync, with an LS estimate of 9 or 11 taps per stream (model only)
+   * - taps11
+     - as taps, with 11 true taps per stream
+   * - mrc7, mrc
+     - the combiner replaced by maximum-ratio combining on the true 7 or 11 taps
+   * - mlse
+     - as taps, with a full-state MLSE (262,144 states) in place of the DDFSE, on the first 10 bursts of each profile
+   * - bypass
+     - the front end bypassed: a burst-level window of ``make ber`` with the same profile, direction and timing through the model receiver
+   * - bypass_sync
+     - as bypass, with true modulation, TSC and placement
+
+The true taps are fitted over the whole burst to the model's windows of the same scene without noise, scaled by the gain ratio of the two runs and taken over the slot's own samples.
+
+Profiles of the scene
+^^^^^^^^^^^^^^^^^^^^^
+
+The first finding was in the scene itself. The profile stepped with every slot, and so did the modulation, both from the parity of slot plus carrier, so every 8PSK burst was on two_path or weak_lead and every GMSK burst on single or urban6. The profile now steps every second slot (``((slot + carrier) // 2 + frame) mod 4``), so both modulations meet all four profiles equally often. The tables below give the scene before this change (measured by ``floor.py run DIR --profiles two_path,weak_lead`` with the former profile rule, the MLSE then on the first 24 bursts) and after it (``make ber-floor``).
+
+Scene as it was
+^^^^^^^^^^^^^^^
+
+.. list-table:: 8PSK BER by outcome, 374 bursts per profile, share of each outcome in the profile's BER
+   :header-rows: 1
+   :widths: 10 12 12 16 16 16 18
+
+   * - Eb/N0
+     - profile
+     - BER
+     - wrong modulation
+     - wrong TSC
+     - detected right
+     - no burst, timing off
+   * - 12 dB
+     - two_path
+     - 7.16e-3
+     - 3 bursts, 4.0e-3
+     - 2 bursts, 2.8e-3
+     - 369 bursts, 3.6e-4
+     - none
+   * - 12 dB
+     - weak_lead
+     - 2.41e-2
+     - 5 bursts, 6.7e-3
+     - 8 bursts, 1.1e-2
+     - 361 bursts, 6.8e-3
+     - none
+   * - 14 dB
+     - two_path
+     - 6.72e-3
+     - 3 bursts, 4.0e-3
+     - 2 bursts, 2.7e-3
+     - 369 bursts, 0
+     - none
+   * - 14 dB
+     - weak_lead
+     - 1.99e-2
+     - 5 bursts, 6.7e-3
+     - 8 bursts, 1.1e-2
+     - 361 bursts, 2.6e-3
+     - none
+   * - 20 dB
+     - two_path
+     - 6.82e-3
+     - 3 bursts, 4.0e-3
+     - 2 bursts, 2.8e-3
+     - 369 bursts, 0
+     - none
+   * - 20 dB
+     - weak_lead
+     - 1.76e-2
+     - 5 bursts, 6.7e-3
+     - 8 bursts, 1.1e-2
+     - 361 bursts, 8.5e-5
+     - none
+
+The floor of 1.22e-2 at 20 dB is 18 bursts of 748 that sync decides wrongly, the same bursts at every Eb/N0. Eight are taken as GMSK TSC 0 (five of them TSC 7 bursts), and ten as another 8PSK TSC (nine as TSC 5, from TSC 7, 2 and 6). Each is placed 2 to 12 symbols from the burst. A wrong TSC leaves nearly half the bits wrong, and a wrong modulation counts half.
+
+.. list-table:: 8PSK BER by step, scene as it was (two_path, weak_lead)
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - step
+     - 12 dB
+     - 14 dB
+     - 20 dB
+   * - model
+     - 7.16e-3, 2.41e-2
+     - 6.72e-3, 1.99e-2
+     - 6.82e-3, 1.76e-2
+   * - sync
+     - 1.77e-4, 3.87e-3
+     - 0, 1.08e-4
+     - 0, 0
+   * - taps
+     - 0, 1.69e-4
+     - 0, 0
+     - 0, 0
+   * - ls11
+     - 2.01e-2, 3.70e-2
+     - 5.53e-3, 1.16e-2
+     - 0, 0
+   * - taps11
+     - 7.7e-6, 3.07e-4
+     - 0, 0
+     - 0, 0
+   * - mrc
+     - 0, 4.53e-4
+     - 0, 0
+     - 0, 0
+   * - mrc7
+     - 0, 3.23e-4
+     - 0, 0
+     - 0, 0
+   * - mlse (13 and 11 bursts)
+     - 0, 0
+     - 0, 0
+     - 0, 0
+   * - bypass
+     - 1.34e-3, 1.74e-2
+     - 2.68e-3, 1.52e-2
+     - 1.34e-3, 9.63e-3
+   * - bypass_sync
+     - 0, 2.30e-3
+     - 0, 5.4e-5
+     - 0, 0
+
+With the right detection the BER falls to 1e-4 or less from 14 dB on both profiles, so nothing after sync floors. The burst-level windows of ``make ber`` show the same misses without the front end. Sync alone on such windows (8PSK, weak_lead, 400 bursts, directions within ±50°, timing within ±2 symbols, ``floor.py detect``) took 5 or 6 bursts wrongly at 3, 6, 12, 20 and 40 dB, 4 of them a TSC 7 burst taken as TSC 5. The misses therefore come from sync's window metric over this training set on these channels. Neither the front end, the levels of the scene nor the loop causes them.
+
+Scene with every profile
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table:: 8PSK BER by outcome, 187 bursts per profile (``make ber-floor``)
+   :header-rows: 1
+   :widths: 10 12 12 16 16 16 18
+
+   * - Eb/N0
+     - profile
+     - BER
+     - wrong modulation
+     - wrong TSC
+     - detected right
+     - timing off
+   * - 12 dB
+     - single
+     - 0
+     - none
+     - none
+     - 187 bursts, 0
+     - none
+   * - 12 dB
+     - two_path
+     - 5.46e-3
+     - 1 burst, 2.7e-3
+     - 1 burst, 2.8e-3
+     - 185 bursts, 3.1e-5
+     - none
+   * - 12 dB
+     - urban6
+     - 1.27e-2
+     - none
+     - 1 burst, 2.9e-3
+     - 180 bursts, 8.5e-3
+     - 6 bursts, 1.4e-3
+   * - 12 dB
+     - weak_lead
+     - 1.89e-2
+     - none
+     - 4 bursts, 1.1e-2
+     - 183 bursts, 7.9e-3
+     - none
+   * - 14 dB
+     - single
+     - 0
+     - none
+     - none
+     - 187 bursts, 0
+     - none
+   * - 14 dB
+     - two_path
+     - 5.49e-3
+     - 1 burst, 2.7e-3
+     - 1 burst, 2.8e-3
+     - 185 bursts, 0
+     - none
+   * - 14 dB
+     - urban6
+     - 4.12e-3
+     - none
+     - 1 burst, 3.0e-3
+     - 180 bursts, 9.5e-4
+     - 6 bursts, 2.2e-4
+   * - 14 dB
+     - weak_lead
+     - 1.32e-2
+     - none
+     - 4 bursts, 1.1e-2
+     - 183 bursts, 2.6e-3
+     - none
+   * - 20 dB
+     - single
+     - 0
+     - none
+     - none
+     - 187 bursts, 0
+     - none
+   * - 20 dB
+     - two_path
+     - 5.47e-3
+     - 1 burst, 2.7e-3
+     - 1 burst, 2.8e-3
+     - 185 bursts, 0
+     - none
+   * - 20 dB
+     - urban6
+     - 2.97e-3
+     - none
+     - 1 burst, 3.0e-3
+     - 180 bursts, 0
+     - 6 bursts, 0
+   * - 20 dB
+     - weak_lead
+     - 8.11e-3
+     - none
+     - 3 bursts, 8.0e-3
+     - 184 bursts, 9.2e-5
+     - none
+
+No burst was found empty. The six urban6 bursts with their timing off are decoded as well as the others, because the composite peak of that profile is flat. Over the four profiles the BER is 9.27e-3 at 12 dB, 5.71e-3 at 14 dB and 4.14e-3 at 20 dB. At 20 dB every step from sync on is free of errors on every profile, and bypass leaves 5.49e-3 on weak_lead.
+
+.. list-table:: 8PSK BER by step at 12 dB, 187 bursts per profile (``make ber-floor``)
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - step
+     - single
+     - two_path
+     - urban6
+     - weak_lead
+   * - model
+     - 0
+     - 5.46e-3
+     - 1.27e-2
+     - 1.89e-2
+   * - sync
+     - 0
+     - 0
+     - 9.70e-3
+     - 3.13e-3
+   * - taps
+     - 0
+     - 0
+     - 1.08e-4
+     - 2.00e-4
+   * - ls9
+     - 0
+     - 1.83e-3
+     - 2.13e-2
+     - 1.22e-2
+   * - ls11
+     - 2.2e-4
+     - 2.11e-2
+     - 5.32e-2
+     - 3.98e-2
+   * - taps11
+     - 0
+     - 3.1e-5
+     - 7.22e-4
+     - 3.84e-4
+   * - mrc
+     - 0
+     - 0
+     - 1.08e-4
+     - 5.69e-4
+   * - mrc7
+     - 0
+     - 0
+     - 2.46e-4
+     - 3.84e-4
+   * - mlse (10 bursts each)
+     - 0
+     - 0
+     - 0
+     - 0
+   * - bypass
+     - 0
+     - 5.41e-3
+     - 1.80e-3
+     - 8.68e-3
+   * - bypass sync
+     - 0
+     - 0
+     - 2.69e-3
+     - 1.94e-3
+
+.. list-table:: 8PSK BER by step at 14 dB, 187 bursts per profile (``make ber-floor``)
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - step
+     - single
+     - two_path
+     - urban6
+     - weak_lead
+   * - model
+     - 0
+     - 5.49e-3
+     - 4.12e-3
+     - 1.32e-2
+   * - sync
+     - 0
+     - 0
+     - 2.89e-3
+     - 4.61e-4
+   * - taps
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ls9
+     - 0
+     - 0
+     - 5.29e-3
+     - 1.18e-3
+   * - ls11
+     - 4.6e-5
+     - 2.30e-3
+     - 2.45e-2
+     - 1.86e-2
+   * - taps11
+     - 0
+     - 0
+     - 0
+     - 0
+   * - mrc
+     - 0
+     - 0
+     - 0
+     - 0
+   * - mrc7
+     - 0
+     - 0
+     - 0
+     - 0
+   * - mlse (10 bursts each)
+     - 0
+     - 0
+     - 0
+     - 0
+   * - bypass
+     - 0
+     - 0
+     - 2.64e-3
+     - 1.35e-2
+   * - bypass sync
+     - 0
+     - 0
+     - 1.08e-4
+     - 1.84e-4
+
+Conclusions
+^^^^^^^^^^^
+
+We draw these conclusions:
+
+- The profile stepping was a defect of the scene and is fixed. The operating points were placed again on the new scene (`Operating points`_).
+- What is left of the floor is blind detection, a method of the sync unit. Its window metric over this training set takes 2 of 187 two_path bursts, 3 or 4 of 187 weak_lead bursts and 1 of 187 urban6 bursts for another TSC or for GMSK, at every Eb/N0 we ran. A remedy needs either the sync unit's RTL or another training set, which every test would follow, so we made no change and reported the figures for review.
+- Nothing that the requirements fix limits 8PSK at 1e-2 on these profiles. With the right detection and the true 7 taps per stream, the DDFSE's 8 states leave at most 2.0e-4 at 12 dB and no error at 14 dB on any profile. Longer true channels, maximum-ratio combining and the full-state MLSE do no better within these counts. Longer LS estimates are worse, because the 26-symbol midamble leaves 27 − L observations.
+- On urban6 the 7-tap LS estimate costs most of the rest (9.70e-3 against 1.08e-4 with the true taps at 12 dB). Through the front end it costs more than on burst-level windows (2.69e-3 there), so the longer response of the bank and the resampler adds to the estimate's error.
+
+The double-precision model therefore reaches 1e-2 for 8PSK on single (no error from 12 dB), on two_path (5.5e-3 from 12 dB, the floor of its two misdetected bursts) and on urban6 (at about 12.4 dB, interpolated in log BER between 12 and 14 dB). On weak_lead it reaches 1e-2 only between 14 and 20 dB (1.32e-2 and 8.11e-3), and its floor is that of its misdetected bursts, 8.0e-3 to 1.1e-2. Over the four profiles it is already below 1e-2 at 12 dB with the loop held, and extrapolation from 12 and 14 dB puts the crossing at about 11.7 dB.
 
 Results
 ~~~~~~~
