@@ -277,8 +277,7 @@ def ladder(item):
         out["bypass"] = hard_errors(res, case)
         if "bypass_sync" in steps:
             clean_case = stimulus.burst_window(case.emitters, 4, 0.0, None, half_sample=desc.half_sample)
-            fake = dict(truth=case, clean=clean_case.samples)
-            mid_start, _, _ = true_channel(fake["clean"], case.window.samples, case.window.nominal,
+            mid_start, _, _ = true_channel(clean_case.samples, case.window.samples, case.window.nominal,
                                            truth_like(case), 7, 1.0)
             base = sync.synchronize(case.window, tables_of(7), cfg)
             sres = genie_sync(base, truth_like(case), mid_start)
