@@ -712,7 +712,7 @@ We draw these conclusions:
 
 - The profile stepping was a defect of the scene and is fixed. The operating points were placed again on the new scene (`Operating points`_).
 - What is left of the floor is blind detection, a method of the sync unit. Its window metric over this training set takes 2 of 187 two_path bursts, 3 or 4 of 187 weak_lead bursts and 1 of 187 urban6 bursts for another TSC or for GMSK, at every Eb/N0 we ran. A remedy needs either the sync unit's RTL or another training set, which every test would follow, so we made no change and reported the figures for review.
-- Nothing that the requirements fix limits 8PSK at 1e-2 on these profiles. With the right detection and the true 7 taps per stream, the DDFSE's 8 states leave at most 2.0e-4 at 12 dB and no error at 14 dB on any profile. Longer true channels, maximum-ratio combining and the full-state MLSE do no better within these counts. Longer LS estimates are worse, because the 26-symbol midamble leaves 27 − L observations.
+- The structure that the requirements fix does not limit 8PSK at 1e-2 on these profiles. With the right detection and the true 7 taps per stream, the DDFSE's 8 states leave at most 2.0e-4 at 12 dB and no error at 14 dB on any profile. Longer true channels, maximum-ratio combining and the full-state MLSE do no better within these counts. Longer LS estimates are worse, because the 26-symbol midamble leaves 27 − L observations.
 - On urban6 the 7-tap LS estimate costs most of the rest (9.70e-3 against 1.08e-4 with the true taps at 12 dB). Through the front end it costs more than on burst-level windows (2.69e-3 there), so the longer response of the bank and the resampler adds to the estimate's error.
 
 The double-precision model therefore reaches 1e-2 for 8PSK on single (no error from 12 dB), on two_path (5.5e-3 from 12 dB, the floor of its two misdetected bursts) and on urban6 (at about 12.4 dB, interpolated in log BER between 12 and 14 dB). On weak_lead it reaches 1e-2 only between 14 and 20 dB (1.32e-2 and 8.11e-3), and its floor is that of its misdetected bursts, 8.0e-3 to 1.1e-2. Over the four profiles it is already below 1e-2 at 12 dB with the loop held, and extrapolation from 12 and 14 dB puts the crossing at about 11.7 dB.
