@@ -323,6 +323,8 @@ Operating points
 
 We placed the operating points with ``gen_ber_top.py sweep DIR 9101 16 16 STEP... --ebn0 6.8 10.5`` (16 carriers, 16 frames, the loop gear, slots counted from 96 on, about 246 settled bursts of each modulation). The model's settled GMSK BER was 1.87e-2 at 4.0 dB, 1.31e-2 at 4.5 dB, 9.81e-3 at 5.0 dB, 7.11e-3 at 5.5 dB and 5.40e-3 at 6.0 dB, so GMSK runs at 5.0 dB. Its settled 8PSK BER was 1.55e-2 at 11.2 dB, 1.15e-2 at 11.7 dB, 1.06e-2 at 12.2 dB, 9.67e-3 at 12.7 dB and 8.27e-3 at 13.2 dB, so 8PSK runs at 12.5 dB. The 8PSK slope there is about 0.1 decades per dB against 0.26 between 11.2 and 11.7 dB, because of the detection floor described below, so its gap in dB will have a wide interval.
 
+The first case of ``make ber-top`` (seed 9101, 32 carriers, 16 frames, ``gen_ber_top.py case DIR 9101 16 32 --ebn0 5.0 12.5``) then gave a settled GMSK BER in the model of 2.00e-2, 1.43e-2 and 9.57e-3 at 4.5, 5.0 and 5.5 dB, which puts its 1e-2 point 0.48 dB above the operating point. Its settled 8PSK BER was 1.39e-2, 1.14e-2 and 1.27e-2 at 12.0, 12.5 and 13.0 dB, so on that case the 8PSK slope is too flat for the operating-point rule. Generating the case took 27 min 47 s of processor time. The simulation was not run.
+
 Before the profiles were spread over both modulations, every 8PSK burst was on two_path or weak_lead and every GMSK burst on single or urban6. GMSK then ran at 6.8 dB, and 8PSK at 10.5 dB, near 2e-2, because the model's settled 8PSK BER stayed near 1.4e-2 above 11 dB even with the offset in the NCO and the loop held.
 
 Before the gear the model's 8PSK BER stayed near 4e-2 from 11 to 14 dB, because the loop took a quarter of every noisy estimate and its word wandered by 200 to 300 Hz. The carrier recovery document, section Loop design study, has the measurements behind the gear.
