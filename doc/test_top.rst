@@ -805,6 +805,8 @@ The GMSK slope, 0.186 decades per dB, is from the model on the same scene over 3
 
 On seed 9201 the block made 132 GMSK errors against the model's 133 (7 bursts differ) and 383 8PSK errors against 377 (1 burst differs), with chances of 0.62 and 0.50 under the null. Seed 9202 gave 98 against 99 and 176 against 174.
 
+The figures above are from the scene before the profiles were spread over both modulations. On the present scene seed 9201 gave 97 GMSK errors against the model's 88 (8 bursts differ, chance 0.16) and 195 8PSK errors against 204 (3 bursts differ, chance 0.88), and the test passed with 147,063 checks on 88 records (``make test-mon4_ber``, 11 min 15 s with the testbench build).
+
 Detection rates
 ===============
 
