@@ -1,3 +1,6 @@
+# The reference model's self-test registers here, beside the studies that run the model.
+include $(ROOT)/dv/model/model.mk
+
 # BACK-END BIT ERROR RATE
 # make ber runs the combiner, prefilter, equalizer and demapper on loaded bursts at every point
 # below and prints the BER of the chain and of the model. It is a measurement and stays out of
@@ -88,7 +91,7 @@ ber-mon4-tap:
 # on the same bursts. A run is seed:frames:carriers. Records of a carrier's first 96 slots, while its
 # frequency loop pulls in and settles, are counted apart.
 BER_TOP_GEN     = cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) gen_ber_top.py
-BER_TOP_EBN0    := 6.8 10.5
+BER_TOP_EBN0    := 5.0 12.5
 BER_TOP_RUNS    ?= 9101:16:32 9102:16:32
 BER_TOP_TIMEOUT ?= 25000
 BER_TOP_NAMES   := $(foreach r,$(BER_TOP_RUNS),ber_top_$(firstword $(subst :, ,$(r))))
@@ -140,3 +143,14 @@ test-mon4_ber:
 	       printf '%-28s %s\n' mon4_ber "FAIL (gap, see $(BUILD)/tests/mon4_ber/score.log)"; }
 	@grep -qx PASS $(BUILD)/results/mon4_ber
 TEST_TARGETS += test-mon4_ber
+
+# make ber-floor breaks the model's 8PSK errors on the ber-top scene (offset in the NCO, loop held)
+# down by profile and burst outcome, and takes the receiver apart step by step on the same windows.
+BER_FLOOR_EBN0   ?= 12 14 20
+BER_FLOOR_FRAMES ?= 6
+
+.PHONY: ber-floor
+ber-floor:
+	@mkdir -p $(BUILD)/ber_floor
+	@$(PYTHON) $(ROOT)/dv/ber/floor.py run $(BUILD)/ber_floor --frames $(BER_FLOOR_FRAMES) --ebn0 $(BER_FLOOR_EBN0) \
+	  --jobs $(LADDER_JOBS) | tee $(BUILD)/ber_floor/floor.log

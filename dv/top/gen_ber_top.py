@@ -29,10 +29,10 @@ OFFSET_HZ = 1000.0
 TARGET = 1e-2
 GAP_TARGET_DB = 0.3
 
-# Operating points of make ber-top, Eb/N0 per antenna. The model's settled 8PSK BER
-# flattens near 1.4e-2 above 11 dB on this scene, even with the loop held, so 8PSK runs
-# at 10.5 dB, near 2e-2, where the slope still gives a gap in dB.
-EBN0_AT_TARGET = {GMSK: 6.8, PSK8: 10.5}
+# Operating points of make ber-top, Eb/N0 per antenna, where the model's settled BER crosses 1e-2.
+# Below 1e-2 the 8PSK slope flattens, because sync takes about 1 % of the bursts for another
+# TSC or for GMSK at any Eb/N0.
+EBN0_AT_TARGET = {GMSK: 5.0, PSK8: 12.5}
 
 # The slope is taken between two model runs this far either side of the operating point.
 SLOPE_STEP_DB = 0.5
@@ -69,7 +69,8 @@ def ber_case(seed, frames, carriers, ebn0, preset=False, hold=False):
             for s in range(P.SLOTS_PER_FRAME):
                 mod = GMSK if (s + k) % 2 == 0 else PSK8
                 level = LEVEL_DB + (boost if mod == PSK8 else 0.0)
-                profile = PROFILES[(f * P.SLOTS_PER_FRAME + s + k) % len(PROFILES)]
+                # The profile steps every second slot, so that both modulations meet every profile.
+                profile = PROFILES[((s + k) // 2 + f) % len(PROFILES)]
                 slots[(f, s)] = stimulus.SlotPlan(mod, int(rng.integers(P.NUM_TSC)), level, profile, "static",
                                                   angle=float(rng.uniform(-50.0, 50.0)),
                                                   timing=float(rng.uniform(-2.0, 2.0)))
@@ -90,16 +91,30 @@ def ber_case(seed, frames, carriers, ebn0, preset=False, hold=False):
 
 def streams(case):
     """The antenna words of the case's first segment, drawn exactly as gen_mon4 draws them."""
-    rng = np.random.default_rng(case.seed)
-    plans = [s.plan if s else None for s in case.carriers]
-    fed = M.samples_for(case.segments[0].frames)
-    x, truths = stimulus.wideband_streams(plans, fed + M.TAIL_SAMPLES, rng, G4.ANTENNAS,
-                                          toplevel.frontend_latency(M.RESAMPLER_START), M.noise_dbfs(case),
-                                          tables=Tables())
-    i_words, q_words, clips = stimulus.to_input_words(x)
-    if clips:
-        raise SystemExit(f"{clips} input samples clip")
-    return i_words + 1j * q_words, truths, fed
+    return noise_levels([case])[0]
+
+
+def noise_levels(cases):
+    """Antenna words of cases with the same bursts and their own noise levels, each as streams()
+    gives it. wideband_streams draws the noise after every burst, so the bursts and the unit
+    noise are drawn once and the noise is scaled as complex_noise scales it."""
+    rng = np.random.default_rng(cases[0].seed)
+    plans = [s.plan if s else None for s in cases[0].carriers]
+    fed = M.samples_for(cases[0].segments[0].frames)
+    for case in cases[1:]:
+        assert case.seed == cases[0].seed and [s.plan if s else None for s in case.carriers] == plans
+    signal, truths = stimulus.wideband_streams(plans, fed + M.TAIL_SAMPLES, rng, G4.ANTENNAS,
+                                               toplevel.frontend_latency(M.RESAMPLER_START), None, tables=Tables())
+    unit = rng.normal(size=signal.shape) + 1j * rng.normal(size=signal.shape)
+    out = []
+    for case in cases:
+        variance = (32768.0**2) * 10.0 ** (M.noise_dbfs(case) / 10.0)
+        x = signal + unit * math.sqrt(variance / 2.0)
+        i_words, q_words, clips = stimulus.to_input_words(x)
+        if clips:
+            raise SystemExit(f"{clips} input samples clip")
+        out.append((i_words + 1j * q_words, truths, fed))
+    return out
 
 
 def double_model(words, case):
@@ -157,16 +172,19 @@ def make_case(args):
         G4.generate(case, args.outdir)
     if args.skip_model:
         return
-    words, truths, fed = streams(case)
+    steps = (-SLOPE_STEP_DB, 0.0, SLOPE_STEP_DB)
+    shifted = {step: ber_case(args.seed, args.frames, args.carriers, {m: v + step for m, v in ebn0.items()},
+                              args.preset, args.hold) if step else case for step in steps}
+    together = [step for step in steps if same_bursts(shifted[step], case)]
+    drawn = dict(zip(together, noise_levels([shifted[step] for step in together])))
+    words, truths, fed = drawn[0.0]
     if os.path.exists(os.path.join(args.outdir, "seg0_ant.hex")):
         check_words(os.path.join(args.outdir, "seg0_ant.hex"), words, fed)
 
     points = {}
-    for step in (-SLOPE_STEP_DB, 0.0, SLOPE_STEP_DB):
-        shifted = ber_case(args.seed, args.frames, args.carriers, {m: v + step for m, v in ebn0.items()}, args.preset,
-                           args.hold)
-        w, t, _ = streams(shifted) if step else (words, truths, fed)
-        points[step] = model_bursts(double_model(w, shifted), t, fed)
+    for step in steps:
+        w, t, _ = drawn[step] if step in drawn else streams(shifted[step])
+        points[step] = model_bursts(double_model(w, shifted[step]), t, fed)
         print(f"model at {step:+.1f} dB: " + summary(points[step]))
     meta = dict(seed=args.seed, frames=args.frames, carriers=args.carriers, fed=fed, ebn0=ebn0, preset=args.preset,
                 hold=args.hold, slope_step=SLOPE_STEP_DB, pull_in=PULL_IN_SLOTS, loop=LOOP,
@@ -174,6 +192,12 @@ def make_case(args):
                        for step, bursts in points.items()})
     with open(os.path.join(args.outdir, "ber_model.json"), "w") as f:
         json.dump(meta, f)
+
+
+def same_bursts(one, other):
+    """Two cases whose streams differ only in noise level, so noise_levels can draw them together."""
+    plans = [[s.plan if s else None for s in c.carriers] for c in (one, other)]
+    return one.seed == other.seed and plans[0] == plans[1]
 
 
 def check_words(path, words, fed):
@@ -210,11 +234,14 @@ def summary(bursts):
 def sweep(args):
     """Model BER of both modulations over a set of Eb/N0 shifts, to place the operating point."""
     base = {GMSK: args.ebn0[0], PSK8: args.ebn0[1]} if args.ebn0 else EBN0_AT_TARGET
-    for step in args.steps:
+    cases = [ber_case(args.seed, args.frames, args.carriers, {m: v + step for m, v in base.items()}, args.preset,
+                      args.hold) for step in args.steps]
+    together = [k for k, c in enumerate(cases) if same_bursts(c, cases[0])]
+    drawn = dict(zip(together, noise_levels([cases[k] for k in together])))
+    for k, step in enumerate(args.steps):
         ebn0 = {m: v + step for m, v in base.items()}
-        case = ber_case(args.seed, args.frames, args.carriers, ebn0, args.preset, args.hold)
-        words, truths, fed = streams(case)
-        bursts = model_bursts(double_model(words, case), truths, fed)
+        words, truths, fed = drawn[k] if k in drawn else streams(cases[k])
+        bursts = model_bursts(double_model(words, cases[k]), truths, fed)
         print(f"GMSK {ebn0[GMSK]:.2f} dB, 8PSK {ebn0[PSK8]:.2f} dB: " + summary(bursts), flush=True)
 
 
