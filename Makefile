@@ -125,6 +125,7 @@ endef
 include $(sort $(wildcard dv/unit/*/*.mk))
 -include $(wildcard dv/top/top.mk dv/top/mon4.mk)
 -include $(wildcard dv/ber/ber.mk)
+-include $(wildcard dv/model/model.mk)
 -include $(wildcard dv/formal/formal.mk)
 -include $(wildcard dv/coverage/coverage.mk)
 

@@ -1,5 +1,4 @@
 # The reference model's self-test registers here, beside the studies that run the model.
-include $(ROOT)/dv/model/model.mk
 
 # BACK-END BIT ERROR RATE
 # make ber runs the combiner, prefilter, equalizer and demapper on loaded bursts at every point
