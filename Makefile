@@ -165,7 +165,7 @@ TEST_ORDER   = $(call first_unique,$(foreach t,$(TEST_LEAD),$($(t)_build))) \
 
 # test-mon4_ber runs the MON4 testbench from its own recipe, so it waits for the
 # shared build here rather than in a job slot.
-ifneq ($(filter test-mon4_ber,$(TEST_TARGETS)),)
+ifneq ($(filter test-mon4_ber,$(TEST_TARGETS) $(REGRESS_TARGETS)),)
 test-mon4_ber: $(call vl_build_target,tb_mon4,$(MON4_FLISTS))
 endif
 

@@ -131,6 +131,7 @@ BER_TOP_CI        := 9201 0.5 32
 BER_TOP_CI_EBN0   := 5.0 12.5
 BER_TOP_CI_CHANCE := 0.001
 
+# Eleven minutes of MON4 BER against the model: make regress, not make test.
 .PHONY: test-mon4_ber
 test-mon4_ber:
 	@mkdir -p $(BUILD)/tests/mon4_ber $(BUILD)/results
@@ -141,7 +142,7 @@ test-mon4_ber:
 	  || { echo FAIL > $(BUILD)/results/mon4_ber; echo FAIL > $(BUILD)/tests/mon4_ber/outcome; \
 	       printf '%-28s %s\n' mon4_ber "FAIL (gap, see $(BUILD)/tests/mon4_ber/score.log)"; }
 	@grep -qx PASS $(BUILD)/results/mon4_ber
-TEST_TARGETS += test-mon4_ber
+REGRESS_TARGETS += test-mon4_ber
 
 # make ber-floor breaks the model's 8PSK errors on the ber-top scene (offset in the NCO, loop held)
 # down by profile and burst outcome, and takes the receiver apart step by step on the same windows.
