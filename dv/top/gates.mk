@@ -72,9 +72,10 @@ $(eval $(call fourstate_test,mon4_directed_gates,tb_mon4,$(GATE_LISTS)/mon4.f,$(
 $(eval $(call fourstate_test,top_directed_xstart,tb_mon1,$$(TOP_FLISTS) dv/top/gates/mon1.f,$(GATE_RUNARGS),top-gen-directed_xstart))
 $(eval $(call fourstate_test,mon4_directed_xstart,tb_mon4,$$(MON4_FLISTS) dv/top/gates/mon4.f,$(GATE_RUNARGS),mon4-gen-directed_xstart))
 
-# The gate-level runs belong to the release checks with the layout, not to make test.
+# The netlist runs belong to the release checks with the layout, not to make test. The
+# runs of the RTL from x take about a minute each and stay in make test as well.
 GATE_TESTS := top_directed_gates mon4_directed_gates top_directed_xstart mon4_directed_xstart
-TEST_TARGETS := $(filter-out $(GATE_TESTS:%=test-%),$(TEST_TARGETS))
+TEST_TARGETS := $(filter-out test-top_directed_gates test-mon4_directed_gates,$(TEST_TARGETS))
 
 .PHONY: gates gates-mon1 gates-mon4
 gates-mon1: test-top_directed_gates test-top_directed_xstart
