@@ -12,7 +12,8 @@ module pyr_channelizer
     // antenna samples
     input  logic              [     NumAnt-1:0] ant_chan_valid,
     input  in_iq_t            [     NumAnt-1:0] ant_chan_data,
-    output logic                                chan_ant_ready,
+    output logic              [     NumAnt-1:0] chan_ant_ready,
+    output logic              [     NumAnt-1:0] chan_regs_ant_full,
     output logic              [ TimestampW-1:0] chan_sched_input_count,
     // prototype
     input  logic                                regs_chan_proto_wr_en,
@@ -37,35 +38,36 @@ module pyr_channelizer
   end
 
   // INPUT
-  logic                    ant_fire;
   logic                    fifo_seq_valid;
   logic                    seq_fifo_pop;
+  logic                    join_fire;
   in_iq_t [    NumAnt-1:0] fifo_seq_data;
   logic   [TimestampW-1:0] input_count_q;
-
-  assign ant_fire = (&ant_chan_valid) && chan_ant_ready;
 
   pyr_chan_in_fifo #(
       .NumAnt(NumAnt)
   ) u_in_fifo (
       .clk          (clk),
       .rst_n        (rst_n),
-      .regs_dp_clear(regs_dp_clear),
       .regs_dp_drain(regs_dp_drain),
-      .in_valid     (&ant_chan_valid),
+      .in_valid     (ant_chan_valid),
       .in_ready     (chan_ant_ready),
       .in_data      (ant_chan_data),
+      .in_full      (chan_regs_ant_full),
       .out_valid    (fifo_seq_valid),
       .out_pop      (seq_fifo_pop),
       .out_data     (fifo_seq_data)
   );
+
+  // INPUT COUNT
+  assign join_fire = fifo_seq_valid && seq_fifo_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       input_count_q <= '0;
     end else if (regs_dp_clear) begin
       input_count_q <= '0;
-    end else if (ant_fire) begin
+    end else if (join_fire) begin
       input_count_q <= input_count_q + 1'b1;
     end
   end

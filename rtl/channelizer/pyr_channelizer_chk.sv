@@ -9,28 +9,35 @@ module pyr_channelizer_chk
     input logic                  regs_dp_clear,
     input logic                  regs_dp_drain,
     input logic [    NumAnt-1:0] ant_chan_valid,
-    input logic                  chan_ant_ready,
+    input logic [    NumAnt-1:0] chan_ant_ready,
+    input logic [    NumAnt-1:0] chan_regs_ant_full,
     input logic [TimestampW-1:0] chan_sched_input_count,
+    input logic                  join_fire,
     input logic                  chan_nco_valid
 );
 
-  logic ant_fire;
-
-  assign ant_fire = (&ant_chan_valid) && chan_ant_ready;
-
   // INPUT HANDSHAKE
+  // Sampling the reset as data is intended here.
+  /* verilator lint_off SYNCASYNCNET */
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !chan_ant_ready)
+  assert property (@(posedge clk) !rst_n |-> chan_ant_ready == '0)
   else $error("antenna ready high in reset");
+  /* verilator lint_on SYNCASYNCNET */
 
   a_ready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(chan_ant_ready))
-  else $error("antenna ready unknown");
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {chan_ant_ready, chan_regs_ant_full}
+  ))
+  else $error("antenna ready or full flag unknown");
 
   a_ready_low_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_dp_drain || regs_dp_clear |-> !chan_ant_ready)
+      regs_dp_drain || regs_dp_clear |-> chan_ant_ready == '0)
   else $error("antenna ready high during drain or clear");
+
+  a_full_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (chan_ant_ready & chan_regs_ant_full) == '0)
+  else $error("antenna ready high with its FIFO full");
 
   // INPUT COUNT
   a_count_steps :
@@ -38,24 +45,32 @@ module pyr_channelizer_chk
       !regs_dp_clear |=> chan_sched_input_count == $past(
       chan_sched_input_count
   ) + TimestampW'($past(
-      ant_fire
+      join_fire
   )))
-  else $error("input count does not follow accepted samples");
+  else $error("input count does not follow the joined samples");
 
   a_count_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) regs_dp_clear |=> chan_sched_input_count == '0)
   else $error("input count not cleared by the soft reset");
+
+  a_no_join_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_dp_drain |-> !join_fire)
+  else $error("sample joined during the soft reset");
 
   // OUTPUT
   a_output_quiet_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n) regs_dp_clear |=> !chan_nco_valid)
   else $error("carrier word after the soft reset");
 
-  c_fire_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) ant_fire ##1 ant_fire);
+  c_join_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) join_fire ##4 join_fire);
 
-  c_wait_for_antenna :
-  cover property (@(posedge clk) disable iff (!rst_n) chan_ant_ready && |ant_chan_valid && !(&ant_chan_valid));
+  c_ready_split :
+  cover property (@(posedge clk) disable iff (!rst_n) chan_ant_ready != '0 && chan_ant_ready != '1);
+
+  c_valid_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !regs_dp_drain && (ant_chan_valid & ~chan_ant_ready) != '0);
 
 endmodule
 
@@ -68,6 +83,8 @@ bind pyr_channelizer pyr_channelizer_chk #(
     .regs_dp_drain         (regs_dp_drain),
     .ant_chan_valid        (ant_chan_valid),
     .chan_ant_ready        (chan_ant_ready),
+    .chan_regs_ant_full    (chan_regs_ant_full),
     .chan_sched_input_count(chan_sched_input_count),
+    .join_fire             (join_fire),
     .chan_nco_valid        (chan_nco_valid)
 );

@@ -49,7 +49,7 @@ def prototype_report(proto):
 
 class Segment:
     def __init__(self, kind, num_samples, period, jitter, tail, proto, settings,
-                 check_ready=0):
+                 check_ready=0, skew=0):
         self.kind = kind
         self.num_samples = num_samples
         self.period = period
@@ -58,8 +58,10 @@ class Segment:
         self.proto = np.asarray(proto, np.int64)
         self.settings = settings
         self.check_ready = check_ready
+        self.skew = skew
         self.events = []
         self.samples = None  # [ant] complex arrays
+        self.delays = None  # [ant] extra cycles before each sample is offered
 
 
 def tones(num_samples, specs, rng):
@@ -250,8 +252,54 @@ def case_reset(num_ant, rng):
     return segments, None, None
 
 
+def lag_profile(num_samples, rng, max_lag):
+    """Lag of one source in samples: random levels held for a while, joined by ramps."""
+    lag = np.zeros(num_samples)
+    n = 0
+    level = float(rng.integers(0, max_lag + 1))
+    while n < num_samples:
+        hold = int(rng.integers(40, 200))
+        ramp = int(rng.integers(1, 80))
+        target = float(rng.integers(0, max_lag + 1))
+        end = min(num_samples, n + hold)
+        lag[n:end] = level
+        n = end
+        end = min(num_samples, n + ramp)
+        lag[n:end] = np.linspace(level, target, ramp, endpoint=False)[:end - n]
+        n = end
+        level = target
+    return lag
+
+
+def case_skew(num_ant, rng):
+    """Sources offer their samples independently: each lags by its own changing number of
+    samples (up to 70, past the FIFO depth) and has random gaps of up to 60 cycles."""
+    proto = design_prototype()
+    kinds = [KIND_START, KIND_CLEAR, KIND_RESET, KIND_CLEAR]
+    period = 28
+    segments = []
+    for kind in kinds:
+        frames = int(rng.integers(30, 40))
+        num = frames * FRAME + int(rng.integers(0, FRAME))
+        settings = random_settings(rng, enabled=int(rng.integers(15, 36)))
+        seg = Segment(kind, num, period, 0, int(rng.integers(0, 28)), proto, settings, skew=1)
+        seg.samples = []
+        seg.delays = []
+        for ant in range(num_ant):
+            specs = [(int(b), rng.uniform(-80e3, 80e3), 4000) for b in rng.integers(0, 64, 4)]
+            seg.samples.append(quantize(tones(num, specs, rng) + noise(num, 1000, rng)))
+            lag = lag_profile(num, rng, 70)
+            gaps = rng.integers(0, 61, num) * (rng.random(num) < 0.3)
+            seg.delays.append(np.round(lag * period).astype(np.int64) + gaps)
+        # Strobes only at the start: with bursts after a lag, a frame's input can arrive long
+        # before the frame leaves, so later events would not land on a known frame.
+        frame_strobes(seg, 0, range(model.NUM_CARRIERS), rng, 10, 60)
+        segments.append(seg)
+    return segments, None, None
+
+
 CASES = {"tone": case_tone, "random": case_random, "rate": case_rate, "burst": case_burst,
-         "gain": case_gain, "reset": case_reset}
+         "gain": case_gain, "reset": case_reset, "skew": case_skew}
 
 
 # FILES
@@ -279,11 +327,12 @@ def main():
     cfg = [f"{num_ant} {len(segments)} {LATENCY_BOUND}"]
     events = []
     inputs = []
+    delays = []
     expect = []
     clipped = 0
     for index, seg in enumerate(segments):
         cfg.append(" ".join(str(v) for v in (seg.kind, seg.num_samples, seg.period, seg.jitter,
-                                             seg.tail, seg.check_ready)))
+                                             seg.tail, seg.check_ready, seg.skew)))
         (casedir / f"proto_{index}.txt").write_text("\n".join(str(int(c)) for c in seg.proto) + "\n")
         (casedir / f"settings_{index}.txt").write_text(
             "\n".join(f"{en} {b}" for en, b in seg.settings) + "\n")
@@ -292,6 +341,8 @@ def main():
         for n in range(seg.num_samples):
             inputs.append(" ".join(f"{int(np.real(seg.samples[a][n]))} {int(np.imag(seg.samples[a][n]))}"
                                    for a in range(num_ant)))
+            delays.append(" ".join(str(int(seg.delays[a][n])) if seg.delays else "0"
+                                   for a in range(num_ant)))
         for w in expected_words(seg, num_ant):
             clipped += w["clipped"]
             expect.append(" ".join(str(v) for v in (index, w["frame"], w["carrier"], w["clipped"],
@@ -299,6 +350,7 @@ def main():
     (casedir / "cfg.txt").write_text("\n".join(cfg) + "\n")
     (casedir / "events.txt").write_text("\n".join(events) + ("\n" if events else ""))
     (casedir / "input.txt").write_text("\n".join(inputs) + "\n")
+    (casedir / "delay.txt").write_text("\n".join(delays) + "\n")
     (casedir / "expect.txt").write_text("\n".join(expect) + "\n")
     lines = []
     if report:

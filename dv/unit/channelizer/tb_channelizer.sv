@@ -8,6 +8,8 @@ module tb_channelizer #(
   localparam int EdgeDelay = 6;  // a strobe in cycle t reaches words leaving at t + 6
   localparam int ResetCycles = 4;
   localparam int DrainTimeout = 4000;
+  localparam int SettleCycles = 1200;  // longest join delay behind a filter run, with margin
+  localparam int FifoDepth = 32;
   localparam int EndIdle = 2000;
   localparam int FrameLen = 32;
   localparam int EventLead = 20;  // frame m events follow sample 32m + 20
@@ -43,6 +45,7 @@ module tb_channelizer #(
     int jitter;
     int tail;
     int check_ready;
+    int skew;
   } seg_cfg_t;
 
   typedef enum int {
@@ -65,6 +68,7 @@ module tb_channelizer #(
     PH_READBACK,
     PH_REARM,
     PH_RUN,
+    PH_SETTLE,
     PH_TAIL,
     PH_DRAIN,
     PH_CLEAR,
@@ -83,7 +87,8 @@ module tb_channelizer #(
   logic                                regs_dp_drain;
   logic              [     NumAnt-1:0] ant_chan_valid;
   in_iq_t            [     NumAnt-1:0] ant_chan_data;
-  logic                                chan_ant_ready;
+  logic              [     NumAnt-1:0] chan_ant_ready;
+  logic              [     NumAnt-1:0] chan_regs_ant_full;
   logic              [ TimestampW-1:0] chan_sched_input_count;
   logic                                regs_chan_proto_wr_en;
   logic              [ ProtoAddrW-1:0] regs_chan_proto_wr_addr;
@@ -106,6 +111,7 @@ module tb_channelizer #(
       .ant_chan_valid         (ant_chan_valid),
       .ant_chan_data          (ant_chan_data),
       .chan_ant_ready         (chan_ant_ready),
+      .chan_regs_ant_full     (chan_regs_ant_full),
       .chan_sched_input_count (chan_sched_input_count),
       .regs_chan_proto_wr_en  (regs_chan_proto_wr_en),
       .regs_chan_proto_wr_addr(regs_chan_proto_wr_addr),
@@ -128,6 +134,7 @@ module tb_channelizer #(
   int                    proto_set          [          $] [        768];
   int                    settings_set       [          $] [NumCarriers] [2];
   in_iq_t   [NumAnt-1:0] input_q            [          $];
+  int                    delay_q            [          $] [     NumAnt];
   word_t                 expect_q           [          $];
   event_t                events             [          $];
   int                    tone_kind          [NumCarriers];
@@ -188,14 +195,18 @@ module tb_channelizer #(
     for (int seg = 0; seg < num_segments; seg++) begin
       count = $fscanf(
           fd,
-          "%d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d\n",
           cfg.kind,
           cfg.num_samples,
           cfg.period,
           cfg.jitter,
           cfg.tail,
-          cfg.check_ready
+          cfg.check_ready,
+          cfg.skew
       );
+      if (count != 7) begin
+        $fatal(1, "cfg.txt: segment %0d line has %0d fields", seg, count);
+      end
       seg_cfg.push_back(cfg);
       seg_base.push_back(base);
       base += cfg.num_samples;
@@ -228,6 +239,19 @@ module tb_channelizer #(
         sample[ant].q = InIqW'(pair[1]);
       end
       input_q.push_back(sample);
+    end
+    $fclose(fd);
+
+    fd = open_case("delay.txt");
+    for (int n = 0; n < base; n++) begin
+      int delay[NumAnt];
+      for (int ant = 0; ant < int'(NumAnt); ant++) begin
+        count = $fscanf(fd, "%d", delay[ant]);
+        if (count != 1) begin
+          $fatal(1, "delay.txt ends at sample %0d", n);
+        end
+      end
+      delay_q.push_back(delay);
     end
     $fclose(fd);
 
@@ -303,21 +327,29 @@ module tb_channelizer #(
 
   // SHARED STATE
   // The driver runs on the falling edge and owns every DUT input; the monitor runs on the
-  // rising edge and owns the checks. Each only reads what the other writes.
+  // rising edge and owns the checks. Each only reads what the other writes. Source indices
+  // are absolute sample numbers in input.txt, so a sample accepted before a soft reset counts
+  // for the segment after it.
   longint cycle;
   int     cur_seg;
   phase_e phase;
   bit     running;
-  bit     fire_flag;
+  bit     fire_flag                                                           [NumAnt];
   int     mon_seg;
-  int     mon_accepted;
-  longint accept_cycle   [int]     [int];
-  int     trigger_q      [     $];
-  int     edge_sched     [longint];
+  int     mon_joined;
+  longint accept_cycle                                                        [int]     [int];
+  int     trigger_q                                                           [     $];
+  int     edge_sched                                                          [longint];
   longint first_interval;
   bit     first_pending;
-  int     src_index      [NumAnt];
-  bit     src_valid      [NumAnt];
+  bit     write_pending;
+  int     src_index                                                           [NumAnt];
+  bit     src_valid                                                           [NumAnt];
+
+  // COVERAGE OF THE SPLIT HANDSHAKE
+  longint split_cycles;  // some antenna held by its full FIFO while running
+  int     max_lead;  // largest accepted count of one antenna ahead of another
+  int     kept_samples;  // samples in the FIFOs at soft resets
 
   // MONITOR
   task automatic schedule_edges(input int seg, input int frame, input int carrier);
@@ -392,57 +424,128 @@ module tb_channelizer #(
       if (latency > max_latency) begin
         max_latency = int'(latency);
       end
-      if (seg_cfg[expected.seg].period >= 28) begin
+      if (seg_cfg[expected.seg].period >= 28 && seg_cfg[expected.seg].skew == 0) begin
         check(latency <= latency_bound, $sformatf(
               "frame %0d took %0d cycles", expected.frame, latency));
       end
     end
   endtask
 
-  always @(posedge clk) begin
-    bit fire;
-    int index;
+  // Samples accepted on each antenna since the segment began, this cycle's included.
+  function automatic int min_accepted(input bit [NumAnt-1:0] fire, input int base);
+    int low;
+    low = src_index[0] + int'(fire[0]);
+    for (int ant = 1; ant < int'(NumAnt); ant++) begin
+      if (src_index[ant] + int'(fire[ant]) < low) begin
+        low = src_index[ant] + int'(fire[ant]);
+      end
+    end
+    return low - base;
+  endfunction
 
+  // The FIFO fill follows from the samples accepted before this cycle and the joined count.
+  task automatic check_fifos();
+    int fill;
+    int count;
+    int high;
+    int low;
+    bit split;
+
+    count = int'(chan_sched_input_count);
+    high  = -1;
+    low   = -1;
+    split = 1'b0;
+    for (int ant = 0; ant < int'(NumAnt); ant++) begin
+      fill = src_index[ant] - seg_base[cur_seg] - count;
+      check(fill >= 0 && fill <= FifoDepth, $sformatf(
+            "antenna %0d: %0d accepted and %0d joined", ant, fill + count, count));
+      check(chan_regs_ant_full[ant] == (fill == FifoDepth), $sformatf(
+            "antenna %0d: full flag %0d with %0d samples held", ant, chan_regs_ant_full[ant], fill
+            ));
+      check(chan_ant_ready[ant] == (fill < FifoDepth && !regs_dp_drain), $sformatf(
+            "antenna %0d: ready %0d with %0d samples held", ant, chan_ant_ready[ant], fill));
+      split |= (fill == FifoDepth);
+      if (high < 0 || src_index[ant] > high) begin
+        high = src_index[ant];
+      end
+      if (low < 0 || src_index[ant] < low) begin
+        low = src_index[ant];
+      end
+    end
+    if (split && !regs_dp_drain) begin
+      split_cycles++;
+    end
+    if (high - low > max_lead) begin
+      max_lead = high - low;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    bit [NumAnt-1:0] fire;
+    int joined;
+    int index;
+    int held;
+
+    for (int ant = 0; ant < int'(NumAnt); ant++) begin
+      fire[ant] = ant_chan_valid[ant] && chan_ant_ready[ant];
+    end
     if (mon_seg != cur_seg) begin
       mon_seg = cur_seg;
-      mon_accepted = 0;
+      mon_joined = 0;
     end
-    fire = (&ant_chan_valid) && chan_ant_ready;
 
     // input handshake
     if (!rst_n || regs_dp_drain || regs_dp_clear) begin
-      check(!chan_ant_ready, "ready high in reset, drain or clear");
+      check(chan_ant_ready == '0, "ready high in reset, drain or clear");
     end else if (running && seg_cfg[cur_seg].check_ready != 0) begin
-      check(chan_ant_ready, $sformatf("ready low in cycle %0d", cycle));
+      check(chan_ant_ready == '1, $sformatf("ready %b in cycle %0d", chan_ant_ready, cycle));
     end
     if (first_pending && cycle == first_interval) begin
-      check(fire, "sample offered in the first cycle after release not taken");
+      for (int ant = 0; ant < int'(NumAnt); ant++) begin
+        held = src_index[ant] - seg_base[cur_seg];
+        if (ant_chan_valid[ant] && held < FifoDepth) begin
+          check(fire[ant], $sformatf(
+                "antenna %0d: sample offered in the first cycle after release not taken", ant));
+        end
+      end
       first_pending = 1'b0;
     end
+    if (write_pending) begin
+      check(fire[0], "antenna 0: sample offered in the soft reset write's cycle not taken");
+      for (int ant = 0; ant < int'(NumAnt); ant++) begin
+        kept_samples += src_index[ant] + int'(fire[ant]) - seg_base[cur_seg] -
+            seg_cfg[cur_seg].num_samples;
+      end
+      write_pending = 1'b0;
+    end
     if (rst_n && !regs_dp_clear && running) begin
-      check(chan_sched_input_count == TimestampW'(mon_accepted), $sformatf(
-            "input count %0d, expected %0d", chan_sched_input_count, mon_accepted));
+      check_fifos();
     end
 
-    if (fire) begin
-      for (int ant = 1; ant < int'(NumAnt); ant++) begin
-        check(src_index[ant] == src_index[0], "antenna sources out of step");
+    // joined input, counted when the last antenna has accepted a sample
+    if (phase == PH_EARLY) begin
+      mon_joined = min_accepted(fire, 0);
+    end else if (running) begin
+      joined = min_accepted(fire, seg_base[cur_seg]);
+      while (mon_joined < joined && mon_joined < seg_cfg[cur_seg].num_samples) begin
+        index = mon_joined;
+        if (index % FrameLen == FrameLen - 1) begin
+          accept_cycle[cur_seg][index/FrameLen] = cycle;
+        end
+        if (index >= FrameLen + EventLead && (index - EventLead) % FrameLen == 0) begin
+          trigger_q.push_back((index - EventLead) / FrameLen);
+        end
+        total_accepted++;
+        if (first_accept_cycle < 0) begin
+          first_accept_cycle = cycle;
+        end
+        last_accept_cycle = cycle;
+        mon_joined++;
       end
-      index = mon_accepted;
-      if (index % FrameLen == FrameLen - 1) begin
-        accept_cycle[cur_seg][index/FrameLen] = cycle;
-      end
-      if (index >= FrameLen + EventLead && (index - EventLead) % FrameLen == 0) begin
-        trigger_q.push_back((index - EventLead) / FrameLen);
-      end
-      mon_accepted++;
-      total_accepted++;
-      if (first_accept_cycle < 0) begin
-        first_accept_cycle = cycle;
-      end
-      last_accept_cycle = cycle;
     end
-    fire_flag = fire;
+    for (int ant = 0; ant < int'(NumAnt); ant++) begin
+      fire_flag[ant] = fire[ant];
+    end
 
     // Before the prototype is written every carrier's word still leaves, disabled or not,
     // with unknown bins. Only its carrier number is checked then.
@@ -521,33 +624,49 @@ module tb_channelizer #(
     end
   endtask
 
-  task automatic drive_sources(input int limit);
+  // Each antenna offers its next sample once its own nominal time has come and holds it until
+  // it is taken. Antenna 0 never runs past its segment, so no sample of the next segment can
+  // be joined before a reset. The others may run into the next segment's samples.
+  task automatic drive_sources();
     int nominal;
-    if (fire_flag) begin
-      for (int ant = 0; ant < int'(NumAnt); ant++) begin
+    int seg;
+    int limit;
+    int index;
+
+    seg = cur_seg;
+    nominal = 0;
+    for (int ant = 0; ant < int'(NumAnt); ant++) begin
+      if (fire_flag[ant]) begin
         src_index[ant]++;
         src_valid[ant] = 1'b0;
+        fire_flag[ant] = 1'b0;
       end
-      fire_flag = 1'b0;
-    end
-    for (int ant = 0; ant < int'(NumAnt); ant++) begin
-      nominal = seg_start_cycle +
-          (src_index[ant] - seg_base[cur_seg]) * seg_cfg[cur_seg].period +
-          jitter_of(ant, src_index[ant] - seg_base[cur_seg], seg_cfg[cur_seg].jitter);
-      if (!src_valid[ant] && src_index[ant] < limit && cycle >= nominal) begin
+      limit = seg_base[seg] + seg_cfg[seg].num_samples;
+      if (ant != 0 && seg + 1 < num_segments) begin
+        limit += seg_cfg[seg+1].num_samples;
+      end
+      index = src_index[ant];
+      if (index < input_q.size()) begin
+        nominal = seg_start_cycle + (index - seg_base[seg]) * seg_cfg[seg].period +
+            jitter_of(ant, index - seg_base[seg], seg_cfg[seg].jitter) + delay_q[index][ant];
+      end
+      if (!src_valid[ant] && index < limit && cycle >= nominal) begin
         src_valid[ant] = 1'b1;
       end
       ant_chan_valid[ant] = src_valid[ant];
-      ant_chan_data[ant]  = src_valid[ant] ? input_q[src_index[ant]][ant] : '0;
+      ant_chan_data[ant]  = src_valid[ant] ? input_q[index][ant] : '0;
     end
   endtask
 
   task automatic stop_sources();
     for (int ant = 0; ant < int'(NumAnt); ant++) begin
+      if (fire_flag[ant]) begin
+        src_index[ant]++;
+      end
       src_valid[ant] = 1'b0;
       ant_chan_valid[ant] = 1'b0;
+      fire_flag[ant] = 1'b0;
     end
-    fire_flag = 1'b0;
   endtask
 
   // Words of a segment still due when rst_n cuts it must belong to frames finished less
@@ -581,16 +700,22 @@ module tb_channelizer #(
     return 1'b0;
   endfunction
 
-  // Start the segment in this cycle: sources begin with sample 0, which must be taken.
-  task automatic begin_segment(input int seg);
+  // Start the segment in this cycle. After rst_n every source starts again with the
+  // segment's first sample, and after a soft reset each goes on where it stopped.
+  task automatic begin_segment(input int seg, input bit restart);
     cur_seg = seg;
     running = 1'b1;
     seg_start_cycle = int'(cycle);
-    for (int ant = 0; ant < int'(NumAnt); ant++) begin
-      src_index[ant] = seg_base[seg];
+    if (restart) begin
+      for (int ant = 0; ant < int'(NumAnt); ant++) begin
+        src_index[ant] = seg_base[seg];
+        src_valid[ant] = 1'b0;
+        fire_flag[ant] = 1'b0;
+      end
     end
     first_interval = cycle;
-    first_pending  = 1'b1;
+    first_pending = 1'b1;
+    mon_seg = -1;
     trigger_q.delete();
     queue_frame_events(seg, 0);
     phase = PH_RUN;
@@ -600,7 +725,6 @@ module tb_channelizer #(
     int seg;
     seg = cur_seg + 1;
     if (seg >= num_segments) begin
-      running = 1'b0;
       phase = PH_FINISH;
       phase_count = 0;
       return;
@@ -614,8 +738,7 @@ module tb_channelizer #(
         phase_count = 0;
       end
       KIND_CLEAR: begin
-        regs_dp_drain = 1'b1;
-        phase = PH_DRAIN;
+        phase = PH_SETTLE;
         phase_count = 0;
       end
       default: $fatal(1, "segment %0d has kind %0d", seg, seg_cfg[seg].kind);
@@ -623,15 +746,12 @@ module tb_channelizer #(
   endtask
 
   always @(negedge clk) begin
-    int limit;
     int seg;
+    bit write_now;
 
     regs_chan_proto_wr_en = 1'b0;
     seg = cur_seg;
-    limit = seg_base[seg] + seg_cfg[seg].num_samples;
-    if (seg + 1 < num_segments && seg_cfg[seg+1].kind == KIND_CLEAR) begin
-      limit++;
-    end
+    write_now = 1'b0;
 
     unique case (phase)
       PH_RESET: begin
@@ -653,11 +773,15 @@ module tb_channelizer #(
       // the reorder checker must then refuse its unknown bins.
       PH_EARLY: begin
         for (int ant = 0; ant < int'(NumAnt); ant++) begin
+          if (fire_flag[ant]) begin
+            src_index[ant]++;
+            fire_flag[ant] = 1'b0;
+          end
           ant_chan_valid[ant] = 1'b1;
-          ant_chan_data[ant]  = input_q[mon_accepted%input_q.size()][ant];
+          ant_chan_data[ant]  = input_q[src_index[ant]%input_q.size()][ant];
         end
-        if (mon_accepted >= early_frames * FrameLen) begin
-          ant_chan_valid = '0;
+        if (mon_joined >= early_frames * FrameLen) begin
+          stop_sources();
           phase = PH_EARLY_WAIT;
           phase_count = 0;
         end
@@ -667,10 +791,9 @@ module tb_channelizer #(
         phase_count++;
         if (phase_count >= 2 * SpecFrameCycles) begin
           $display("early: %0d samples taken and %0d words out before the prototype was written",
-                   mon_accepted, early_words);
+                   mon_joined, early_words);
           check(early_words > 0, "no carrier word before the prototype was written");
           regs_chan_settings = '0;
-          mon_accepted = 0;
           total_accepted = 0;
           first_accept_cycle = -1;
           trigger_q.delete();
@@ -724,7 +847,7 @@ module tb_channelizer #(
         if (phase_count >= ResetCycles) begin
           apply_settings(seg);
           rst_n = 1'b1;
-          begin_segment(seg);
+          begin_segment(seg, 1'b1);
         end
       end
 
@@ -732,8 +855,31 @@ module tb_channelizer #(
         while (trigger_q.size() != 0) begin
           queue_frame_events(seg, trigger_q.pop_front());
         end
-        if (mon_accepted == seg_cfg[seg].num_samples && mon_seg == seg) begin
+        if (mon_joined == seg_cfg[seg].num_samples && mon_seg == seg) begin
           next_segment();
+        end
+      end
+
+      // Every sample of the segment is joined before the soft reset. Antenna 0 then offers the
+      // next segment's first sample in the cycle of the register write, which must be taken
+      // and kept through the soft reset with whatever the other antennas hold.
+      PH_SETTLE: begin
+        while (trigger_q.size() != 0) begin
+          queue_frame_events(seg, trigger_q.pop_front());
+        end
+        phase_count++;
+        if (phase_count == SettleCycles) begin
+          check(chan_sched_input_count == TimestampW'(seg_cfg[seg].num_samples), $sformatf(
+                "segment %0d: %0d samples joined before the soft reset, expected %0d",
+                seg,
+                chan_sched_input_count,
+                seg_cfg[seg].num_samples
+                ));
+          write_now = 1'b1;
+        end else if (phase_count > SettleCycles) begin
+          regs_dp_drain = 1'b1;
+          phase = PH_DRAIN;
+          phase_count = 0;
         end
       end
 
@@ -783,7 +929,7 @@ module tb_channelizer #(
         if (phase_count >= 2) begin
           regs_dp_clear = 1'b0;
           regs_dp_drain = 1'b0;
-          begin_segment(seg + 1);
+          begin_segment(seg + 1, 1'b0);
         end
       end
 
@@ -799,19 +945,32 @@ module tb_channelizer #(
       PH_IDLE: begin
         phase_count++;
         if (phase_count >= EndIdle) begin
-          phase = PH_DONE;
+          check(chan_sched_input_count == TimestampW'(seg_cfg[seg].num_samples), $sformatf(
+                "%0d samples joined at the end, expected %0d",
+                chan_sched_input_count,
+                seg_cfg[seg].num_samples
+                ));
+          running = 1'b0;
+          phase   = PH_DONE;
         end
       end
 
       default: ;
     endcase
 
-    if (phase == PH_RUN || phase == PH_TAIL || phase == PH_DRAIN || phase == PH_FINISH ||
-        phase == PH_IDLE) begin
-      if (phase == PH_RUN || phase == PH_DRAIN) begin
-        drive_sources(limit);
+    if (phase == PH_RUN || phase == PH_SETTLE || phase == PH_TAIL || phase == PH_DRAIN ||
+        phase == PH_FINISH || phase == PH_IDLE) begin
+      if (phase == PH_RUN || phase == PH_SETTLE || phase == PH_DRAIN || phase == PH_FINISH ||
+          phase == PH_IDLE) begin
+        drive_sources();
       end else begin
         stop_sources();
+      end
+      if (write_now) begin
+        src_valid[0] = 1'b1;
+        ant_chan_valid[0] = 1'b1;
+        ant_chan_data[0] = input_q[src_index[0]][0];
+        write_pending = 1'b1;
       end
       drive_strobe();
     end else begin
@@ -837,10 +996,18 @@ module tb_channelizer #(
     cycle = 0;
     cur_seg = 0;
     mon_seg = 0;
-    mon_accepted = 0;
+    mon_joined = 0;
     running = 1'b0;
-    fire_flag = 1'b0;
+    for (int ant = 0; ant < int'(NumAnt); ant++) begin
+      fire_flag[ant] = 1'b0;
+      src_index[ant] = 0;
+      src_valid[ant] = 1'b0;
+    end
     first_pending = 1'b0;
+    write_pending = 1'b0;
+    split_cycles = 0;
+    max_lead = 0;
+    kept_samples = 0;
     first_accept_cycle = -1;
     total_accepted = 0;
     proto_loaded = 1'b0;
@@ -913,6 +1080,16 @@ module tb_channelizer #(
       end
     end
     $display("words: %0d checked, %0d clipped", words_seen, clipped_seen);
+    $display(
+        "handshake: %0d cycles with a full FIFO, antennas up to %0d samples apart, %0d samples kept over soft resets",
+        split_cycles, max_lead, kept_samples);
+    foreach (seg_cfg[seg]) begin
+      if (seg_cfg[seg].skew != 0) begin
+        check(split_cycles > 0 && (NumAnt == 1 || max_lead == FifoDepth),
+              "skewed sources never filled a FIFO while another antenna lagged by its depth");
+        break;
+      end
+    end
     if (errors == 0 && checks > 0 && words_seen > 0) begin
       $display("TEST PASSED %0d checks, %0d words", checks, words_seen);
     end else begin

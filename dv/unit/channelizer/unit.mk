@@ -11,7 +11,7 @@ $(eval $(call vl_test,channelizer_$(1)4,tb_channelizer_mon4,$(CHANNELIZER_FLISTS
 $(eval $(call vl_test,channelizer_$(1)1,tb_channelizer_mon1,$(CHANNELIZER_FLISTS),,channelizer-gen-$(1)1))
 endef
 
-$(foreach t,tone random rate burst gain reset,$(eval $(call channelizer_test,$(t))))
+$(foreach t,tone random rate burst gain reset skew,$(eval $(call channelizer_test,$(t))))
 
 # Four-state runs start every register at x.
 channelizer-gen4s-%:
