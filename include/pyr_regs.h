@@ -24,6 +24,7 @@
 #define PYR_STATUS_SOFT_RESET    (1u << 2)
 #define PYR_STATUS_ACTIVE_BANK   (1u << 3)
 #define PYR_STATUS_STALLED       (1u << 4)
+#define PYR_STATUS_ANT_FULL(a)   (1u << (8 + (a))) /* input FIFO of antenna a full */
 
 #define PYR_IRQ_STATUS           0x0010u /* write one to clear */
 #define PYR_IRQ_ENABLE           0x0014u

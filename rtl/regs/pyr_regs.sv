@@ -63,6 +63,7 @@ module pyr_regs
     input logic sched_regs_suppress,
     input logic sched_regs_stall,
     input logic sched_regs_stalled,
+    input logic [NumAnt-1:0] chan_regs_ant_full,
     input logic nco_regs_late,
     input logic resamp_regs_late,
     input logic demap_regs_record,
@@ -601,6 +602,14 @@ module pyr_regs
     if (s_axil_arvalid && s_axil_arready) rd_addr_held <= {s_axil_araddr[15:2], 2'b00};
   end
 
+  // Antennas absent from the build read as 0.
+  logic [MaxAnt-1:0] status_ant_full;
+
+  always_comb begin
+    status_ant_full = '0;
+    status_ant_full[NumAnt-1:0] = chan_regs_ant_full;
+  end
+
   always_comb begin
     global_rd_mapped = 1'b1;
     unique case (rd_addr_held)
@@ -608,7 +617,15 @@ module pyr_regs
       AddrBuild: global_rd_data = {16'd0, 8'(NumCarriers), 2'd0, HasDma, HasCombiner, 4'(NumAnt)};
       AddrCtrl: global_rd_data = {27'd0, ctrl_bank, 2'b00, soft_state != SOFT_IDLE, ctrl_enable};
       AddrStatus:
-      global_rd_data = {27'd0, sched_regs_stalled, ctrl_bank, soft_state != SOFT_IDLE, bank_idle};
+      global_rd_data = {
+        20'd0,
+        status_ant_full,
+        3'd0,
+        sched_regs_stalled,
+        ctrl_bank,
+        soft_state != SOFT_IDLE,
+        bank_idle
+      };
       AddrIrqStatus: global_rd_data = {{(32 - IrqBits) {1'b0}}, irq_status};
       AddrIrqEnable: global_rd_data = {{(32 - IrqBits) {1'b0}}, irq_enable};
       AddrDropCount: global_rd_data = count_value[0];

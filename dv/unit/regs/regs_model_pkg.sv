@@ -175,6 +175,7 @@ package regs_model_pkg;
     logic [7:0] irq_status;
     logic [7:0] irq_enable;
     bit stalled_in;
+    bit [3:0] ant_full_in;  // bits beyond the build's antennas must read 0
     logic [31:0] counter[NumCounters];
     logic [31:0] config_reg[NumConfigRegs];  // AGC to SOFT
 
@@ -433,7 +434,17 @@ package regs_model_pkg;
         RegId: return IdValue;
         RegBuild: return {16'h0, 8'(NumCarriers), 2'b00, has_dma, has_combiner, 4'(num_ant)};
         RegCtrl: return {27'h0, table_bank, 2'b00, soft_busy, enable};
-        RegStatus: return {27'h0, stalled_in, table_bank, soft_busy, bank_idle(1), bank_idle(0)};
+        RegStatus:
+        return {
+          20'h0,
+          ant_full_in & 4'((1 << num_ant) - 1),
+          3'h0,
+          stalled_in,
+          table_bank,
+          soft_busy,
+          bank_idle(1),
+          bank_idle(0)
+        };
         RegIrqStatus: return 32'(irq_status);
         RegIrqEnable: return 32'(irq_enable);
         RegDropCount: return counter[CntDrop];

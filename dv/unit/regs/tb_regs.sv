@@ -71,6 +71,7 @@ module tb_regs #(
   logic sched_regs_suppress;
   logic sched_regs_stall;
   logic sched_regs_stalled;
+  logic [NumAnt-1:0] chan_regs_ant_full;
   logic nco_regs_late;
   logic resamp_regs_late;
   logic demap_regs_record;
@@ -170,6 +171,7 @@ module tb_regs #(
       .sched_regs_suppress         (sched_regs_suppress),
       .sched_regs_stall            (sched_regs_stall),
       .sched_regs_stalled          (sched_regs_stalled),
+      .chan_regs_ant_full          (chan_regs_ant_full),
       .nco_regs_late               (nco_regs_late),
       .resamp_regs_late            (resamp_regs_late),
       .demap_regs_record           (demap_regs_record),
@@ -911,6 +913,7 @@ module tb_regs #(
   endtask
 
   task automatic randomize_status_inputs();
+    logic [3:0] ant_full;
     @(negedge clk);
     for (int c = 0; c < NumCarriers; c++) begin
       sched_regs_frame_now[c] = (FrameW + SlotW)'($urandom);
@@ -930,6 +933,9 @@ module tb_regs #(
     end
     sched_regs_stalled = 1'($urandom);
     model.stalled_in = sched_regs_stalled;
+    ant_full = 4'($urandom);
+    chan_regs_ant_full = ant_full[NumAnt-1:0];
+    model.ant_full_in = ant_full;
   endtask
 
   task automatic inputs_reset();
@@ -948,6 +954,7 @@ module tb_regs #(
     sched_regs_suppress = 1'b0;
     sched_regs_stall = 1'b0;
     sched_regs_stalled = 1'b0;
+    chan_regs_ant_full = '0;
     nco_regs_late = 1'b0;
     resamp_regs_late = 1'b0;
     demap_regs_record = 1'b0;
@@ -1268,6 +1275,7 @@ module tb_regs #(
     bus_plain();
     repeat (3) begin
       randomize_status_inputs();
+      read_check(RegStatus);
       for (int c = 0; c < NumCarriers; c++) begin
         read_check(carrier_addr(c, FrameNow));
         read_check(carrier_addr(c, NcoNow));
