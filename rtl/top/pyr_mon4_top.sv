@@ -80,7 +80,7 @@ module pyr_mon4_top
   // CORE
   in_iq_t [3:0] ant_data;
   logic   [3:0] ant_valid;
-  logic         ant_ready;
+  logic   [3:0] ant_ready;
 
   assign ant_valid = {
     s_axis_ant3_tvalid, s_axis_ant2_tvalid, s_axis_ant1_tvalid, s_axis_ant0_tvalid
@@ -90,10 +90,10 @@ module pyr_mon4_top
   assign ant_data[2] = in_iq_t'(s_axis_ant2_tdata);
   assign ant_data[3] = in_iq_t'(s_axis_ant3_tdata);
 
-  assign s_axis_ant0_tready = ant_ready;
-  assign s_axis_ant1_tready = ant_ready;
-  assign s_axis_ant2_tready = ant_ready;
-  assign s_axis_ant3_tready = ant_ready;
+  assign s_axis_ant0_tready = ant_ready[0];
+  assign s_axis_ant1_tready = ant_ready[1];
+  assign s_axis_ant2_tready = ant_ready[2];
+  assign s_axis_ant3_tready = ant_ready[3];
 
   pyr_rx_core #(
       .NumAnt     (4),

@@ -11,7 +11,7 @@ module pyr_rx_core
     output logic                irq,
     // ANTENNA STREAMS
     input  logic   [NumAnt-1:0] s_axis_ant_tvalid,
-    output logic                s_axis_ant_tready,
+    output logic   [NumAnt-1:0] s_axis_ant_tready,
     input  in_iq_t [NumAnt-1:0] s_axis_ant_tdata,
     // REGISTER BUS
     input  logic                s_axil_awvalid,
@@ -74,6 +74,7 @@ module pyr_rx_core
   logic              [            1:0][   MaxStates-1:0][            2:0] regs_labels;
   logic                                                                   regs_dp_drain;
   logic                                                                   regs_dp_clear;
+  logic              [     NumAnt-1:0]                                    chan_regs_ant_full;
   logic                                                                   regs_chan_proto_wr_en;
   logic              [ ProtoAddrW-1:0]                                    regs_chan_proto_wr_addr;
   logic              [     ProtoW-1:0]                                    regs_chan_proto_wr_data;
@@ -291,7 +292,8 @@ module pyr_rx_core
       .dma_regs_ring_drops         (dma_regs_ring_drops),
       .regs_dp_drain               (regs_dp_drain),
       .regs_dp_clear               (regs_dp_clear),
-      .out_regs_idle               (out_regs_idle)
+      .out_regs_idle               (out_regs_idle),
+      .chan_regs_ant_full          (chan_regs_ant_full)
   );
 
   // CHANNELIZER
@@ -305,6 +307,7 @@ module pyr_rx_core
       .ant_chan_valid         (s_axis_ant_tvalid),
       .ant_chan_data          (s_axis_ant_tdata),
       .chan_ant_ready         (s_axis_ant_tready),
+      .chan_regs_ant_full     (chan_regs_ant_full),
       .chan_sched_input_count (chan_sched_input_count),
       .regs_chan_proto_wr_en  (regs_chan_proto_wr_en),
       .regs_chan_proto_wr_addr(regs_chan_proto_wr_addr),
