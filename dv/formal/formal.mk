@@ -7,7 +7,8 @@ FORMAL_WORK    := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_TASKS   := sched_window:prove dma_rings:prove sched_window:index sched_window:cover \
                   stream_out_order:prove stream_out_order:cover sched_dispatch:prove \
-                  sched_dispatch:cover equalizer_banks:prove equalizer_banks:cover
+                  sched_dispatch:cover equalizer_banks:prove equalizer_banks:cover \
+                  chan_join:prove chan_join:cover
 export SBY FORMAL_TIMEOUT
 
 .PHONY: formal formal-planted
