@@ -154,12 +154,16 @@ No burst crosses a 4 KB boundary.
 Antenna inputs
 ~~~~~~~~~~~~~~
 
-Every antenna input is an AXI4-Stream port of its own. A sample is transferred on a port in every cycle in which its ``tvalid`` and its ``tready`` are both high, whatever the other ports do. Behind each port sits an input FIFO of 32 samples, and ``tready`` is high exactly while that FIFO has room. It comes from registers, never depends on any ``tvalid``, and is low while the logic behind it is in reset and while a soft reset drains (`Resets`_). The block takes one sample from every FIFO in the cycle in which all of them hold one. These joined samples are the block's input: the k-th joined sample holds the k-th sample accepted on every antenna, and the 64-bit input sample count used for timestamps counts joined samples, from 0 after ``rst_n`` and after a soft reset.
+Every antenna input is an AXI4-Stream port of its own. A sample is transferred on a port in every cycle in which its ``tvalid`` and its ``tready`` are both high, whatever the other ports do. Behind each port sits an input FIFO of 32 samples. ``tready`` is high while that FIFO has room and the port is neither in reset nor held by a soft reset (`Resets`_). It comes from registers and never depends on any ``tvalid``.
 
-- **Skew.** The accepted count of any antenna may run ahead of the joined count by up to 32 samples, and so ahead of the slowest antenna by up to 32. An antenna that is 32 samples ahead of the joined count sees its ``tready`` low until the slowest catches up. Nothing is dropped and nothing is taken twice, so the antennas stay aligned sample for sample however their ``tvalid`` are staggered.
-- **One antenna stopped.** The others fill their FIFOs and are then held by their ``tready``. No joined sample is made meanwhile, so a long stop of one antenna is an input stall of the whole block (`Input stalls`_). When the antenna resumes, joining continues where it stopped.
-- **Rate.** With ``tvalid`` high the block accepts 12.8 MS/s per antenna, and ``tready`` stays high at that rate.
-- **Soft reset.** Samples already accepted and not yet joined are kept, with their FIFOs, through the soft reset. They are the first samples after it, so the antennas stay aligned across it. ``rst_n`` empties every FIFO.
+The antennas are joined behind the FIFOs. A joined sample takes one sample from every FIFO, in a cycle in which every FIFO holds one and the front end can take it. The k-th joined sample therefore holds the k-th sample accepted on every antenna since ``rst_n``, samples kept through a soft reset included. The joined samples are the block's input, and the 64-bit input sample count used for timestamps counts them, from 0 after ``rst_n`` and after a soft reset.
+
+Alignment is by sample index, not by time. The block cannot see a sample that a source loses upstream, so a source must not drop samples. One that does stays out of step with the others until ``rst_n`` is asserted together with the resets of the sources. After ``rst_n`` the antennas are aligned only because the sources are reset with it (`Clock and resets`_). ``rst_n`` asserted alone in mid-traffic empties the FIFOs, and a source that was ahead of the others then stays ahead by the samples it lost.
+
+- **Rate.** The front end takes at most one joined sample every 11.9 cycles on average in MON4 and every 4.0 cycles in MON1, as measured with every ``tvalid`` held high by ``make test-channelizer_burst4`` and ``make test-channelizer_burst1``. Input offered faster fills the FIFOs and drops ``tready``, and nothing is lost. At the nominal 12.8 MS/s per antenna ``tready`` stays high while no FIFO is full.
+- **Skew.** The accepted count of an antenna can run ahead of the joined count by up to 32 samples, and so ahead of the slowest antenna by up to 32. An antenna whose FIFO holds 32 samples sees its ``tready`` low until the next join. An antenna that falls k samples behind keeps the FIFOs of the others k samples fuller until it catches up, which it can do only by delivering faster than the nominal rate.
+- **One antenna stopped.** The joined input stops at once, after the last sample that the stopped antenna delivered, and the others are held by their ``tready`` once their FIFOs are full. The gap in the joined input is the stopped antenna's own gap, and a long one is an input stall of the whole block (`Input stalls`_). ``STATUS.ANT_FULL`` shows which antennas wait. When the antenna resumes, joining continues where it stopped.
+- **Soft reset.** The ``CTRL`` write that sets ``SOFT_RESET`` takes effect in the cycle after both its address and its data have been accepted, or once the previous write response has been taken. From the next cycle, in which its write response is first offered, every ``tready`` is low and no sample is joined, until ``SOFT_RESET`` reads 0. A sample transferred in the cycle before is accepted. The samples then held in the FIFOs stay there through the soft reset and are the first samples joined after it, so the antennas stay aligned across it.
 
 MON1 has the same path with one port.
 
@@ -211,7 +215,7 @@ Global registers
    * - 0x00C
      - ``STATUS``
      - RO
-     - [0] bank 0 idle, [1] bank 1 idle, [2] soft reset in progress, [3] active bank, [4] ``STALLED``, the input is stalled (see `Input stalls`_)
+     - [0] bank 0 idle, [1] bank 1 idle, [2] soft reset in progress, [3] active bank, [4] ``STALLED``, the input is stalled (see `Input stalls`_), [11:8] ``ANT_FULL``, bit 8 + a is 1 while the input FIFO of antenna a is full (bits of antennas absent from the build read 0)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -582,7 +586,7 @@ The block watches the carrier words that its front end makes from the input. A s
 - A gap of 2,200 cycles or more between two accepted samples is always a stall.
 - A gap of up to 1,000 cycles is never a stall. Gaps in between can go either way, and so can gaps next to input that arrives faster than the nominal rate, because the filter bank then works off a backlog.
 - Gaps before the 32nd sample after a reset are never stalls, and from a soft reset request until the first word after that soft reset no stall is detected.
-- Samples are joined across the antennas before the front end, so an antenna that stops (its ``tvalid`` low) stops the joined input once the others' FIFOs are full. A stall on one antenna is therefore a stall of all four, and it is detected, counted and flagged for every carrier in the same way. The gaps above are gaps between joined samples.
+- The gaps above are gaps between joined samples (`Antenna inputs`_). An antenna that stops (its ``tvalid`` low) stops the joined input at once, and the others are held once their FIFOs are full, so the joined gap is the stopped antenna's own gap. A stall on one antenna is therefore a stall of all four, and it is detected, counted and flagged for every carrier in the same way.
 
 When a stall is detected, ``STALL_COUNT`` increments and ``STALL`` is raised in ``IRQ_STATUS``. ``STATUS.STALLED`` reads 1 from then until the first carrier word after the stall, which comes about one filter-bank frame after the input resumes, or until a soft reset. A stall that does not end is counted once. After a soft reset during a stall, ``STALLED`` reads 0 and no new stall is detected until a carrier word has come.
 
@@ -613,7 +617,7 @@ Resets
      - Every register at its reset value (the prototype coefficients excepted), all work discarded, all counters 0, every carrier disabled. While asserted and until the synchronized release, every VALID and READY output is low.
      - A register read in the first cycle after the synchronized release is accepted and returns the reset value. An antenna sample offered then is accepted. Nothing is output.
    * - soft reset
-     - Registers, tables, ring heads, tails, sequence numbers, overrun counts, stop flags and counters kept, ``STATUS.STALLED`` cleared. Jobs in flight are discarded, so both table banks are idle unless active. Inputs stop accepting at once, and the antenna input FIFOs keep what they hold (`Antenna inputs`_). The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Then the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
+     - Registers, tables, ring heads, tails, sequence numbers, overrun counts, stop flags and counters kept, ``STATUS.STALLED`` cleared. Jobs in flight are discarded, so both table banks are idle unless active. The antenna ports and the join are held from the cycle in which the write response is offered, and the antenna input FIFOs keep what they hold (`Antenna inputs`_). The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Then the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
      - Register accesses are served throughout. An antenna sample offered in the first cycle after ``SOFT_RESET`` reads 0 is accepted, unless that antenna's FIFO was left full.
 
 Where requests meet

@@ -5,11 +5,11 @@ The channelizer splits each antenna stream into 64 bins of 200 kHz with a 2x ove
 
 .. code-block:: text
 
-   ant -> input FIFO -> history (13 banks) -> 12 MACs -> FFT (R2^2 SDF) -> reorder buffer -> AGC -> NCO
-          32 samples    drained when idle     + prototype   one bin a cycle   bit reversal,      per carrier
-                                                                           carrier scan
+   ant -> input FIFOs -> history (13 banks) -> 12 MACs -> FFT (R2^2 SDF) -> reorder buffer -> AGC -> NCO
+          32 per ant,    drained when idle     + prototype   one bin a cycle   bit reversal,      per carrier
+          joined                                                            carrier scan
 
-Every 32 accepted samples make a frame (400 k frames/s, 900 cycles). When a frame is complete, the filter runs one branch a cycle for each antenna in turn (NumAnt x 64 cycles), and the FFT turns each antenna's 64 branch outputs into 64 bins. After the last antenna the reorder buffer holds the frame, and a scan of the 35 carriers emits one word for every carrier, enabled or not, in carrier order, with all antennas in the word.
+Every 32 joined samples make a frame (400 k frames/s, 900 cycles). When a frame is complete, the filter runs one branch a cycle for each antenna in turn (NumAnt x 64 cycles), and the FFT turns each antenna's 64 branch outputs into 64 bins. After the last antenna the reorder buffer holds the frame, and a scan of the 35 carriers emits one word for every carrier, enabled or not, in carrier order, with all antennas in the word.
 
 Ports
 -----
@@ -40,12 +40,16 @@ Ports
      - 16-bit I/Q per antenna
    * - ``chan_ant_ready``
      - out
-     - 
-     - shared ready, independent of the valids
+     - ``[NumAnt]``
+     - ready per antenna, from registers only
+   * - ``chan_regs_ant_full``
+     - out
+     - ``[NumAnt]``
+     - input FIFO full per antenna, for ``STATUS.ANT_FULL``
    * - ``chan_sched_input_count``
      - out
      - 64 bits
-     - samples accepted since the last reset
+     - samples joined since the last reset
    * - ``regs_chan_proto_wr_en``, ``_wr_addr``, ``_wr_data``
      - in
      - 10 + 18 bits
@@ -74,9 +78,13 @@ Ports
 Input and history
 -----------------
 
-A sample is taken from every antenna in a cycle in which all ``ant_chan_valid`` and ``chan_ant_ready`` are high, so the antennas never drift apart. The samples go into one FIFO of 32 entries with a lane per antenna (4,096 bits of flops in MON4). Ready is ``rst_n`` and not drain and not clear and a registered "FIFO not full" flag, so it never looks at the valids. At the specified rate the FIFO holds at most about ten samples, and ready stays high.
+Each antenna has an input FIFO of its own, a ``pyr_fifo`` of 32 samples in flops (4,096 bits in MON4, the same storage as one FIFO with a lane per antenna). ``chan_ant_ready[a]`` is the FIFO's registered room flag gated by ``rst_n`` and ``regs_dp_drain``, so it never looks at a valid. A sample enters FIFO a in every cycle in which ``ant_chan_valid[a]`` and ``chan_ant_ready[a]`` are high, whatever the other antennas do. At the specified rate a FIFO holds at most about ten samples and ready stays high.
 
-The drain writes one antenna's sample per cycle into the history, only in cycles in which the filter does not read it and no finished frame is waiting for the filter. Sample n (counted from the last reset) goes to bank ``(n div 64) mod 13`` at offset ``n mod 64``. Each bank is a ``pyr_ram_1p`` of NumAnt x 64 words of 32 bits, addressed ``{antenna, offset}``, which is one fakeram7_256x32 macro in MON4 and flops in MON1. The bank never sees a read and a write in the same cycle.
+The join sits between the FIFOs and the sequencer. It offers a joined sample while every FIFO holds one and no soft reset is in progress, and one pop by the sequencer takes the head of every FIFO. The sequencer writes a joined sample into the history one antenna per cycle and pops after the last antenna, and the input count (``chan_sched_input_count``) steps on that pop. Every pop takes exactly one sample from each FIFO, so the samples accepted on an antenna less the input count are the fill of its FIFO, and no antenna runs more than 32 samples ahead of another. With every valid held high the FIFOs fill and ready throttles the input to the sequencer's rate (see `Latency and cycle counts`_).
+
+The FIFOs have no clear, and ``regs_dp_drain`` holds both the ports and the join, so nothing enters or leaves them during a soft reset. We keep what they hold because the antennas are aligned by sample index only. Emptying them would take more samples from an antenna that was ahead than from one that lagged, and the two would stay apart by the difference from then on. The kept samples are the first ones joined after the soft reset. A join that the sequencer has begun (some antennas written) and not popped when the drain rises is abandoned, and its samples stay at the heads of the FIFOs. ``rst_n`` empties the FIFOs, since the sources are reset with it. ``chan_regs_ant_full[a]`` is high while FIFO a holds 32 samples, which shows software which antennas wait for a stopped one.
+
+The drain writes one antenna's sample per cycle into the history, only in cycles in which the filter does not read it and no finished frame is waiting for the filter. Joined sample n (counted from the last reset) goes to bank ``(n div 64) mod 13`` at offset ``n mod 64``. Each bank is a ``pyr_ram_1p`` of NumAnt x 64 words of 32 bits, addressed ``{antenna, offset}``, which is one fakeram7_256x32 macro in MON4 and flops in MON1. The bank never sees a read and a write in the same cycle.
 
 The history holds 13 blocks because a frame spans 768 samples that start half way into a block in even frames. A bank that has not been written since the last reset stands for samples before sample 0, and its reads are replaced by zero. After a reset the outputs are therefore those of a bank filled with zeros.
 
@@ -213,11 +221,11 @@ Resets
    * - reset
      - behaviour
    * - ``rst_n``
-     - Ready is low while asserted. Every control flop is reset: FIFO empty, input count 0, history read as zero, filter idle, FFT and reorder buffer empty, no word in flight, gains 0. Ready is high in the first cycle after release, and a sample offered then is taken. The prototype is kept.
+     - Ready is low while asserted. Every control flop is reset: FIFOs empty, input count 0, history read as zero, filter idle, FFT and reorder buffer empty, no word in flight, gains 0. Ready is high in the first cycle after release, and a sample offered then is taken. The prototype is kept.
    * - ``regs_dp_drain``
-     - Ready is low. Samples already taken are still processed, and the words of every frame completed before the drain still leave.
+     - Ready is low and the join is held. Samples already joined are still processed, and the words of every frame completed before the drain still leave.
    * - ``regs_dp_clear``
-     - Ready is low. The control state is cleared as for ``rst_n``, bins are loaded from the settings, and nothing leaves after it. Ready is high in the first cycle in which drain and clear are both low.
+     - Ready is low. The control state is cleared as for ``rst_n`` except the input FIFOs, which keep their samples, bins are loaded from the settings, and nothing leaves after it. Ready is high for every FIFO with room in the first cycle in which drain and clear are both low.
 
 Unknown state
 -------------
@@ -265,7 +273,9 @@ The measured figures sit below the prototype's own because the tones carry 16-bi
 Verification
 ------------
 
-The testbench (``dv/unit/channelizer``) drives the antenna sources, strobes, settings and prototype port of ``pyr_channelizer`` and compares every word with a bit-accurate frame model in Python (``chan_model.py``), written from the arithmetic above. The model works frame by frame on whole arrays and knows nothing of the beat timing. ``chan_gen.py`` writes the stimulus and expected words for each test. Every word, the input count in every cycle, the ready rules and the prototype read-back are checked.
+The testbench (``dv/unit/channelizer``) drives the antenna sources, strobes, settings and prototype port of ``pyr_channelizer`` and compares every word with a bit-accurate frame model in Python (``chan_model.py``), written from the arithmetic above. The model works frame by frame on whole arrays and knows nothing of the beat timing. ``chan_gen.py`` writes the stimulus and expected words for each test. Every word and the prototype read-back are checked. In every cycle the bench also works out each FIFO's fill from the samples it has seen accepted and the input count, and checks each antenna's ready and full flag against it. The input count must equal the segment's length before every soft reset and at the end.
+
+Each antenna's source offers its samples on its own schedule and holds a sample until it is taken. Antenna 0 never runs past the end of a segment, while the others can run up to a segment ahead, so no sample of the next segment can be joined early. Before a soft reset the bench waits 1,200 cycles and checks that the whole segment has been joined. Antenna 0 then offers the next segment's first sample in the cycle before the drain rises, which stands for the cycle of the register write, and that sample must be taken. It and whatever the other FIFOs hold must be the first samples of the next segment, whose words are compared with the model from a cleared state.
 
 .. list-table::
    :header-rows: 1
@@ -280,16 +290,20 @@ The testbench (``dv/unit/channelizer``) drives the antenna sources, strobes, set
    * - ``channelizer_rate``
      - ``tvalid`` exactly every 28 cycles for 400 frames, all 35 carriers. Ready must be high in every cycle after reset, and each frame's last word must leave within 900 cycles of its last sample.
    * - ``channelizer_burst``
-     - ``tvalid`` always high for 150 frames, so the FIFO fills and ready throttles the input. The input rate must be at least twice the specified rate.
+     - Every ``tvalid`` always high for 150 frames, so the FIFOs fill and ready throttles the input. The input rate must be at least twice the specified rate.
    * - ``channelizer_gain``
      - Tones from -61 to -11 dBFS, a new gain for ten carriers every frame, bins moved by boundary strobes, and three strobes a frame placed exactly 6 cycles before their carrier's word leaves or one cycle later, which pins the strobe timing to the cycle. A sixth to a quarter of the words are clipped.
    * - ``channelizer_reset``
      - Seven segments joined by ``rst_n`` (mid-stream, 0 to 27 cycles after a sample) and by the soft reset, with antenna valids skewed by up to 3 cycles and a different signal on every antenna. After each release a sample offered in the first cycle must be taken, and the words must match a run from a cleared state. Words cut off by ``rst_n`` may only belong to frames finished less than 900 cycles before it.
+   * - ``channelizer_skew``
+     - Four segments joined by soft resets and ``rst_n``. Each source lags by its own number of samples (0 to 70, a new level every 40 to 200 samples, reached by a ramp) and has random gaps of up to 60 cycles, so a FIFO fills while another antenna lags, ready drops, and sources that catch up send bursts. Strobes come at frame 0 only. The run must see a full FIFO and, in MON4, two antennas 32 samples apart. The frame latency is not checked.
    * - ``channelizer_xstart``
      - Four-state from x only. Eight frames are taken before the prototype is written, with every carrier disabled, then the tone case follows (see `Unknown state`_). Words of that time are counted and only their carrier numbers are checked. With ``+early_enable=1`` carrier 0 is enabled during those frames, and the reorder checker then fails the run, as it must (run by hand, not in ``make test``).
 
-The bound checkers assert the input handshake (ready low in reset, drain and clear, input count stepping with accepted samples and cleared by the soft reset), the FIFO (no overflow or underflow, count and space flag), the history port (no read and write in one cycle, no drain while the filter reads or a frame waits), the filter run length, the reorder buffer (at most two frames, no write over an unread frame), the scan order, the buffer's enables, addresses and read data (see `Unknown state`_), and the output (every word comes from a read five cycles before, in carrier order, absent antennas zero, no word after a clear).
+The bound checkers assert the input handshake (ready low in reset, drain and clear and never high with a full FIFO, the input count stepping with joined samples and cleared by the soft reset, no join during it), the antenna FIFOs and the join (ready equal to the registered room flag, the full flag, a join offered exactly while every FIFO holds a sample outside a soft reset, accepted less joined equal to the fill on every antenna, the accepted counts of two antennas at most 32 apart, and every joined sample equal to the one accepted with the same index, from a scoreboard of 64 samples per antenna), the history port (no read and write in one cycle, no drain while the filter reads or a frame waits), the filter run length, the reorder buffer (at most two frames, no write over an unread frame), the scan order, the buffer's enables, addresses and read data (see `Unknown state`_), and the output (every word comes from a read five cycles before, in carrier order, absent antennas zero, no word after a clear).
+
+The join is also proved with SymbiYosys on ``pyr_chan_in_fifo`` with two antennas and FIFOs of three samples (``make formal-chan_join-prove``, unbounded by 4-induction). The ports, the drain, the pop and ``rst_n`` are free. The solver picks one sample index, the same on both antennas, and the harness records the sample accepted with that index on each. The properties are the checker's above, the scoreboard replaced by that index: the joined sample with the picked index carries the recorded sample on both antennas. Invariants on the FIFOs' counts, flags and pointers and on the place of the picked sample behind the read pointer make them inductive. ``make formal-chan_join-cover`` reaches a full FIFO beside an empty one, the picked sample joined with the other antenna two samples ahead, a join after a soft reset that kept samples, and the picked index after the counts wrap. On copies of the block with the join taken from any instead of every FIFO, no drain gate on the join or on ready, a pop of every FIFO on any pop request, no drain gate on the FIFO writes, or the FIFOs cleared in the soft reset, the search from reset (task ``bmc``) fails a property each time.
 
 We have not tested prototype writes during a running frame (the outcome is defined but not modelled) or strobes for carrier numbers 35 to 63 (the checker flags them, the channelizer ignores them).
 
-Synthesis of the MON4 unit alone at the slow corner, with the macros as black boxes, meets the 2,778 ps clock by its layout estimate: 116,847 cells, 24,895 of them flops (13,824 for the prototype, 4,096 for the input FIFO), 22,600 µm² of standard cells. The longest path is the AGC mantissa product. The FFT twiddle products (up to 22 x 16 bits) and the MAC products (18 x 16 bits) are a little wider than the 16 x 16 guide, with registers at both ends. The unit has not been placed and routed.
+Synthesis of the MON4 unit alone at the slow corner, with the macros as black boxes (``make synth SYNTH_TOP=pyr_channelizer SYNTH_FLIST="rtl/common/common.f rtl/channelizer/rtl.f"``), meets the 2,778 ps clock by its layout estimate with 2 ps to spare: 118,410 cells, 24,971 of them flops (13,824 for the prototype, 4,096 for the storage of the four input FIFOs), 23,540 µm² of standard cells. The longest path is a MAC partial sum (stage 3 to stage 4). The input path is far from critical, and its longest path (``rst_n`` through the join to the 64-bit input count) has 150 ps to spare. The FFT twiddle products (up to 22 x 16 bits) and the MAC products (18 x 16 bits) are a little wider than the 16 x 16 guide, with registers at both ends. The unit has not been placed and routed.
