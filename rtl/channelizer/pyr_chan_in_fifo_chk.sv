@@ -145,6 +145,9 @@ module pyr_chan_in_fifo_chk
 
   end
 
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) in_full != '0);
+
   c_join_after_wait :
   cover property (@(posedge clk) disable iff (!rst_n) has_empty(fill) ##1 join_fire);
 

@@ -62,6 +62,17 @@ module pyr_channelizer_chk
   assert property (@(posedge clk) disable iff (!rst_n) regs_dp_clear |=> !chan_nco_valid)
   else $error("carrier word after the soft reset");
 
+  // COVERAGE
+  logic [NumAnt-1:0] ant_fire;
+
+  assign ant_fire = ant_chan_valid & chan_ant_ready;
+
+  c_fire_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) ant_fire == '1 ##1 ant_fire == '1);
+
+  c_wait_for_antenna :
+  cover property (@(posedge clk) disable iff (!rst_n) ant_fire != '0 && ant_chan_valid != '1);
+
   c_join_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) join_fire ##4 join_fire);
 
