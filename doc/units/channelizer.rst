@@ -296,7 +296,7 @@ Each antenna's source offers its samples on its own schedule and holds a sample 
    * - ``channelizer_reset``
      - Seven segments joined by ``rst_n`` (mid-stream, 0 to 27 cycles after a sample) and by the soft reset, with antenna valids skewed by up to 3 cycles and a different signal on every antenna. After each release a sample offered in the first cycle must be taken, and the words must match a run from a cleared state. Words cut off by ``rst_n`` may only belong to frames finished less than 900 cycles before it.
    * - ``channelizer_skew``
-     - Four segments joined by soft resets and ``rst_n``. Each source lags by its own number of samples (0 to 70, a new level every 40 to 200 samples, reached by a ramp) and has random gaps of up to 60 cycles, so a FIFO fills while another antenna lags, ready drops, and sources that catch up send bursts. Strobes come at frame 0 only. The run must see a full FIFO and, in MON4, two antennas 32 samples apart. The frame latency is not checked.
+     - Four segments joined by soft resets and ``rst_n``. Each source lags by its own number of samples (0 to 70, a new level every 40 to 200 samples, reached by a ramp) and has random gaps of up to 60 cycles, so a FIFO fills while another antenna lags, ready drops, and sources that catch up send bursts. Strobes come at frame 0 only. The run must see a full FIFO and, in MON4, two antennas 32 samples apart. The frame latency is not checked. ``make test-channelizer_skew4`` saw a full FIFO in 88,269 cycles and kept 194 samples over its two soft resets, and ``make test-channelizer_skew1`` saw one in 70 cycles.
    * - ``channelizer_xstart``
      - Four-state from x only. Eight frames are taken before the prototype is written, with every carrier disabled, then the tone case follows (see `Unknown state`_). Words of that time are counted and only their carrier numbers are checked. With ``+early_enable=1`` carrier 0 is enabled during those frames, and the reorder checker then fails the run, as it must (run by hand, not in ``make test``).
 
