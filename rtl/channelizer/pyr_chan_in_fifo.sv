@@ -18,7 +18,8 @@ module pyr_chan_in_fifo
     // joined samples
     output logic                out_valid,
     input  logic                out_pop,
-    output in_iq_t [NumAnt-1:0] out_data
+    output in_iq_t [NumAnt-1:0] out_data,
+    output logic                join_idle       // some FIFO empty, no set to join
 );
 
   logic [NumAnt-1:0]             fifo_ready;
@@ -27,11 +28,12 @@ module pyr_chan_in_fifo
   logic                          join_fire;
 
   // JOIN
-  // The FIFOs have no clear. What they hold at a soft reset is joined first after it, so the
-  // antennas keep their alignment. The drain holds the ports and the join, and the register
-  // block raises the clear only under the drain.
-  assign out_valid = (&fifo_valid) && !regs_dp_drain;
+  // The join runs on through the drain, so every complete set is discarded with the datapath
+  // and only the lead over the slowest antenna stays in the FIFOs, which have no clear. The
+  // ports are held meanwhile, so once join_idle is high no set can form before the clear.
+  assign out_valid = &fifo_valid;
   assign join_fire = out_valid && out_pop;
+  assign join_idle = !out_valid;
 
   // ANTENNA FIFOS
   for (genvar a = 0; a < NumAnt; a++) begin : g_ant

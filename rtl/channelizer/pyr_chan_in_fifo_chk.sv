@@ -17,6 +17,7 @@ module pyr_chan_in_fifo_chk
     input logic                            out_valid,
     input logic                            out_pop,
     input in_iq_t [NumAnt-1:0]             out_data,
+    input logic                            join_idle,
     input logic   [NumAnt-1:0][CountW-1:0] fill
 );
 
@@ -83,10 +84,6 @@ module pyr_chan_in_fifo_chk
   else $error("FIFO full flags %b, expected %b", in_full, ~room);
 
   // JOIN
-  a_join_held_in_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_dp_drain |-> !out_valid)
-  else $error("join offered during a soft reset");
-
   a_join_needs_all :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !has_empty(fill))
   else $error("join offered with an empty antenna FIFO");
@@ -96,10 +93,19 @@ module pyr_chan_in_fifo_chk
   else $error("input FIFOs popped without a joined sample");
 
   a_join_all_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) !regs_dp_drain && !has_empty(
-      fill
-  ) |-> out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) !has_empty(fill) |-> out_valid)
   else $error("join held with a sample in every FIFO");
+
+  a_join_idle_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) join_idle == has_empty(fill))
+  else $error("join idle flag %b with FIFO fills %p", join_idle, fill);
+
+  // Nothing enters during the drain, so once some FIFO is empty no set can form before the
+  // clear.
+  a_idle_held_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_dp_drain && join_idle |=> join_idle || !regs_dp_drain)
+  else $error("join busy again during the soft reset");
 
   for (genvar a = 0; a < NumAnt; a++) begin : g_ant_chk
 
@@ -148,6 +154,9 @@ module pyr_chan_in_fifo_chk
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) in_full != '0);
 
+  c_join_in_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_dp_drain && join_fire);
+
   c_join_after_wait :
   cover property (@(posedge clk) disable iff (!rst_n) has_empty(fill) ##1 join_fire);
 
@@ -175,5 +184,6 @@ bind pyr_chan_in_fifo pyr_chan_in_fifo_chk #(
     .out_valid    (out_valid),
     .out_pop      (out_pop),
     .out_data     (out_data),
+    .join_idle    (join_idle),
     .fill         (fill)
 );

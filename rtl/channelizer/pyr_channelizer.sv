@@ -14,6 +14,7 @@ module pyr_channelizer
     input  in_iq_t            [     NumAnt-1:0] ant_chan_data,
     output logic              [     NumAnt-1:0] chan_ant_ready,
     output logic              [     NumAnt-1:0] chan_regs_ant_full,
+    output logic                                chan_regs_join_idle,
     output logic              [ TimestampW-1:0] chan_sched_input_count,
     // prototype
     input  logic                                regs_chan_proto_wr_en,
@@ -56,7 +57,8 @@ module pyr_channelizer
       .in_full      (chan_regs_ant_full),
       .out_valid    (fifo_seq_valid),
       .out_pop      (seq_fifo_pop),
-      .out_data     (fifo_seq_data)
+      .out_data     (fifo_seq_data),
+      .join_idle    (chan_regs_join_idle)
   );
 
   // INPUT COUNT

@@ -11,6 +11,7 @@ module pyr_channelizer_chk
     input logic [    NumAnt-1:0] ant_chan_valid,
     input logic [    NumAnt-1:0] chan_ant_ready,
     input logic [    NumAnt-1:0] chan_regs_ant_full,
+    input logic                  chan_regs_join_idle,
     input logic [TimestampW-1:0] chan_sched_input_count,
     input logic                  join_fire,
     input logic                  chan_nco_valid
@@ -53,9 +54,19 @@ module pyr_channelizer_chk
   assert property (@(posedge clk) disable iff (!rst_n) regs_dp_clear |=> chan_sched_input_count == '0)
   else $error("input count not cleared by the soft reset");
 
-  a_no_join_in_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_dp_drain |-> !join_fire)
-  else $error("sample joined during the soft reset");
+  // SOFT RESET
+  a_idle_held_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_dp_drain && chan_regs_join_idle |=> chan_regs_join_idle || !regs_dp_drain)
+  else $error("antenna join busy again during the soft reset");
+
+  a_no_join_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_dp_clear |-> !join_fire)
+  else $error("sample joined during the clear");
+
+  a_join_idle_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_dp_clear |-> chan_regs_join_idle)
+  else $error("clear with a complete set of samples in the antenna FIFOs");
 
   // OUTPUT
   a_output_quiet_in_clear :
@@ -79,6 +90,9 @@ module pyr_channelizer_chk
   c_ready_split :
   cover property (@(posedge clk) disable iff (!rst_n) chan_ant_ready != '0 && chan_ant_ready != '1);
 
+  c_join_in_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_dp_drain && join_fire);
+
   c_valid_waits :
   cover property (@(posedge clk) disable iff (!rst_n)
       !regs_dp_drain && (ant_chan_valid & ~chan_ant_ready) != '0);
@@ -95,6 +109,7 @@ bind pyr_channelizer pyr_channelizer_chk #(
     .ant_chan_valid        (ant_chan_valid),
     .chan_ant_ready        (chan_ant_ready),
     .chan_regs_ant_full    (chan_regs_ant_full),
+    .chan_regs_join_idle   (chan_regs_join_idle),
     .chan_sched_input_count(chan_sched_input_count),
     .join_fire             (join_fire),
     .chan_nco_valid        (chan_nco_valid)

@@ -18,6 +18,9 @@ LATENCY_BOUND = 900  # cycles from a frame's last sample to its last word
 # A strobe in cycle t reaches words leaving in cycle t + 6, so an edge strobe placed against
 # the frame's first word needs its carrier at least 8 carriers later to lie in the future.
 EDGE_MARGIN = 8
+# Complete sets of samples in every FIFO at each soft reset, taken in turn. Antenna 0 delivers
+# them last, the final one in the cycle of the register write, and the join discards them all.
+DISCARDS = [1, 9, 3]
 
 KIND_START, KIND_RESET, KIND_CLEAR = 0, 1, 2
 EV_SET, EV_STROBE, EV_EDGE = 0, 1, 2
@@ -62,6 +65,7 @@ class Segment:
         self.events = []
         self.samples = None  # [ant] complex arrays
         self.delays = None  # [ant] extra cycles before each sample is offered
+        self.discard = 0  # sets ahead of the segment, discarded by the soft reset before it
 
 
 def tones(num_samples, specs, rng):
@@ -302,6 +306,28 @@ CASES = {"tone": case_tone, "random": case_random, "rate": case_rate, "burst": c
          "gain": case_gain, "reset": case_reset, "skew": case_skew}
 
 
+def plan_discards(segments, test):
+    """Give every segment after a soft reset its discarded sets and their samples. The
+    segment before is shortened where needed, so the discarded sets complete no frame."""
+    rng = np.random.default_rng([ord(ch) for ch in test] + [1])
+    clears = 0
+    for index, seg in enumerate(segments):
+        if seg.kind != KIND_CLEAR:
+            continue
+        count = DISCARDS[clears % len(DISCARDS)]
+        clears += 1
+        prev = segments[index - 1]
+        keep = prev.num_samples - max(0, prev.num_samples % FRAME + count - (FRAME - 1))
+        prev.num_samples = keep
+        prev.samples = [x[:keep] for x in prev.samples]
+        if prev.delays:
+            prev.delays = [d[:keep] for d in prev.delays]
+        seg.discard = count
+        seg.discard_samples = [quantize(rng.uniform(-20000, 20000, count)
+                                        + 1j * rng.uniform(-20000, 20000, count))
+                               for _ in range(len(seg.samples))]
+
+
 # FILES
 
 def expected_words(seg, num_ant):
@@ -322,6 +348,7 @@ def main():
     name, num_ant = test[:-1], int(test[-1])
     rng = np.random.default_rng([ord(ch) for ch in test])
     segments, report, tone_info = CASES[name](num_ant, rng)
+    plan_discards(segments, test)
     casedir.mkdir(parents=True, exist_ok=True)
 
     cfg = [f"{num_ant} {len(segments)} {LATENCY_BOUND}"]
@@ -332,12 +359,16 @@ def main():
     clipped = 0
     for index, seg in enumerate(segments):
         cfg.append(" ".join(str(v) for v in (seg.kind, seg.num_samples, seg.period, seg.jitter,
-                                             seg.tail, seg.check_ready, seg.skew)))
+                                             seg.tail, seg.check_ready, seg.skew, seg.discard)))
         (casedir / f"proto_{index}.txt").write_text("\n".join(str(int(c)) for c in seg.proto) + "\n")
         (casedir / f"settings_{index}.txt").write_text(
             "\n".join(f"{en} {b}" for en, b in seg.settings) + "\n")
         for ev in seg.events:
             events.append(event_line(index, ev))
+        for n in range(seg.discard):
+            inputs.append(" ".join(f"{int(np.real(x[n]))} {int(np.imag(x[n]))}"
+                                   for x in seg.discard_samples))
+            delays.append(" ".join("0" for _ in range(num_ant)))
         for n in range(seg.num_samples):
             inputs.append(" ".join(f"{int(np.real(seg.samples[a][n]))} {int(np.imag(seg.samples[a][n]))}"
                                    for a in range(num_ant)))

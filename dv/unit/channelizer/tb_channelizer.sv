@@ -46,6 +46,7 @@ module tb_channelizer #(
     int tail;
     int check_ready;
     int skew;
+    int discard;
   } seg_cfg_t;
 
   typedef enum int {
@@ -89,6 +90,7 @@ module tb_channelizer #(
   in_iq_t            [     NumAnt-1:0] ant_chan_data;
   logic              [     NumAnt-1:0] chan_ant_ready;
   logic              [     NumAnt-1:0] chan_regs_ant_full;
+  logic                                chan_regs_join_idle;
   logic              [ TimestampW-1:0] chan_sched_input_count;
   logic                                regs_chan_proto_wr_en;
   logic              [ ProtoAddrW-1:0] regs_chan_proto_wr_addr;
@@ -112,6 +114,7 @@ module tb_channelizer #(
       .ant_chan_data          (ant_chan_data),
       .chan_ant_ready         (chan_ant_ready),
       .chan_regs_ant_full     (chan_regs_ant_full),
+      .chan_regs_join_idle    (chan_regs_join_idle),
       .chan_sched_input_count (chan_sched_input_count),
       .regs_chan_proto_wr_en  (regs_chan_proto_wr_en),
       .regs_chan_proto_wr_addr(regs_chan_proto_wr_addr),
@@ -195,19 +198,21 @@ module tb_channelizer #(
     for (int seg = 0; seg < num_segments; seg++) begin
       count = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d %d\n",
           cfg.kind,
           cfg.num_samples,
           cfg.period,
           cfg.jitter,
           cfg.tail,
           cfg.check_ready,
-          cfg.skew
+          cfg.skew,
+          cfg.discard
       );
-      if (count != 7) begin
+      if (count != 8) begin
         $fatal(1, "cfg.txt: segment %0d line has %0d fields", seg, count);
       end
       seg_cfg.push_back(cfg);
+      base += cfg.discard;
       seg_base.push_back(base);
       base += cfg.num_samples;
     end
@@ -328,7 +333,8 @@ module tb_channelizer #(
   // SHARED STATE
   // The driver runs on the falling edge and owns every DUT input; the monitor runs on the
   // rising edge and owns the checks. Each only reads what the other writes. Source indices
-  // are absolute sample numbers in input.txt, so a sample accepted before a soft reset counts
+  // are absolute sample numbers in input.txt. The sets discarded by a soft reset lie just
+  // before the next segment's base, and a sample accepted before a soft reset and kept counts
   // for the segment after it.
   longint cycle;
   int     cur_seg;
@@ -343,6 +349,8 @@ module tb_channelizer #(
   longint first_interval;
   bit     first_pending;
   bit     write_pending;
+  bit     write_seen;
+  bit     burst;
   int     src_index                                                           [NumAnt];
   bit     src_valid                                                           [NumAnt];
 
@@ -450,11 +458,13 @@ module tb_channelizer #(
     int high;
     int low;
     bit split;
+    bit empty;
 
     count = int'(chan_sched_input_count);
     high  = -1;
     low   = -1;
     split = 1'b0;
+    empty = 1'b0;
     for (int ant = 0; ant < int'(NumAnt); ant++) begin
       fill = src_index[ant] - seg_base[cur_seg] - count;
       check(fill >= 0 && fill <= FifoDepth, $sformatf(
@@ -465,6 +475,7 @@ module tb_channelizer #(
       check(chan_ant_ready[ant] == (fill < FifoDepth && !regs_dp_drain), $sformatf(
             "antenna %0d: ready %0d with %0d samples held", ant, chan_ant_ready[ant], fill));
       split |= (fill == FifoDepth);
+      empty |= (fill == 0);
       if (high < 0 || src_index[ant] > high) begin
         high = src_index[ant];
       end
@@ -472,6 +483,8 @@ module tb_channelizer #(
         low = src_index[ant];
       end
     end
+    check(chan_regs_join_idle == empty, $sformatf(
+          "join idle %0d, expected %0d from the FIFO fills", chan_regs_join_idle, empty));
     if (split && !regs_dp_drain) begin
       split_cycles++;
     end
@@ -513,10 +526,10 @@ module tb_channelizer #(
     if (write_pending) begin
       check(fire[0], "antenna 0: sample offered in the soft reset write's cycle not taken");
       for (int ant = 0; ant < int'(NumAnt); ant++) begin
-        kept_samples += src_index[ant] + int'(fire[ant]) - seg_base[cur_seg] -
-            seg_cfg[cur_seg].num_samples;
+        kept_samples += src_index[ant] + int'(fire[ant]) - seg_base[cur_seg+1];
       end
       write_pending = 1'b0;
+      write_seen = 1'b1;
     end
     if (rst_n && !regs_dp_clear && running) begin
       check_fifos();
@@ -625,8 +638,9 @@ module tb_channelizer #(
   endtask
 
   // Each antenna offers its next sample once its own nominal time has come and holds it until
-  // it is taken. Antenna 0 never runs past its segment, so no sample of the next segment can
-  // be joined before a reset. The others may run into the next segment's samples.
+  // it is taken. Antenna 0 stops at the end of its segment, so no set of the next segment can
+  // be joined before a reset, until the burst before a soft reset offers it the discarded
+  // sets. The others may run into the next segment's samples.
   task automatic drive_sources();
     int nominal;
     int seg;
@@ -642,7 +656,10 @@ module tb_channelizer #(
         fire_flag[ant] = 1'b0;
       end
       limit = seg_base[seg] + seg_cfg[seg].num_samples;
-      if (ant != 0 && seg + 1 < num_segments) begin
+      if (seg + 1 < num_segments && (ant != 0 || burst)) begin
+        limit = seg_base[seg+1];
+      end
+      if (seg + 1 < num_segments && ant != 0) begin
         limit += seg_cfg[seg+1].num_samples;
       end
       index = src_index[ant];
@@ -686,6 +703,15 @@ module tb_channelizer #(
 
   function automatic bit segment_words_done(input int seg);
     return expect_q.size() == 0 || expect_q[0].seg != seg;
+  endfunction
+
+  function automatic bit leads_ready(input int seg);
+    for (int ant = 1; ant < int'(NumAnt); ant++) begin
+      if (src_index[ant] < seg_base[seg+1]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   function automatic bit proto_differs(input int seg);
@@ -747,11 +773,9 @@ module tb_channelizer #(
 
   always @(negedge clk) begin
     int seg;
-    bit write_now;
 
     regs_chan_proto_wr_en = 1'b0;
     seg = cur_seg;
-    write_now = 1'b0;
 
     unique case (phase)
       PH_RESET: begin
@@ -860,9 +884,9 @@ module tb_channelizer #(
         end
       end
 
-      // Every sample of the segment is joined before the soft reset. Antenna 0 then offers the
-      // next segment's first sample in the cycle of the register write, which must be taken
-      // and kept through the soft reset with whatever the other antennas hold.
+      // Every sample of the segment is joined before the soft reset. Once the other antennas
+      // have accepted the discarded sets, antenna 0 offers them back to back, the last in the
+      // cycle of the register write, and the drain rises in the cycle after.
       PH_SETTLE: begin
         while (trigger_q.size() != 0) begin
           queue_frame_events(seg, trigger_q.pop_front());
@@ -875,11 +899,21 @@ module tb_channelizer #(
                 chan_sched_input_count,
                 seg_cfg[seg].num_samples
                 ));
-          write_now = 1'b1;
-        end else if (phase_count > SettleCycles) begin
+        end
+        if (write_seen) begin
+          write_seen = 1'b0;
+          burst = 1'b0;
           regs_dp_drain = 1'b1;
           phase = PH_DRAIN;
           phase_count = 0;
+        end else if (phase_count >= SettleCycles && !burst) begin
+          if (leads_ready(seg)) begin
+            burst = 1'b1;
+          end else if (phase_count > SettleCycles + DrainTimeout) begin
+            check(1'b0, $sformatf(
+                  "segment %0d: antennas never accepted the sets before the soft reset", seg));
+            burst = 1'b1;
+          end
         end
       end
 
@@ -899,10 +933,22 @@ module tb_channelizer #(
         phase_count++;
       end
 
+      // As the register block, the clear waits for the output and for the join to go idle.
       PH_DRAIN: begin
         phase_count++;
-        if (segment_words_done(seg) || phase_count > DrainTimeout) begin
+        if ((segment_words_done(seg) && chan_regs_join_idle) || phase_count > DrainTimeout) begin
           check(segment_words_done(seg), $sformatf("segment %0d words missing after drain", seg));
+          check(chan_regs_join_idle, $sformatf("segment %0d: join not idle after drain", seg));
+          check(
+              chan_sched_input_count == TimestampW'(
+                seg_cfg[seg].num_samples + seg_cfg[seg+1].discard),
+              $sformatf(
+              "segment %0d: %0d samples joined at the clear, expected %0d and %0d discarded",
+              seg,
+              chan_sched_input_count,
+              seg_cfg[seg].num_samples,
+              seg_cfg[seg+1].discard
+              ));
           while (!segment_words_done(
               seg
           )) begin
@@ -966,10 +1012,7 @@ module tb_channelizer #(
       end else begin
         stop_sources();
       end
-      if (write_now) begin
-        src_valid[0] = 1'b1;
-        ant_chan_valid[0] = 1'b1;
-        ant_chan_data[0] = input_q[src_index[0]][0];
+      if (phase == PH_SETTLE && burst && src_valid[0] && src_index[0] == seg_base[seg+1] - 1) begin
         write_pending = 1'b1;
       end
       drive_strobe();
@@ -1005,6 +1048,8 @@ module tb_channelizer #(
     end
     first_pending = 1'b0;
     write_pending = 1'b0;
+    write_seen = 1'b0;
+    burst = 1'b0;
     split_cycles = 0;
     max_lead = 0;
     kept_samples = 0;
