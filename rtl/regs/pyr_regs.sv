@@ -82,7 +82,8 @@ module pyr_regs
     // SOFT RESET
     output logic regs_dp_drain,
     output logic regs_dp_clear,
-    input logic out_regs_idle
+    input logic out_regs_idle,
+    input logic chan_regs_join_idle
 );
 
   // RESPONSES AND ADDRESSES
@@ -278,8 +279,10 @@ module pyr_regs
     end else begin
       unique case (soft_state)
         SOFT_IDLE: if (soft_start) soft_state <= SOFT_DRAIN;
+        // The clear also waits for the antenna join, so every complete set of samples is
+        // discarded and only the antennas' lead over the slowest is kept in the FIFOs.
         SOFT_DRAIN: begin
-          if (out_regs_idle) begin
+          if (out_regs_idle && chan_regs_join_idle) begin
             soft_state       <= SOFT_CLEAR;
             soft_clear_count <= 2'(ClearCycles - 1);
           end

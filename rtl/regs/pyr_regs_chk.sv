@@ -17,6 +17,8 @@ module pyr_regs_chk
     input logic           [ 1:0] s_axil_rresp,
     input logic                  regs_dp_drain,
     input logic                  regs_dp_clear,
+    input logic                  out_regs_idle,
+    input logic                  chan_regs_join_idle,
     input logic                  ctrl_bank,
     input logic           [ 1:0] bank_idle,
     input global_config_t        regs_cfg
@@ -80,6 +82,19 @@ module pyr_regs_chk
   // SOFT RESET ORDER
   a_clear_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n) regs_dp_clear |-> regs_dp_drain);
+
+  a_clear_after_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      regs_dp_clear
+  ) |-> $past(
+      out_regs_idle && chan_regs_join_idle
+  ))
+  else $error("pyr_regs: clear started before the output and the join were idle");
+
+  // The ports are held through the drain, so a join that went idle stays idle.
+  a_clear_join_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_dp_clear |-> chan_regs_join_idle)
+  else $error("pyr_regs: clear with a complete set of samples in the antenna FIFOs");
 
   // QUIET IN RESET
   a_reset_quiet :

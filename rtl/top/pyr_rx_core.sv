@@ -75,6 +75,7 @@ module pyr_rx_core
   logic                                                                   regs_dp_drain;
   logic                                                                   regs_dp_clear;
   logic              [     NumAnt-1:0]                                    chan_regs_ant_full;
+  logic                                                                   chan_regs_join_idle;
   logic                                                                   regs_chan_proto_wr_en;
   logic              [ ProtoAddrW-1:0]                                    regs_chan_proto_wr_addr;
   logic              [     ProtoW-1:0]                                    regs_chan_proto_wr_data;
@@ -293,6 +294,7 @@ module pyr_rx_core
       .regs_dp_drain               (regs_dp_drain),
       .regs_dp_clear               (regs_dp_clear),
       .out_regs_idle               (out_regs_idle),
+      .chan_regs_join_idle         (chan_regs_join_idle),
       .chan_regs_ant_full          (chan_regs_ant_full)
   );
 
@@ -308,6 +310,7 @@ module pyr_rx_core
       .ant_chan_data          (s_axis_ant_tdata),
       .chan_ant_ready         (s_axis_ant_tready),
       .chan_regs_ant_full     (chan_regs_ant_full),
+      .chan_regs_join_idle    (chan_regs_join_idle),
       .chan_sched_input_count (chan_sched_input_count),
       .regs_chan_proto_wr_en  (regs_chan_proto_wr_en),
       .regs_chan_proto_wr_addr(regs_chan_proto_wr_addr),

@@ -89,6 +89,7 @@ module tb_regs #(
   logic regs_dp_drain;
   logic regs_dp_clear;
   logic out_regs_idle;
+  logic chan_regs_join_idle;
 
   // BUS MASTER
   pyr_axil_master_bfm u_axil (
@@ -188,7 +189,8 @@ module tb_regs #(
       .dma_regs_ring_drops         (dma_regs_ring_drops),
       .regs_dp_drain               (regs_dp_drain),
       .regs_dp_clear               (regs_dp_clear),
-      .out_regs_idle               (out_regs_idle)
+      .out_regs_idle               (out_regs_idle),
+      .chan_regs_join_idle         (chan_regs_join_idle)
   );
 
   // CHECK BOOKKEEPING
@@ -345,12 +347,14 @@ module tb_regs #(
   end
 
   // SOFT RESET MONITOR
-  // Drain rises after a SOFT_RESET write, clear is high for exactly two cycles
-  // once out_regs_idle has been seen during the drain, and drain falls after it.
+  // Drain rises after a SOFT_RESET write, clear is high for exactly two cycles and starts
+  // in the cycle after one in which out_regs_idle and chan_regs_join_idle were both high
+  // during the drain, and drain falls after it.
   int unsigned soft_episodes = 0;
   int unsigned soft_cut = 0;  // soft resets ended by rst_n
   bit          drain_q = 1'b0;
   bit          idle_seen = 1'b0;
+  bit          idle_both_q = 1'b0;
   int unsigned clear_run = 0;
   bit          clear_done = 1'b0;
   int unsigned after_clear = 0;
@@ -359,6 +363,7 @@ module tb_regs #(
   always @(posedge clk) begin
     if (!rst_n) begin
       drain_q <= 1'b0;
+      idle_both_q <= 1'b0;
       idle_seen   = 1'b0;
       clear_run   = 0;
       clear_done  = 1'b0;
@@ -370,10 +375,13 @@ module tb_regs #(
         clear_done = 1'b0;
         clear_run  = 0;
       end
-      if (regs_dp_drain === 1'b1 && out_regs_idle) idle_seen = 1'b1;
+      if (regs_dp_drain === 1'b1 && out_regs_idle && chan_regs_join_idle) idle_seen = 1'b1;
       if (regs_dp_clear !== 1'b0) begin
         check(regs_dp_drain === 1'b1, "regs_dp_clear high without regs_dp_drain");
-        check(idle_seen, "regs_dp_clear before out_regs_idle");
+        check(idle_seen, "regs_dp_clear before out_regs_idle and chan_regs_join_idle");
+        if (clear_run == 0) begin
+          check(idle_both_q, "regs_dp_clear rose after a cycle without both idle inputs high");
+        end
         check(!clear_done, "second clear in one soft reset");
         clear_run++;
         clear_cycles_total++;
@@ -395,6 +403,8 @@ module tb_regs #(
         end
       end
       drain_q <= regs_dp_drain === 1'b1;
+      idle_both_q <= regs_dp_drain === 1'b1 && out_regs_idle === 1'b1 &&
+          chan_regs_join_idle === 1'b1;
     end
   end
 
@@ -416,6 +426,30 @@ module tb_regs #(
         out_regs_idle = 1'b1;
       end else begin
         idle_countdown--;
+      end
+    end
+  end
+
+  // JOIN IDLE RESPONDER
+  // The antenna join goes idle a random number of cycles into the drain and stays idle until
+  // the drain falls, as the channelizer does with its ports held. Outside a soft reset it
+  // toggles at random.
+  bit          join_auto = 1'b1;
+  int unsigned join_delay_max = 20;
+  int          join_countdown = -1;
+
+  always @(negedge clk) begin
+    if (join_auto) begin
+      if (regs_dp_drain !== 1'b1) begin
+        chan_regs_join_idle = 1'($urandom_range(1, 0));
+        join_countdown = -1;
+      end else if (join_countdown < 0) begin
+        chan_regs_join_idle = 1'b0;
+        join_countdown = $urandom_range(join_delay_max, 0);
+      end else if (join_countdown == 0) begin
+        chan_regs_join_idle = 1'b1;
+      end else begin
+        join_countdown--;
       end
     end
   end
@@ -965,6 +999,7 @@ module tb_regs #(
     dma_regs_ring_full_now = '0;
     dma_regs_ring_drops = '0;
     out_regs_idle = 1'b0;
+    chan_regs_join_idle = 1'b0;
   endtask
 
   // Asserts rst_n between clock edges and keeps it for some cycles.
@@ -1940,8 +1975,10 @@ module tb_regs #(
 
     // Output busy: drain waits for out_regs_idle.
     idle_auto = 1'b0;
+    join_auto = 1'b0;
     @(negedge clk);
     out_regs_idle = 1'b0;
+    chan_regs_join_idle = 1'b1;
     bank_pulse(1'b1, 1, 1'b0, 0);
     bank_pulse(1'b1, 1, 1'b0, 0);
     ctrl = 32'h1 | (32'(model.table_bank) << 4);
@@ -1988,8 +2025,31 @@ module tb_regs #(
     read_check(RegStatus);
     check_outputs("soft reset already idle");
 
+    // Join busy: drain waits for chan_regs_join_idle with the output idle.
+    @(negedge clk);
+    out_regs_idle = 1'b1;
+    chan_regs_join_idle = 1'b0;
+    write_check(RegCtrl, ctrl | 32'h2, 4'hF);
+    read_check(RegStatus);
+    repeat (40) @(posedge clk);
+    check(regs_dp_drain == 1'b1 && regs_dp_clear == 1'b0 && model.soft_busy, $sformatf(
+          "soft reset went on without chan_regs_join_idle: drain %b clear %b",
+          regs_dp_drain,
+          regs_dp_clear
+          ));
+    read_check(RegCtrl);
+    @(negedge clk);
+    chan_regs_join_idle = 1'b1;
+    wait_soft_done("join idle raised late");
+    @(negedge clk);
+    out_regs_idle = 1'b0;
+    read_check(RegCtrl);
+    read_check(RegStatus);
+    check_outputs("soft reset after the join");
+
     // Random idle delays.
     idle_auto = 1'b1;
+    join_auto = 1'b1;
     for (int n = 0; n < 6; n++) begin
       idle_delay_max = 5 + 10 * n;
       write_check(RegCtrl, 32'(n % 2) | 32'h2 | (32'(model.table_bank) << 4), 4'hF);
