@@ -23,6 +23,7 @@ module pyr_chan_join_formal
   logic   [NumAnt-1:0] in_full;
   logic                out_valid;
   in_iq_t [NumAnt-1:0] out_data;
+  logic                join_idle;
 
   pyr_chan_in_fifo #(
       .NumAnt(NumAnt),
@@ -37,7 +38,8 @@ module pyr_chan_join_formal
       .in_full      (in_full),
       .out_valid    (out_valid),
       .out_pop      (out_pop),
-      .out_data     (out_data)
+      .out_data     (out_data),
+      .join_idle    (join_idle)
   );
 
   // RESET AT THE START
@@ -63,7 +65,7 @@ module pyr_chan_join_formal
   assume property (@(posedge clk) !started_q || (watch == watch_q));
 
   // REFERENCE COUNTS
-  // Only rst_n clears them, because the FIFOs keep their samples through the soft reset.
+  // Only rst_n clears them, because the FIFOs keep the antennas' lead through the soft reset.
   logic   [NumAnt-1:0]             in_fire;
   logic                            join_fire;
   logic   [NumAnt-1:0][IndexW-1:0] accepted_q;
@@ -140,8 +142,26 @@ module pyr_chan_join_formal
   p_full_flag :
   assert property (@(posedge clk) !rst_n || (in_full == ~room));
 
-  p_join_held_in_drain :
-  assert property (@(posedge clk) !rst_n || !regs_dp_drain || !out_valid);
+  p_join_offered :
+  assert property (@(posedge clk) !rst_n || (out_valid == ((fill[0] != '0) && (fill[1] != '0))));
+
+  p_join_idle :
+  assert property (@(posedge clk) !rst_n || (join_idle == ((fill[0] == '0) || (fill[1] == '0))));
+
+  // Once idle in a drain, the join stays idle while the drain lasts, so no set is joined in the
+  // clear that the register block starts then.
+  logic idle_in_drain_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_in_drain_q <= 1'b0;
+    end else begin
+      idle_in_drain_q <= regs_dp_drain && join_idle;
+    end
+  end
+
+  p_idle_held_in_drain :
+  assert property (@(posedge clk) !rst_n || !idle_in_drain_q || !regs_dp_drain || join_idle);
 
   p_join_needs_all :
   assert property (@(posedge clk) !rst_n || !out_valid || ((fill[0] != '0) && (fill[1] != '0)));
@@ -201,7 +221,7 @@ module pyr_chan_join_formal
                    || (mem[1][slot[1]] == tag_q[1]));
 
   // REACHABILITY
-  logic drained_q;  // a soft reset has passed with samples held
+  logic drained_q;  // a drain has gone idle with samples held
   logic wrapped_q;  // the joined count has wrapped
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,7 +229,7 @@ module pyr_chan_join_formal
       drained_q <= 1'b0;
       wrapped_q <= 1'b0;
     end else begin
-      if (regs_dp_drain && (fill[0] != '0) && (fill[1] != '0)) begin
+      if (regs_dp_drain && join_idle && ((fill[0] != '0) || (fill[1] != '0))) begin
         drained_q <= 1'b1;
       end
       if (join_fire && (joined_q == '1)) begin
@@ -224,6 +244,9 @@ module pyr_chan_join_formal
   // At a join the lagging FIFO still holds the joined sample, so the lead is below the depth.
   c_watched_joined_late :
   cover property (@(posedge clk) rst_n && join_fire && (joined_q == watch) && (skew == IndexW'(Depth - 1)));
+
+  c_join_in_drain :
+  cover property (@(posedge clk) rst_n && regs_dp_drain && join_fire && (joined_q == watch));
 
   c_joined_after_drain :
   cover property (@(posedge clk) rst_n && drained_q && !regs_dp_drain && join_fire && (joined_q == watch));
