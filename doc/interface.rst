@@ -156,14 +156,14 @@ Antenna inputs
 
 Every antenna input is an AXI4-Stream port of its own. A sample is transferred on a port in every cycle in which its ``tvalid`` and its ``tready`` are both high, whatever the other ports do. Behind each port sits an input FIFO of 32 samples. ``tready`` is high while that FIFO has room and the port is neither in reset nor held by a soft reset (`Resets`_). It comes from registers and never depends on any ``tvalid``.
 
-The antennas are joined behind the FIFOs. A joined sample takes one sample from every FIFO, in a cycle in which every FIFO holds one and the front end can take it. The k-th joined sample therefore holds the k-th sample accepted on every antenna since ``rst_n``, samples kept through a soft reset included. The joined samples are the block's input, and the 64-bit input sample count used for timestamps counts them, from 0 after ``rst_n`` and after a soft reset.
+The antennas are joined behind the FIFOs. A joined sample takes one sample from every FIFO, in a cycle in which every FIFO holds one and the front end can take it. The k-th joined sample therefore holds the k-th sample accepted on every antenna since ``rst_n``, whether it was joined before, during or after a soft reset. The joined samples are the block's input, and the 64-bit input sample count used for timestamps counts them, from 0 after ``rst_n`` and after a soft reset.
 
 Alignment is by sample index, not by time. The block cannot see a sample that a source loses upstream, so a source must not drop samples. One that does stays out of step with the others until ``rst_n`` is asserted together with the resets of the sources. After ``rst_n`` the antennas are aligned only because the sources are reset with it (`Clock and resets`_). ``rst_n`` asserted alone in mid-traffic empties the FIFOs, and a source that was ahead of the others then stays ahead by the samples it lost.
 
 - **Rate.** The front end takes at most one joined sample every 11.9 cycles on average in MON4 and every 4.0 cycles in MON1, as measured with every ``tvalid`` held high by ``make test-channelizer_burst4`` and ``make test-channelizer_burst1``. Input offered faster fills the FIFOs and drops ``tready``, and nothing is lost. At the nominal 12.8 MS/s per antenna ``tready`` stays high while no FIFO is full.
 - **Skew.** The accepted count of an antenna can run ahead of the joined count by up to 32 samples, and so ahead of the slowest antenna by up to 32. An antenna whose FIFO holds 32 samples sees its ``tready`` low until the next join. An antenna that falls k samples behind keeps the FIFOs of the others k samples fuller until it catches up, which it can do only by delivering faster than the nominal rate.
 - **One antenna stopped.** The joined input stops at once, after the last sample that the stopped antenna delivered, and the others are held by their ``tready`` once their FIFOs are full. The gap in the joined input is the stopped antenna's own gap, and a long one is an input stall of the whole block (`Input stalls`_). ``STATUS.ANT_FULL`` shows which antennas wait. When the antenna resumes, joining continues where it stopped.
-- **Soft reset.** The ``CTRL`` write that sets ``SOFT_RESET`` takes effect in the cycle after both its address and its data have been accepted, or once the previous write response has been taken. From the next cycle, in which its write response is first offered, every ``tready`` is low and no sample is joined, until ``SOFT_RESET`` reads 0. A sample transferred in the cycle before is accepted. The samples then held in the FIFOs stay there through the soft reset and are the first samples joined after it, so the antennas stay aligned across it.
+- **Soft reset.** The ``CTRL`` write that sets ``SOFT_RESET`` takes effect in the cycle after both its address and its data have been accepted, or once the previous write response has been taken. Call that cycle W. A sample transferred in W is accepted. From W + 1, in which the write response is first offered, every ``tready`` is low until ``SOFT_RESET`` reads 0. The join keeps running in that time, so every complete set of samples in the FIFOs (one from each antenna) is joined and then discarded with the datapath. Only the samples by which an antenna was ahead of the slowest one are kept. ``SOFT_RESET`` reads 0 only once some FIFO is empty and the datapath is idle. The first sample accepted on the slowest antenna after the soft reset is then joined with the oldest kept sample of every other antenna, so the antennas stay aligned sample for sample across the soft reset.
 
 MON1 has the same path with one port.
 
@@ -617,7 +617,7 @@ Resets
      - Every register at its reset value (the prototype coefficients excepted), all work discarded, all counters 0, every carrier disabled. While asserted and until the synchronized release, every VALID and READY output is low.
      - A register read in the first cycle after the synchronized release is accepted and returns the reset value. An antenna sample offered then is accepted. Nothing is output.
    * - soft reset
-     - Registers, tables, ring heads, tails, sequence numbers, overrun counts, stop flags and counters kept, ``STATUS.STALLED`` cleared. Jobs in flight are discarded, so both table banks are idle unless active. The antenna ports and the join are held from the cycle in which the write response is offered, and the antenna input FIFOs keep what they hold (`Antenna inputs`_). The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Then the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
+     - Registers, tables, ring heads, tails, sequence numbers, overrun counts, stop flags and counters kept, ``STATUS.STALLED`` cleared. Jobs in flight are discarded, so both table banks are idle unless active. The antenna ports are held from the cycle in which the write response is offered. The join goes on until some antenna FIFO is empty, and the samples left in the other FIFOs are kept (`Antenna inputs`_). The stream output finishes a record it has started, and the DMA finishes every record it has started and collects every response. Once the output and the join are both idle, the datapath clears and ``SOFT_RESET`` reads 0. The input sample count restarts at 0, frame models restart from their active settings, and loops restart from ``ACT_NCO``.
      - Register accesses are served throughout. An antenna sample offered in the first cycle after ``SOFT_RESET`` reads 0 is accepted, unless that antenna's FIFO was left full.
 
 Where requests meet

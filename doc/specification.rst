@@ -153,7 +153,7 @@ The scheduler decides each commit when the slot 0 window of a carrier opens, tak
 Soft reset
 ~~~~~~~~~~
 
-The register block raises ``regs_dp_drain`` when ``SOFT_RESET`` is written. The antenna inputs stop accepting, the scheduler opens no window, and the output finishes a record it has started and then raises ``out_regs_idle``. The register block then holds ``regs_dp_clear`` high for two cycles. Every datapath unit treats it as a synchronous reset of its control state. After that, ``regs_dp_drain`` falls and ``SOFT_RESET`` reads 0.
+The register block raises ``regs_dp_drain`` when ``SOFT_RESET`` is written. The antenna inputs stop accepting, the scheduler opens no window, and the output finishes a record it has started and then raises ``out_regs_idle``. The antenna join keeps running and raises ``chan_regs_join_idle`` once some antenna FIFO is empty, which it stays until the drain ends because the inputs are held. The register block waits for both and then holds ``regs_dp_clear`` high for two cycles. Every datapath unit treats it as a synchronous reset of its control state. After that, ``regs_dp_drain`` falls and ``SOFT_RESET`` reads 0.
 
 Events
 ~~~~~~

@@ -29,7 +29,7 @@ Ports
    * - ``regs_dp_drain``, ``regs_dp_clear``
      - in
      - 
-     - soft reset: stop accepting, then clear the control state
+     - soft reset: hold the inputs, then clear the control state
    * - ``ant_chan_valid``
      - in
      - ``[NumAnt]``
@@ -46,6 +46,10 @@ Ports
      - out
      - ``[NumAnt]``
      - input FIFO full per antenna, for ``STATUS.ANT_FULL``
+   * - ``chan_regs_join_idle``
+     - out
+     - 1 bit
+     - some input FIFO empty, so no set can be joined (the soft reset waits for it)
    * - ``chan_sched_input_count``
      - out
      - 64 bits
@@ -80,9 +84,11 @@ Input and history
 
 Each antenna has an input FIFO of its own, a ``pyr_fifo`` of 32 samples in flops (4,096 bits in MON4, the same storage as one FIFO with a lane per antenna). ``chan_ant_ready[a]`` is the FIFO's registered room flag gated by ``rst_n`` and ``regs_dp_drain``, so it never looks at a valid. A sample enters FIFO a in every cycle in which ``ant_chan_valid[a]`` and ``chan_ant_ready[a]`` are high, whatever the other antennas do. At the specified rate a FIFO holds at most about ten samples and ready stays high.
 
-The join sits between the FIFOs and the sequencer. It offers a joined sample while every FIFO holds one and no soft reset is in progress, and one pop by the sequencer takes the head of every FIFO. The sequencer writes a joined sample into the history one antenna per cycle and pops after the last antenna, and the input count (``chan_sched_input_count``) steps on that pop. Every pop takes exactly one sample from each FIFO, so the samples accepted on an antenna less the input count are the fill of its FIFO, and no antenna runs more than 32 samples ahead of another. With every valid held high the FIFOs fill and ready throttles the input to the sequencer's rate (see `Latency and cycle counts`_).
+The join sits between the FIFOs and the sequencer. It offers a joined sample while every FIFO holds one, and one pop by the sequencer takes the head of every FIFO. The sequencer writes a joined sample into the history one antenna per cycle and pops after the last antenna, and the input count (``chan_sched_input_count``) steps on that pop. Every pop takes exactly one sample from each FIFO, so the samples accepted on an antenna less the input count are the fill of its FIFO, and no antenna runs more than 32 samples ahead of another. With every valid held high the FIFOs fill and ready throttles the input to the sequencer's rate (see `Latency and cycle counts`_).
 
-The FIFOs have no clear, and ``regs_dp_drain`` holds both the ports and the join, so nothing enters or leaves them during a soft reset. We keep what they hold because the antennas are aligned by sample index only. Emptying them would take more samples from an antenna that was ahead than from one that lagged, and the two would stay apart by the difference from then on. The kept samples are the first ones joined after the soft reset. A join that the sequencer has begun (some antennas written) and not popped when the drain rises is abandoned, and its samples stay at the heads of the FIFOs. ``rst_n`` empties the FIFOs, since the sources are reset with it. ``chan_regs_ant_full[a]`` is high while FIFO a holds 32 samples, which shows software which antennas wait for a stopped one.
+The FIFOs have no clear. ``regs_dp_drain`` holds the ports, while the join and the sequencer go on as usual, so every complete set of samples in the FIFOs is joined during the drain and is lost with the rest of the datapath at the clear. What remains is each antenna's lead over the slowest one. ``chan_regs_join_idle`` is high while some FIFO is empty, and the register block starts the clear only when it is high. With the ports held, an empty FIFO stays empty until the drain ends, so no join can fire in the clear and no set the sequencer has begun is cut. The kept samples are the first ones joined after the soft reset, each with the first sample accepted on the antennas that were behind.
+
+We keep the lead because the antennas are aligned by sample index only. Emptying the FIFOs would take more samples from an antenna that was ahead than from one that lagged, and the two would stay apart by the difference from then on. Holding the join as well would keep whatever the sequencer had not yet taken, which depends on the filter's progress and cannot be seen at the ports. ``rst_n`` empties the FIFOs, since the sources are reset with it. ``chan_regs_ant_full[a]`` is high while FIFO a holds 32 samples, which shows software which antennas wait for a stopped one.
 
 The drain writes one antenna's sample per cycle into the history, only in cycles in which the filter does not read it and no finished frame is waiting for the filter. Joined sample n (counted from the last reset) goes to bank ``(n div 64) mod 13`` at offset ``n mod 64``. Each bank is a ``pyr_ram_1p`` of NumAnt x 64 words of 32 bits, addressed ``{antenna, offset}``, which is one fakeram7_256x32 macro in MON4 and flops in MON1. The bank never sees a read and a write in the same cycle.
 
@@ -223,9 +229,9 @@ Resets
    * - ``rst_n``
      - Ready is low while asserted. Every control flop is reset: FIFOs empty, input count 0, history read as zero, filter idle, FFT and reorder buffer empty, no word in flight, gains 0. Ready is high in the first cycle after release, and a sample offered then is taken. The prototype is kept.
    * - ``regs_dp_drain``
-     - Ready is low and the join is held. Samples already joined are still processed, and the words of every frame completed before the drain still leave.
+     - Ready is low. The join goes on until some FIFO is empty, and every joined sample is processed, so the words of every frame completed before or during the drain still leave.
    * - ``regs_dp_clear``
-     - Ready is low. The control state is cleared as for ``rst_n`` except the input FIFOs, which keep their samples, bins are loaded from the settings, and nothing leaves after it. Ready is high for every FIFO with room in the first cycle in which drain and clear are both low.
+     - Ready is low and no sample is joined. The control state is cleared as for ``rst_n`` except the input FIFOs, which keep the antennas' lead, bins are loaded from the settings, and nothing leaves after it. Ready is high for every FIFO with room in the first cycle in which drain and clear are both low.
 
 Unknown state
 -------------
@@ -273,9 +279,9 @@ The measured figures sit below the prototype's own because the tones carry 16-bi
 Verification
 ------------
 
-The testbench (``dv/unit/channelizer``) drives the antenna sources, strobes, settings and prototype port of ``pyr_channelizer`` and compares every word with a bit-accurate frame model in Python (``chan_model.py``), written from the arithmetic above. The model works frame by frame on whole arrays and knows nothing of the beat timing. ``chan_gen.py`` writes the stimulus and expected words for each test. Every word and the prototype read-back are checked. In every cycle the bench also works out each FIFO's fill from the samples it has seen accepted and the input count, and checks each antenna's ready and full flag against it. The input count must equal the segment's length before every soft reset and at the end.
+The testbench (``dv/unit/channelizer``) drives the antenna sources, strobes, settings and prototype port of ``pyr_channelizer`` and compares every word with a bit-accurate frame model in Python (``chan_model.py``), written from the arithmetic above. The model works frame by frame on whole arrays and knows nothing of the beat timing. ``chan_gen.py`` writes the stimulus and expected words for each test. Every word and the prototype read-back are checked. In every cycle the bench also works out each FIFO's fill from the samples it has seen accepted and the input count, and checks each antenna's ready, its full flag and ``chan_regs_join_idle`` against it. The input count must equal the segment's length before every soft reset and at the end.
 
-Each antenna's source offers its samples on its own schedule and holds a sample until it is taken. Antenna 0 never runs past the end of a segment, while the others can run up to a segment ahead, so no sample of the next segment can be joined early. Before a soft reset the bench waits 1,200 cycles and checks that the whole segment has been joined. Antenna 0 then offers the next segment's first sample in the cycle before the drain rises, which stands for the cycle of the register write, and that sample must be taken. It and whatever the other FIFOs hold must be the first samples of the next segment, whose words are compared with the model from a cleared state.
+Each antenna's source offers its samples on its own schedule and holds a sample until it is taken. Antenna 0 stops at the end of a segment, while the others can run up to a segment ahead, so no set of the next segment can be joined early. The generator places a few extra samples per antenna (1, 9 and 3 in turn) ahead of every segment that follows a soft reset, and shortens the segment before so that they complete no frame. Before the soft reset the bench waits 1,200 cycles, checks that the whole segment has been joined and waits until every other antenna has accepted the extra samples. Antenna 0 then offers them back to back, the last one in the cycle before the drain rises, which stands for the cycle of the register write, and each must be taken. Like the register block, the bench raises the clear only once the words are out and ``chan_regs_join_idle`` is high, and the input count must then include every extra set. The next segment's words are compared with the model from a cleared state, starting from the sample after the extra ones on every antenna, which is where the kept samples of the leading antennas begin.
 
 .. list-table::
    :header-rows: 1
@@ -296,13 +302,13 @@ Each antenna's source offers its samples on its own schedule and holds a sample 
    * - ``channelizer_reset``
      - Seven segments joined by ``rst_n`` (mid-stream, 0 to 27 cycles after a sample) and by the soft reset, with antenna valids skewed by up to 3 cycles and a different signal on every antenna. After each release a sample offered in the first cycle must be taken, and the words must match a run from a cleared state. Words cut off by ``rst_n`` may only belong to frames finished less than 900 cycles before it.
    * - ``channelizer_skew``
-     - Four segments joined by soft resets and ``rst_n``. Each source lags by its own number of samples (0 to 70, a new level every 40 to 200 samples, reached by a ramp) and has random gaps of up to 60 cycles, so a FIFO fills while another antenna lags, ready drops, and sources that catch up send bursts. Strobes come at frame 0 only. The run must see a full FIFO and, in MON4, two antennas 32 samples apart. The frame latency is not checked. ``make test-channelizer_skew4`` saw a full FIFO in 88,269 cycles and kept 194 samples over its two soft resets, and ``make test-channelizer_skew1`` saw one in 70 cycles.
+     - Four segments joined by soft resets and ``rst_n``. Each source lags by its own number of samples (0 to 70, a new level every 40 to 200 samples, reached by a ramp) and has random gaps of up to 60 cycles, so a FIFO fills while another antenna lags, ready drops, and sources that catch up send bursts. Strobes come at frame 0 only. The run must see a full FIFO and, in MON4, two antennas 32 samples apart. The frame latency is not checked. ``make test-channelizer_skew4`` saw a full FIFO in 86,471 cycles and kept 165 samples over its two soft resets after discarding 1 and 9 complete sets, and ``make test-channelizer_skew1`` saw one in 70 cycles.
    * - ``channelizer_xstart``
      - Four-state from x only. Eight frames are taken before the prototype is written, with every carrier disabled, then the tone case follows (see `Unknown state`_). Words of that time are counted and only their carrier numbers are checked. With ``+early_enable=1`` carrier 0 is enabled during those frames, and the reorder checker then fails the run, as it must (run by hand, not in ``make test``).
 
-The bound checkers assert the input handshake (ready low in reset, drain and clear and never high with a full FIFO, the input count stepping with joined samples and cleared by the soft reset, no join during it), the antenna FIFOs and the join (ready equal to the registered room flag, the full flag, a join offered exactly while every FIFO holds a sample outside a soft reset, accepted less joined equal to the fill on every antenna, the accepted counts of two antennas at most 32 apart, and every joined sample equal to the one accepted with the same index, from a scoreboard of 64 samples per antenna), the history port (no read and write in one cycle, no drain while the filter reads or a frame waits), the filter run length, the reorder buffer (at most two frames, no write over an unread frame), the scan order, the buffer's enables, addresses and read data (see `Unknown state`_), and the output (every word comes from a read five cycles before, in carrier order, absent antennas zero, no word after a clear).
+The bound checkers assert the input handshake (ready low in reset, drain and clear and never high with a full FIFO, the input count stepping with joined samples and cleared by the soft reset, the join idle flag held through the drain once high, no join and no complete set in the clear), the antenna FIFOs and the join (ready equal to the registered room flag, the full flag, a join offered exactly while every FIFO holds a sample, the join idle flag, accepted less joined equal to the fill on every antenna, the accepted counts of two antennas at most 32 apart, and every joined sample equal to the one accepted with the same index, from a scoreboard of 64 samples per antenna), the history port (no read and write in one cycle, no drain while the filter reads or a frame waits), the filter run length, the reorder buffer (at most two frames, no write over an unread frame), the scan order, the buffer's enables, addresses and read data (see `Unknown state`_), and the output (every word comes from a read five cycles before, in carrier order, absent antennas zero, no word after a clear).
 
-The join is also proved with SymbiYosys on ``pyr_chan_in_fifo`` with two antennas and FIFOs of three samples (``make formal-chan_join-prove``, unbounded by 4-induction). The ports, the drain, the pop and ``rst_n`` are free. The solver picks one sample index, the same on both antennas, and the harness records the sample accepted with that index on each. The properties are the checker's above, the scoreboard replaced by that index: the joined sample with the picked index carries the recorded sample on both antennas. Invariants on the FIFOs' counts, flags and pointers and on the place of the picked sample behind the read pointer make them inductive. ``make formal-chan_join-cover`` reaches a full FIFO beside an empty one, the picked sample joined with the other antenna two samples ahead, a join after a soft reset that kept samples, and the picked index after the counts wrap. On copies of the block with the join taken from any instead of every FIFO, no drain gate on the join or on ready, a pop of every FIFO on any pop request, no drain gate on the FIFO writes, or the FIFOs cleared in the soft reset, the search from reset (task ``bmc``) fails a property each time.
+The join is also proved with SymbiYosys on ``pyr_chan_in_fifo`` with two antennas and FIFOs of three samples (``make formal-chan_join-prove``, unbounded by 4-induction). The ports, the drain, the pop and ``rst_n`` are free. The solver picks one sample index, the same on both antennas, and the harness records the sample accepted with that index on each. The properties are the checker's above, the scoreboard replaced by that index: the joined sample with the picked index carries the recorded sample on both antennas. Invariants on the FIFOs' counts, flags and pointers and on the place of the picked sample behind the read pointer make them inductive. The harness adds that the join idle flag, once high in a drain, stays high until the drain ends. ``make formal-chan_join-cover`` reaches a full FIFO beside an empty one, the picked sample joined with the other antenna two samples ahead, the picked sample joined during a drain, a join after a drain that went idle with samples kept, and the picked index after the counts wrap. ``make formal-planted`` runs the search from reset (task ``bmc``) on copies of the block with the join offered when antenna 0 alone holds a sample, with the join held through the drain, and with the idle flag raised only when every FIFO is empty, and each copy fails a property.
 
 We have not tested prototype writes during a running frame (the outcome is defined but not modelled) or strobes for carrier numbers 35 to 63 (the checker flags them, the channelizer ignores them).
 
