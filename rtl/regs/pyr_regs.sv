@@ -63,6 +63,7 @@ module pyr_regs
     input logic sched_regs_suppress,
     input logic sched_regs_stall,
     input logic sched_regs_stalled,
+    input logic [NumAnt-1:0] chan_regs_ant_full,
     input logic nco_regs_late,
     input logic resamp_regs_late,
     input logic demap_regs_record,
@@ -81,7 +82,8 @@ module pyr_regs
     // SOFT RESET
     output logic regs_dp_drain,
     output logic regs_dp_clear,
-    input logic out_regs_idle
+    input logic out_regs_idle,
+    input logic chan_regs_join_idle
 );
 
   // RESPONSES AND ADDRESSES
@@ -277,8 +279,10 @@ module pyr_regs
     end else begin
       unique case (soft_state)
         SOFT_IDLE: if (soft_start) soft_state <= SOFT_DRAIN;
+        // The clear also waits for the antenna join, so every complete set of samples is
+        // discarded and only the antennas' lead over the slowest is kept in the FIFOs.
         SOFT_DRAIN: begin
-          if (out_regs_idle) begin
+          if (out_regs_idle && chan_regs_join_idle) begin
             soft_state       <= SOFT_CLEAR;
             soft_clear_count <= 2'(ClearCycles - 1);
           end
@@ -607,6 +611,14 @@ module pyr_regs
     if (s_axil_arvalid && s_axil_arready) rd_addr_held <= {s_axil_araddr[15:2], 2'b00};
   end
 
+  // Antennas absent from the build read as 0.
+  logic [MaxAnt-1:0] status_ant_full;
+
+  always_comb begin
+    status_ant_full = '0;
+    status_ant_full[NumAnt-1:0] = chan_regs_ant_full;
+  end
+
   always_comb begin
     global_rd_mapped = 1'b1;
     unique case (rd_addr_held)
@@ -614,7 +626,15 @@ module pyr_regs
       AddrBuild: global_rd_data = {16'd0, 8'(NumCarriers), 2'd0, HasDma, HasCombiner, 4'(NumAnt)};
       AddrCtrl: global_rd_data = {27'd0, ctrl_bank, 2'b00, soft_state != SOFT_IDLE, ctrl_enable};
       AddrStatus:
-      global_rd_data = {27'd0, sched_regs_stalled, ctrl_bank, soft_state != SOFT_IDLE, bank_idle};
+      global_rd_data = {
+        20'd0,
+        status_ant_full,
+        3'd0,
+        sched_regs_stalled,
+        ctrl_bank,
+        soft_state != SOFT_IDLE,
+        bank_idle
+      };
       AddrIrqStatus: global_rd_data = {{(32 - IrqBits) {1'b0}}, irq_status};
       AddrIrqEnable: global_rd_data = {{(32 - IrqBits) {1'b0}}, irq_enable};
       AddrDropCount: global_rd_data = count_value[0];
