@@ -623,7 +623,7 @@ Resets
 Where requests meet
 -------------------
 
-- **Commit at the frame boundary.** The commit is decided once per frame, when the slot 0 window of the next frame opens (or, for a slot 0 that is masked, at the time it would open). A ``COMMIT`` written after that point waits for the next frame. The commits of disabled and enabled carriers are decided alike, with one exception. While no carrier words are made (before the input starts, and in a stall), a commit of a disabled carrier is taken without a decision, within a few cycles of the write once the carrier has had no word for 2,049 to 4,096 cycles, and at once after either reset. The window of the last slot of the old frame keeps the old set, and the front-end settings switch at the guard strobe before the boundary.
+- **Commit at the frame boundary.** The commit is decided once per frame, when the slot 0 window of the next frame opens (or, for a slot 0 that is masked, at the time it would open). A ``COMMIT`` written after that point waits for the next frame. The commits of disabled and enabled carriers are decided alike, with one exception. While no carrier words are made (before the input starts, and in a stall), a commit of a disabled carrier is taken without a decision, within a few cycles of the write once the carrier has had no word for 2,049 to 4,096 cycles, and at once after either reset. The window of the last slot of the old frame keeps the old set, and the front-end settings switch at the guard strobe before the boundary, except that a disabled carrier's ``bin`` switches at its guard strobe for slot 3 of the first disabled frame (`Carrier enable and disable`_).
 - **Bank switch with jobs in flight.** Windows opened before the switch keep the old bank until their records are done. The old bank stays in use, and a write to it returns SLVERR, until the last of those records is done.
 - **Write and read of one field in the same cycle.** The read returns the value before the write.
 - **Hardware set and software clear of one status bit in the same cycle.** The bit stays set.

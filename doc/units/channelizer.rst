@@ -163,7 +163,7 @@ The FFT output of antenna a is written to its own ``pyr_ram_1r1w`` of 2 x 64 wor
 Each carrier keeps a latched bin, a registered copy of its ``enable`` and its gain.
 
 - Every carrier gets a word in every frame. A disabled carrier's words keep its frame model in the scheduler running, so that its windows after an enable sit where they would have been without the disable, and so that the windows it opened before the disable receive all their samples.
-- The enable copy is the setting of the cycle before. While it is low, the latched bin follows ``bin`` of the settings, so a carrier that is enabled starts on the bin written with the enable. After a disable this starts only at the first strobe for the carrier with ``boundary`` set, because the window of the last slot before the disable still takes the carrier's words up to that point. Until then a new ``bin`` written with the disable waits, as it would for an enabled carrier.
+- The enable copy is the setting of the cycle before. While it is low, the latched bin follows ``bin`` of the settings, so a carrier that is enabled starts on the bin written with the enable. After a disable the old bin is held from the carrier's boundary strobe until its strobe for slot 3, because the window of the last slot before the disable still takes the carrier's words up to 127 quarter symbols past the boundary (727 after a commit that moves the frame earlier), and the slot 3 strobe comes at quarter symbol 1,274 at the earliest. A new ``bin`` written with the disable waits until then.
 - A strobe for the carrier with ``boundary`` set loads the bin from the settings. A change of ``bin`` alone does not move an enabled carrier.
 - A strobe for the carrier loads its gain. The frame and slot fields of the strobe are not used.
 - ``regs_dp_clear`` loads every bin from the settings and sets every gain to 0, and a disabled carrier's bin follows the settings from then on. ``rst_n`` sets the gains and bins to 0 and the enable copies to low, so the bins follow the settings from the first cycle.
@@ -244,9 +244,9 @@ The checks are therefore placed where a carrier reads the buffer:
 
 - The buffer RAMs are instantiated with ``WRITE_DATA_KNOWN`` cleared, so their wrapper checker requires a known address on every write and read but no known write data.
 - The reorder checker requires the write enable, the read enable, both buffer selects and both addresses to be known in every cycle after reset.
-- It requires the read data of every antenna to be known in the cycle after every read of a carrier in use, and that carrier's word to be known five cycles later. A carrier is in use while it is enabled and after a disable until the first boundary strobe, while its last window still takes words. The carrier number of every word must be known.
+- It requires the read data of every antenna to be known in the cycle after every read of a carrier in use, and that carrier's word to be known five cycles later. A carrier is in use while it is enabled and after a disable until its first boundary strobe. The carrier number of every word must be known.
 
-A carrier enabled before the prototype is written after power-up therefore gets undefined words, and the checkers flag them in simulation. Software writes the prototype before it enables the first carrier. The checks do not cover the last window's words after the boundary strobe that follows a disable (about 80 quarter symbols), because the carrier was enabled, and so checked, until the disable.
+A carrier enabled before the prototype is written after power-up therefore gets undefined words, and the checkers flag them in simulation. Software writes the prototype before it enables the first carrier. The checks do not cover the last window's words after the boundary strobe that follows a disable (up to 127 quarter symbols), which come from the held bin of a carrier that was enabled, and so checked, until the disable.
 
 ``channelizer_xstart4_4state`` and ``channelizer_xstart1_4state`` run from x. The bench feeds eight frames (256 samples per antenna) before it writes the prototype, with every carrier disabled, and then runs the tone case. To see that the read check can fail, we ran the one-antenna case once with carrier 0 enabled during those frames (``+early_enable=1``, no make target). The read check fired once in each of the eight frames, the word check with it, and the bench counted the words as unexpected. The top-level runs from x (``make test-top_directed_xstart`` and ``make test-mon4_directed_xstart``) pass with the same checks.
 
