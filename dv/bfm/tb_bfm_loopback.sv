@@ -198,14 +198,16 @@ module tb_bfm_loopback;
     if (rst_n && rvalid && !rready) r_stalls++;
   end
 
-  // ANTENNA SOURCE AND SHARED-READY CONSUMER
+  // ANTENNA SOURCE AND JOINING CONSUMER
+  // The consumer has an input FIFO per antenna and takes one sample from every
+  // FIFO in a cycle in which all hold one, as the block does.
   logic        [NumAnt-1:0]       ant_tvalid;
   logic        [NumAnt-1:0][31:0] ant_tdata;
   logic        [NumAnt-1:0]       ant_tready;
-  logic                           consumer_ready;
   int unsigned                    consumer_ready_low_percent = 0;
-  logic        [NumAnt-1:0]       ready_fault_mask = '0;
-  logic        [      31:0]       consumed                       [NumAnt][$];
+  int unsigned                    consumer_depth = 32;  // 33 makes a faulty FIFO
+  logic        [      31:0]       held                       [NumAnt][$];
+  logic        [      31:0]       consumed                   [NumAnt][$];
 
   pyr_ant_source_bfm #(
       .NumAnt(NumAnt)
@@ -217,16 +219,20 @@ module tb_bfm_loopback;
       .tready(ant_tready)
   );
 
-  assign ant_tready = {NumAnt{consumer_ready}} & ~ready_fault_mask;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      consumer_ready <= 1'b0;
+      ant_tready <= '0;
+      for (int a = 0; a < NumAnt; a++) held[a].delete();
     end else begin
-      if ((&ant_tvalid) && (&ant_tready)) begin
-        for (int a = 0; a < NumAnt; a++) consumed[a].push_back(ant_tdata[a]);
+      bit all_hold;
+      all_hold = 1'b1;
+      for (int a = 0; a < NumAnt; a++) if (held[a].size() == 0) all_hold = 1'b0;
+      for (int a = 0; a < NumAnt; a++) begin
+        if (ant_tvalid[a] && ant_tready[a]) held[a].push_back(ant_tdata[a]);
+        if (all_hold) consumed[a].push_back(held[a].pop_front());
+        ant_tready[a] <= held[a].size() < consumer_depth &&
+            $urandom_range(99, 0) >= consumer_ready_low_percent;
       end
-      consumer_ready <= $urandom_range(99, 0) >= consumer_ready_low_percent;
     end
   end
 
@@ -466,34 +472,58 @@ module tb_bfm_loopback;
   endtask
 
   // ANTENNA TESTS
-  task automatic ant_fast();
-    logic [31:0] sent[NumAnt][$];
-    bit emptied;
-    longint unsigned baseline;
-    baseline = u_ant.accepted[0];
+  task automatic ant_clear();
     for (int a = 0; a < NumAnt; a++) consumed[a].delete();
-    for (int n = 0; n < 300; n++) begin
-      for (int a = 0; a < NumAnt; a++) sent[a].push_back($urandom);
-    end
-    u_ant.push_antenna_arrays(sent);
-    consumer_ready_low_percent = 30;
-    u_ant.start(0, 1);
-    u_ant.wait_empty(5000, emptied);
-    u_ant.stop();
-    check(emptied, "antenna source did not empty");
+  endtask
+
+  // Every antenna's consumed samples must be the ones sent on it, in order, so the
+  // joined samples stay aligned.
+  task automatic ant_compare(input logic [31:0] sent[NumAnt][$], input string what);
     for (int a = 0; a < NumAnt; a++) begin
-      check(consumed[a].size() == 300, $sformatf(
-            "antenna %0d: %0d samples consumed", a, consumed[a].size()));
-      for (int n = 0; n < 300 && n < consumed[a].size(); n++) begin
+      check(consumed[a].size() == sent[a].size(), $sformatf(
+            "%s: antenna %0d: %0d samples consumed of %0d", what, a, consumed[a].size(),
+            sent[a].size()));
+      for (int n = 0; n < sent[a].size() && n < consumed[a].size(); n++) begin
         if (consumed[a][n] != sent[a][n]) begin
           check(1'b0, $sformatf(
-                "antenna %0d sample %0d: %h, sent %h", a, n, consumed[a][n], sent[a][n]));
+                "%s: antenna %0d sample %0d: %h, sent %h", what, a, n, consumed[a][n], sent[a][n]));
           break;
         end
       end
-      check(u_ant.accepted[a] - baseline == 300, $sformatf(
-            "antenna %0d accepted count %0d", a, u_ant.accepted[a] - baseline));
     end
+  endtask
+
+  task automatic ant_random(output logic [31:0] sent[NumAnt][$], input int count);
+    for (int a = 0; a < NumAnt; a++) sent[a].delete();
+    for (int n = 0; n < count; n++) begin
+      for (int a = 0; a < NumAnt; a++) sent[a].push_back($urandom);
+    end
+    u_ant.push_antenna_arrays(sent);
+  endtask
+
+  task automatic ant_run(input int unsigned timeout_cycles, input string what);
+    bit emptied;
+    u_ant.wait_empty(timeout_cycles, emptied);
+    u_ant.stop();
+    check(emptied, $sformatf("%s: antenna source did not empty", what));
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic ant_fast();
+    logic [31:0] sent[NumAnt][$];
+    longint unsigned baseline[NumAnt];
+    for (int a = 0; a < NumAnt; a++) baseline[a] = u_ant.accepted[a];
+    ant_clear();
+    ant_random(sent, 300);
+    consumer_ready_low_percent = 30;
+    u_ant.start(0, 1);
+    ant_run(5000, "lockstep");
+    ant_compare(sent, "lockstep");
+    for (int a = 0; a < NumAnt; a++) begin
+      check(u_ant.accepted[a] - baseline[a] == 300, $sformatf(
+            "antenna %0d accepted count %0d", a, u_ant.accepted[a] - baseline[a]));
+    end
+    check(u_ant.skew_largest <= 1, $sformatf("lockstep lead of %0d samples", u_ant.skew_largest));
     consumer_ready_low_percent = 0;
   endtask
 
@@ -514,47 +544,103 @@ module tb_bfm_loopback;
           "cadence 225/8: %0d samples in %0d cycles", got, cycles));
     check(u_ant.backlog_max <= 1, $sformatf(
           "cadence backlog %0d with tready high", u_ant.backlog_max));
-    @(posedge clk);
-    u_ant.queue.delete();
+    repeat (2) @(posedge clk);
+    u_ant.clear();
   endtask
 
   task automatic ant_file();
     int fd;
     string path;
-    bit emptied;
     if (!$value$plusargs("casedir=%s", path)) path = ".";
     path = {path, "/ant_samples.txt"};
     fd   = $fopen(path, "w");
     for (int n = 0; n < 20; n++)
       $fdisplay(fd, "%h %h %h %h", 32'(n), 32'(n + 100), 32'(n + 200), 32'(n + 300));
     $fclose(fd);
-    for (int a = 0; a < NumAnt; a++) consumed[a].delete();
+    ant_clear();
     u_ant.load_file(path);
     check(u_ant.queue.size() == 20, $sformatf("file gave %0d samples", u_ant.queue.size()));
     u_ant.start(0, 1);
-    u_ant.wait_empty(200, emptied);
-    u_ant.stop();
+    ant_run(200, "file");
     for (int a = 0; a < NumAnt; a++) begin
       check(consumed[a].size() == 20 && consumed[a][19] == 32'(19 + 100 * a), $sformatf(
             "file antenna %0d: %0d samples", a, consumed[a].size()));
     end
   endtask
 
+  // Independent tvalid with the lead held below the bound: tready must stay high.
+  task automatic ant_bounded();
+    logic [31:0] sent[NumAnt][$];
+    ant_clear();
+    ant_random(sent, 800);
+    u_ant.clear_stats();
+    u_ant.start(225, 8);
+    u_ant.stagger(1'b0, 500, 60);
+    u_ant.ready_expected = 1'b1;
+    ant_run(40_000, "bounded");
+    u_ant.ready_expected = 1'b0;
+    ant_compare(sent, "bounded");
+    check(u_ant.skew_largest >= 8 && u_ant.skew_largest <= u_ant.skew_max, $sformatf(
+          "bounded: largest lead %0d samples, limit %0d", u_ant.skew_largest, u_ant.skew_max));
+    check(u_ant.bound_cycles == 0, "bounded: an antenna reached the FIFO bound");
+  endtask
+
+  // Independent tvalid beyond the bound: the leading antennas must be held by tready.
+  task automatic ant_beyond();
+    logic [31:0] sent[NumAnt][$];
+    ant_clear();
+    ant_random(sent, 800);
+    u_ant.clear_stats();
+    u_ant.start(225, 8);
+    u_ant.stagger(1'b1, 1500, 200);
+    ant_run(60_000, "beyond");
+    ant_compare(sent, "beyond");
+    check(u_ant.skew_largest == 32 && u_ant.bound_cycles > 0, $sformatf(
+          "beyond: largest lead %0d samples, %0d cycles at the bound", u_ant.skew_largest,
+          u_ant.bound_cycles));
+    u_ant.lockstep();
+  endtask
+
+  // One antenna paused in lockstep: the others run on until their FIFOs are full.
+  task automatic ant_pause();
+    logic [31:0] sent[NumAnt][$];
+    ant_clear();
+    ant_random(sent, 200);
+    u_ant.clear_stats();
+    u_ant.start(225, 8);
+    u_ant.pause(50, 2000, 4'b0100);
+    ant_run(20_000, "pause");
+    ant_compare(sent, "pause");
+    check(u_ant.skew_largest == 32, $sformatf("pause: largest lead %0d samples", u_ant.skew_largest));
+  endtask
+
+  // A consumer that takes a sample beyond the bound, and one whose tready falls
+  // with room, must both be counted.
   task automatic ant_fault();
+    logic [31:0] sent[NumAnt][$];
     int unsigned baseline;
-    bit emptied;
-    for (int n = 0; n < 10; n++) u_ant.push('1);
     u_ant.quiet_checks = 1'b1;
+
     baseline = u_ant.errors;
+    consumer_depth = 33;
+    ant_random(sent, 400);
+    u_ant.start(225, 8);
+    u_ant.stagger(1'b1, 1500, 200);
+    ant_run(40_000, "deep FIFO");
+    check(u_ant.errors > baseline, "sample taken beyond the bound not caught");
+    consumer_depth = 32;
+    u_ant.lockstep();
+
+    baseline = u_ant.errors;
+    consumer_ready_low_percent = 20;
+    u_ant.ready_expected = 1'b1;
+    ant_random(sent, 20);
     u_ant.start(0, 1);
-    @(negedge clk);
-    ready_fault_mask = 4'b0100;
-    @(negedge clk);
-    ready_fault_mask = '0;
-    u_ant.wait_empty(100, emptied);
-    u_ant.stop();
-    repeat (2) @(posedge clk);
-    check(u_ant.errors > baseline, "ready differing between antennas not caught");
+    ant_run(2000, "ready low");
+    check(u_ant.errors > baseline, "tready low with room not caught");
+    u_ant.ready_expected = 1'b0;
+    consumer_ready_low_percent = 0;
+
     u_ant.quiet_checks = 1'b0;
   endtask
 
@@ -640,6 +726,9 @@ module tb_bfm_loopback;
     ant_fast();
     ant_cadence();
     ant_file();
+    ant_bounded();
+    ant_beyond();
+    ant_pause();
     ant_fault();
     rec_traffic();
     rec_faults();
