@@ -33,6 +33,22 @@ USABLE_BINS = [b for b in range(P.NUM_BINS) if b not in (0, P.NUM_BINS // 2)]
 # four back-end stages of at most 4,000 cycles each and the output queue, with room.
 RECORD_LAG = 3000
 
+# Cycle watchdog of a run: the input at the nominal rate with a quarter to spare, the
+# input gaps, and per segment the set-up, the drain and the wait for the last records.
+CYCLE_SLACK = 1.25
+SEGMENT_CYCLES = 1_200_000
+
+# Staggered antennas: each antenna's lag behind the nominal rate wanders up to the
+# first figure in cycles, with random tvalid gaps of up to the second after a
+# transfer. 500 cycles keeps every antenna within the bounded mode's lead, and
+# 1,500 cycles (53 samples) takes the leaders to the FIFO bound of 32.
+BOUNDED = ("bounded", 500, 60)
+BEYOND = ("beyond", 1500, 200)
+
+# Samples of the next segment left in each antenna's FIFO at a soft reset, one of
+# them full. Antenna 0 gets none, so nothing is joined before the reset.
+PRELOAD = (0, 32, 17, 5)
+
 
 # CASE DESCRIPTION
 @dataclass
@@ -53,16 +69,13 @@ class Mon4Case:
     level: float = -30.0
     glob: P.GlobalConfig = field(default_factory=P.GlobalConfig)
     cadence: tuple = (225, 8)
-    # After rst_n a carrier makes its first decision only at the decision point of a
-    # frame at offset 0, about 58,000 samples in, so the set-up feeds zeros as fast as
-    # the block takes them until the commits are taken.
-    preroll_cadence: tuple = (0, 1)
     mem_random: int = 0  # percent of cycles with a memory ready or response held back
     zero_errors: bool = True
     drop_free: bool = True
     intent: list = field(default_factory=list)
-    actions: object = None  # input gaps placed from the model run, as in top_model.Case
+    actions: object = None  # input gaps and antenna modes: f(segment, result, fed) gives (sample, kind, first, second)
     stall_checks: bool = False
+    preload: tuple = None  # samples per antenna left in the FIFOs at each soft reset
 
 
 def spec(number, bin_index, offset, slots, ring, freq_hz=0.0, nco_hz=0.0, frame_number=0, mask=0xFF, kp=2, ki=5):
@@ -376,33 +389,71 @@ def case_stall():
                     actions=actions, stall_checks=True, intent=[flagged])
 
 
-# Frames of the aligned case. The sixteenth window of a carrier at offset 256
-# closes near 2.06 frames, so the stream covers two whole frames of slots.
-ALIGNED_FRAMES = 2.1
-ALIGNED_SLOTS = 2 * P.SLOTS_PER_FRAME
+def case_skew():
+    """Every antenna's tvalid at random: first within the lead that keeps tready high, then
+    beyond the FIFO bound."""
+    rng = np.random.default_rng(1801)
+    bins = sparse_bins(rng, 5)
+    plans = []
+    for k, number in enumerate((1, 10, 15, 24, 32)):
+        slots = random_slots(rng, 1, delay=float(rng.uniform(-0.1, 0.1)), angle=float(rng.uniform(-50, 50)))
+        plans.append((number, spec(number, bins[k], 150 + 130 * k, slots, ring=k % 4, frame_number=70 * number)))
+    rings = [Ring(0x0000_0000_E000_0000, 4), Ring(0x0000_0000_E010_0000, 4),
+             Ring(0x0000_0005_0000_0000, 4), Ring(0x0000_0000_E020_0000, 4)]
+
+    def actions(k, res, fed):
+        return [(0,) + BOUNDED, (M.samples_for(0.25),) + BEYOND]
+
+    return Mon4Case("skew", 1802, table_of(plans), [M.Segment(0.5)], rings, ebn0=20.0, mem_random=10,
+                    actions=actions, preload=PRELOAD)
 
 
-def case_aligned():
+def case_skew_reset():
+    """rst_n with the antennas staggered beyond the bound, then a soft reset with the
+    FIFOs holding different counts, then a drained segment."""
+    rng = np.random.default_rng(1901)
+    bins = sparse_bins(rng, 5)
+    plans = []
+    # Early offsets, so that every carrier's slot 0 window closes long enough before a cut to be required
+    for k, number in enumerate((2, 8, 13, 20, 29)):
+        slots = random_slots(rng, 2, delay=float(rng.uniform(-0.1, 0.1)), angle=float(rng.uniform(-50, 50)))
+        plans.append((number, spec(number, bins[k], 128 + 45 * k, slots, ring=k % 4, frame_number=900 + number)))
+    rings = [Ring(0x0000_0000_F000_0000, 3), Ring(0x0000_0000_F010_0000, 3),
+             Ring(0x0000_0000_F020_0000, 3), Ring(0x0000_0006_0000_0000, 3)]
+    modes = (BEYOND, BOUNDED, BEYOND)
+
+    def actions(k, res, fed):
+        return [(0,) + modes[k]]
+
+    segments = [M.Segment(0.4, "rst"), M.Segment(0.4, "soft"), M.Segment(0.3)]
+    return Mon4Case("skew_reset", 1902, table_of(plans), segments, rings, ebn0=20.0, mem_random=20,
+                    actions=actions, preload=PRELOAD)
+
+
+# The sixteenth window of a carrier at offset 256 closes near 2.06 frames, so 2.1
+# frames cover two whole frames of slots, and 1.1 frames one.
+def case_aligned(frames=2.1, whole_frames=2, name="aligned"):
     """All 35 carriers at one offset and every slot busy, over four rings with a busy memory."""
     rng = np.random.default_rng(1601)
     odd = [b for b in USABLE_BINS if b % 2 == 1]
     bins = [int(b) for b in rng.permutation(odd + [10, 22, 44])[: P.NUM_CARRIERS]]
     plans = []
     for c in range(P.NUM_CARRIERS):
-        slots = random_slots(rng, int(np.ceil(ALIGNED_FRAMES)) + 1, timing=0.05, angle=float(rng.uniform(-50, 50)))
+        slots = random_slots(rng, int(np.ceil(frames)) + 1, timing=0.05, angle=float(rng.uniform(-50, 50)))
         plans.append((c, spec(c, bins[c], 256, slots, ring=c % 4, frame_number=50 * c)))
     rings = [Ring(0x0000_0000_C000_0000, 5), Ring(0x0000_0000_C010_0000, 5),
              Ring(0x0000_0004_0000_0000, 5), Ring(0x0000_0000_C020_0000, 5)]
+    needed = whole_frames * P.SLOTS_PER_FRAME
 
     def every_slot(k, res, counts, c):
         seen = {}
         for job in res.jobs:
-            if job.desc.close_sample + M.END_MARGIN <= M.samples_for(ALIGNED_FRAMES):
+            if job.desc.close_sample + M.END_MARGIN <= M.samples_for(frames):
                 seen.setdefault(job.carrier, []).append(job.slot.g)
         for number in range(P.NUM_CARRIERS):
             gs = seen.get(number, [])
-            if len(gs) < ALIGNED_SLOTS or gs != list(range(gs[0], gs[0] + len(gs))):
-                return False, f"carrier {number} has {len(gs)} required records, not {ALIGNED_SLOTS} in a row"
+            if len(gs) < needed or gs != list(range(gs[0], gs[0] + len(gs))):
+                return False, f"carrier {number} has {len(gs)} required records, not {needed} in a row"
         return True, "every carrier has a record for every slot"
 
     # Ties on a ring leave by carrier number only if every carrier closes in the
@@ -412,7 +463,7 @@ def case_aligned():
         return worst < 0.5, f"grid phase moved by {worst:.1f}/256 sample"
 
     glob = P.GlobalConfig(timing_gain_shift=15)
-    return Mon4Case("aligned", 1602, table_of(plans), [M.Segment(ALIGNED_FRAMES)], rings, ebn0=20.0, glob=glob,
+    return Mon4Case(name, 1602, table_of(plans), [M.Segment(frames)], rings, ebn0=20.0, glob=glob,
                     mem_random=30, zero_errors=False, intent=[every_slot, loops_still])
 
 
@@ -466,7 +517,10 @@ CASES = {
     "reset": case_reset,
     "interferer": case_interferer,
     "aligned": case_aligned,
+    "aligned_frame": lambda: case_aligned(1.1, 1, "aligned_frame"),
     "stall": case_stall,
+    "skew": case_skew,
+    "skew_reset": case_skew_reset,
     "rates": case_rates,
 }
 
@@ -507,14 +561,17 @@ def generate(case, outdir, with_records=False, with_windows=False):
             f.write(f"{r} {ring.base & 0xFFFFFFFF:08x} {ring.base >> 32:08x} {ring_cfg:08x}\n")
 
     plan = [f"cadence {case.cadence[0]} {case.cadence[1]}",
-            f"preroll_cadence {case.preroll_cadence[0]} {case.preroll_cadence[1]}",
             f"mem_random {case.mem_random}",
             f"zero_errors {int(case.zero_errors)}",
             f"drop_free {int(case.drop_free)}",
             f"record_lag {RECORD_LAG}",
             f"expect stall_checks {int(case.stall_checks)}",
             f"segments {len(case.segments)}"]
+    if case.preload:
+        assert len(case.preload) == ANTENNAS and case.preload[0] == 0 and max(case.preload) <= 32
+        plan.append("preload " + " ".join(str(n) for n in case.preload))
     summary = []
+    cycles = 0.0
     plans = [s.plan if s else None for s in case.carriers]
     for k, seg in enumerate(case.segments):
         fed = M.samples_for(seg.frames)
@@ -524,6 +581,8 @@ def generate(case, outdir, with_records=False, with_windows=False):
         i_words, q_words, input_clips = stimulus.to_input_words(x)
         res = M.run_model(i_words + 1j * q_words, configs, cfg, tables, codes)
         actions = case.actions(k, res, fed) if case.actions else []
+        cycles += fed * case.cadence[0] / case.cadence[1] * CYCLE_SLACK + SEGMENT_CYCLES
+        cycles += sum(first for _, kind, first, _ in actions if kind == "stall")
         if M.stall_starts(actions) and M.MODEL_STALLS:
             res = M.run_model(i_words + 1j * q_words, configs, cfg, tables, codes, stalls=M.stall_starts(actions))
         with open(os.path.join(outdir, f"seg{k}_ant.hex"), "w") as f:
@@ -595,6 +654,7 @@ def generate(case, outdir, with_records=False, with_windows=False):
             ok, text = check(k, res, counts, case)
             if not ok:
                 raise SystemExit(f"{case.name}: segment {k}: {text}")
+    plan.append(f"cycle_limit {int(cycles)}")
     with open(os.path.join(outdir, "plan.txt"), "w") as f:
         f.write("\n".join(plan) + "\n")
     print(f"{case.name}: " + "; ".join(summary))

@@ -2,20 +2,32 @@
 MON4_FLISTS := rtl/mon4.f rtl/mon4_chk.f rtl/common/sim.f dv/top/tb_mon4.f
 MON4_GEN := cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) gen_mon4.py
 MON4_RUNARGS := +verilator+error+limit+1000
-MON4_TESTS := directed rings reset interferer aligned stall
 MON4_RATES_TIMEOUT ?= 9000
-MON4_ALIGNED_TIMEOUT ?= 3600
 
-# mon4-gen-NAME writes the case into build/tests/mon4_NAME; the case is NAME up to
-# its first underscore, so mon4_directed_4state gets the directed case.
+# Tests in make test run at most about one frame after their set-up. The runs over
+# a frame go to make regress, each beside a shorter test of the same feature:
+# mon4_aligned (two frames of every slot) beside mon4_aligned_frame (one frame).
+MON4_TESTS := directed rings reset interferer stall skew skew_reset aligned_frame
+MON4_REGRESS := aligned
+MON4_REGRESS_TIMEOUT ?= 3600
+
+# mon4-gen-NAME writes the case into build/tests/mon4_NAME. The case is NAME when
+# gen_mon4.py has it, else NAME up to its first underscore, so mon4_directed_4state
+# gets the directed case.
+MON4_CASES := directed rings reset interferer aligned aligned_frame stall skew skew_reset rates
+mon4_case = $(if $(filter $(1),$(MON4_CASES)),$(1),$(firstword $(subst _, ,$(1))))
+
 mon4-gen-%:
 	@mkdir -p $(BUILD)/tests/mon4_$*
-	@$(MON4_GEN) $(firstword $(subst _, ,$*)) $(BUILD)/tests/mon4_$* > $(BUILD)/tests/mon4_$*/gen.log
+	@$(MON4_GEN) $(call mon4_case,$*) $(BUILD)/tests/mon4_$* > $(BUILD)/tests/mon4_$*/gen.log
 
 $(foreach t,$(MON4_TESTS),$(eval $(call vl_test,mon4_$(t),tb_mon4,$(MON4_FLISTS),$(MON4_RUNARGS),mon4-gen-$(t))))
-# Two frames of all 35 carriers take longer than the default limit of one test.
-test-mon4_aligned: TEST_TIMEOUT = $(MON4_ALIGNED_TIMEOUT)
+$(foreach t,$(MON4_REGRESS),$(eval $(call vl_test_regress,mon4_$(t),tb_mon4,$(MON4_FLISTS),$(MON4_RUNARGS),mon4-gen-$(t))))
 $(eval $(call fourstate_test,mon4_directed_4state,tb_mon4,$(MON4_FLISTS),,mon4-gen-directed_4state,pyr_mon4_top))
+
+# The runs carry their own cycle watchdog, and the regression runs a wall-clock
+# limit to match their length on a loaded machine.
+$(MON4_REGRESS:%=test-mon4_%): TEST_TIMEOUT = $(MON4_REGRESS_TIMEOUT)
 
 # Statistical run outside make test, as top-rates with four antennas and the DMA
 .PHONY: top-rates-mon4

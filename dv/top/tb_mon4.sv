@@ -10,13 +10,17 @@ module tb_mon4;
   localparam int SlotBytes = 512;
   localparam int DescBytes = 16;
   localparam int BeatBytes = 16;
+  localparam int FifoDepth = 32;  // antenna input FIFO, samples
   localparam int MaxSyncCycles = 16;  // rst_n release to the first transfer
   localparam int HangCycles = 2_000_000;
   localparam int RecordWaitCycles = 900_000;
   localparam int SettleCycles = 160_000;
-  localparam int CommitSamples = 70_000;  // more than a frame, which holds every carrier's first decision
+  localparam int CommitCycles = 4_096 + 1_024;  // idle time before a commit is taken, and a read round
+  localparam int AlignCycles = 20_000;  // staggered antennas catching up with the leader
+  localparam int PreloadCycles = 1_000;
+  localparam int JoinCycles = 800;  // the front end takes a joined sample every 11.9 cycles on average
+  localparam int ResamplerReach = 256;  // samples past a window's close that its last word needs
   localparam int CutWindow = 3_000;  // samples before a cut segment's end where the cut may fall
-  localparam int PrerollSamples = 8_000;
   localparam int ProgressEvery = 500_000;
   localparam int PollCycles = 300;  // software looks at its rings this often
   localparam int StatusCycles = 2_000;  // error response to RING_STATUS
@@ -84,6 +88,7 @@ module tb_mon4;
   localparam logic [31:0] IrqWatched = IrqDrop | IrqLate | IrqRingFull | IrqDmaError | IrqRecord |
       IrqStall;
   localparam logic [31:0] StatusStalled = 32'h0000_0010;
+  localparam logic [31:0] StatusAntFull = 32'h0000_0F00;
   localparam logic [31:0] RingEnable = 32'h8000_0000;
   localparam logic [31:0] RingCfgMask = 32'h8000_001F;
   localparam logic [31:0] RingIndexMask = 32'h0001_FFFF;
@@ -277,9 +282,10 @@ module tb_mon4;
   string casedir;
   int cadence_num = 225;
   int cadence_den = 8;
-  int preroll_num = 0;
-  int preroll_den = 1;
   int mem_random = 0;
+  longint cycle_limit = 0;  // the run fails past this cycle
+  bit preload = 1'b0;  // soft resets start with samples of the next segment in the FIFOs
+  int preload_count[NumAnt];
   bit drop_free = 1'b1;
   longint record_lag = 3000;
   int num_segments = 0;
@@ -296,6 +302,8 @@ module tb_mon4;
   longint action_second[$];
   bit stall_checks = 1'b0;  // STALL_COUNT, STATUS.STALLED and the STALL interrupt are checked
   int stalls_seen = 0;
+  string source_mode = "lockstep";
+  bit mode_open = 1'b0;  // a span of one source mode is being measured
 
   // Register images
   logic [15:0] table_offset[$];
@@ -358,8 +366,13 @@ module tb_mon4;
       if (got != 1) break;
       case (word)
         "cadence": got = $fscanf(fd, "%d %d", cadence_num, cadence_den);
-        "preroll_cadence": got = $fscanf(fd, "%d %d", preroll_num, preroll_den);
         "mem_random": got = $fscanf(fd, "%d", mem_random);
+        "cycle_limit": got = $fscanf(fd, "%d", cycle_limit);
+        "preload": begin
+          preload = 1'b1;
+          for (int a = 0; a < NumAnt; a++) got = $fscanf(fd, "%d", preload_count[a]);
+          check(got == 1, "plan: preload unreadable");
+        end
         "zero_errors": got = $fscanf(fd, "%d", zero_errors);
         "drop_free": got = $fscanf(fd, "%d", drop_free);
         "record_lag": got = $fscanf(fd, "%d", record_lag);
@@ -507,25 +520,42 @@ module tb_mon4;
   endfunction
 
   // ACTIVITY MONITORS
-  longint accepted = 0;  // samples accepted since time 0
-  longint fed_base = 0;  // accepted count at the start of the current stream
+  // The block joins the antennas' samples behind their FIFOs, so the input sample
+  // count is the count of the slowest antenna.
+  longint antenna_accepted[NumAnt];  // since the last rst_n
+  longint fed_base = 0;  // joined count at the start of the current stream
   bit inputs_held = 1'b0;  // between a soft reset write and its end
   longint unsigned held_accept = 0;  // first sample accepted while held, 0 for none
   longint unsigned last_progress = 0;
 
-  function automatic longint fed();
-    return accepted - fed_base;
+  function automatic longint joined();
+    longint low;
+    low = antenna_accepted[0];
+    for (int a = 1; a < NumAnt; a++) if (antenna_accepted[a] < low) low = antenna_accepted[a];
+    return low;
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && (&ant_tvalid) && (&ant_tready)) begin
-      accepted <= accepted + 1;
-      if (inputs_held && held_accept == 0) held_accept <= cycle;
+  function automatic longint fed();
+    return joined() - fed_base;
+  endfunction
+
+  function automatic longint antenna_fed(input int a);
+    return antenna_accepted[a] - fed_base;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < NumAnt; a++) antenna_accepted[a] <= 0;
+    end else begin
+      for (int a = 0; a < NumAnt; a++) begin
+        if (ant_tvalid[a] && ant_tready[a]) antenna_accepted[a] <= antenna_accepted[a] + 1;
+      end
+      if ((|(ant_tvalid & ant_tready)) && inputs_held && held_accept == 0) held_accept <= cycle;
     end
   end
 
   always @(posedge clk) begin
-    if (((&ant_tvalid) && (&ant_tready)) || (axi_wvalid && axi_wready) ||
+    if ((|(ant_tvalid & ant_tready)) || (axi_wvalid && axi_wready) ||
         (axil_bvalid && axil_bready) || (axil_rvalid && axil_rready)) begin
       last_progress <= cycle;
     end
@@ -546,11 +576,16 @@ module tb_mon4;
     end
   end
 
-  // Watchdog
+  // Watchdogs
   always @(posedge clk) begin
     if (cycle - last_progress > HangCycles) begin
       errors++;
       $error("no sample, DMA beat or register response for %0d cycles", HangCycles);
+      finish();
+    end
+    if (cycle_limit != 0 && longint'(cycle) > cycle_limit) begin
+      errors++;
+      $error("cycle limit of %0d reached", cycle_limit);
       finish();
     end
     if (cycle % ProgressEvery == 0 && cycle != 0) begin
@@ -1201,7 +1236,8 @@ module tb_mon4;
   endtask
 
   // ACTIONS
-  // Input gaps at a sample count of the segment, on the antennas of a mask
+  // Input gaps on the antennas of a mask, and changes of the way the antennas'
+  // tvalid are driven, at a sample count of the segment
   task automatic run_actions(input int segment);
     foreach (action_kind[k]) begin
       if (segment_actions[k] != segment) continue;
@@ -1216,9 +1252,48 @@ module tb_mon4;
                action_second[k], fed());
       case (action_kind[k])
         "stall": input_stall(action_sample[k], int'(action_first[k]), NumAnt'(action_second[k]));
+        "lockstep", "bounded", "beyond": begin
+          close_mode();
+          source_mode = action_kind[k];
+          open_mode(int'(action_first[k]), int'(action_second[k]));
+        end
         default: check(1'b0, $sformatf("unknown action %s", action_kind[k]));
       endcase
     end
+  endtask
+
+  // STAGGERED ANTENNAS
+  // Bounded mode keeps every antenna within the source's skew_max of the slowest.
+  // Beyond it, the leaders must be held by tready at the FIFO depth, and the span
+  // must have reached that bound for the test to count. The join waits for the
+  // front end, so a FIFO can fill below the bound, and tready low is only counted.
+  task automatic open_mode(input int lag_cycles, input int gap_cycles);
+    u_ant.clear_stats();
+    mode_open = 1'b1;
+    case (source_mode)
+      "bounded": u_ant.stagger(1'b0, lag_cycles, gap_cycles);
+      "beyond": u_ant.stagger(1'b1, lag_cycles, gap_cycles);
+      default: u_ant.lockstep();
+    endcase
+  endtask
+
+  task automatic close_mode();
+    if (!mode_open) return;
+    mode_open = 1'b0;
+    $display("FIGURE antennas, %s: largest lead %0d samples, %0d cycles at the FIFO bound, %0d cycles with a tready low",
+             source_mode, u_ant.skew_largest, u_ant.bound_cycles, u_ant.not_ready_cycles);
+    case (source_mode)
+      "bounded": begin
+        check(u_ant.skew_largest >= 8, $sformatf(
+              "bounded stagger: largest lead only %0d samples", u_ant.skew_largest));
+      end
+      "beyond": begin
+        check(u_ant.bound_cycles > 0, $sformatf(
+              "stagger beyond the bound: no antenna reached it (largest lead %0d samples)",
+              u_ant.skew_largest));
+      end
+      default: ;
+    endcase
   endtask
 
   // The source holds back sample n for gap cycles on the antennas of the mask, which
@@ -1227,12 +1302,31 @@ module tb_mon4;
   // after the input resumes.
   task automatic input_stall(input longint n, input int gap, input logic [NumAnt-1:0] mask);
     logic [31:0] data;
+    logic [NumAnt-1:0] waiting;
     longint unsigned stopped;
     while (fed() < n) @(posedge clk);
     stopped = cycle;
     if (gap >= 2_200 && stall_checks) begin
       while (cycle - stopped < StallSeen) @(posedge clk);
       check(fed() == n, $sformatf("sample %0d taken during the gap", fed()));
+
+      // The antennas that go on offering fill their FIFOs and are then held.
+      waiting = ~mask;
+      reg_expect(RegStatus, 32'(waiting) << 8, StatusAntFull, "STATUS.ANT_FULL with some antennas held");
+      for (int a = 0; a < NumAnt; a++) begin
+        if (mask[a]) begin
+          check(antenna_fed(a) == n, $sformatf(
+                "antenna %0d took %0d samples while held at %0d", a, antenna_fed(a), n));
+        end else begin
+          check(antenna_fed(a) == n + FifoDepth && !ant_tready[a], $sformatf(
+                "antenna %0d took %0d samples, tready %0d, while the others are held at %0d",
+                a,
+                antenna_fed(a),
+                ant_tready[a],
+                n
+                ));
+        end
+      end
       reg_expect(RegStatus, StatusStalled, StatusStalled, "STATUS.STALLED in a stall");
       reg_read(RegIrqStatus, data);
       check((data & IrqStall) != 0 && irq, $sformatf("in a stall: IRQ_STATUS 0x%08h, irq %0d",
@@ -1261,7 +1355,7 @@ module tb_mon4;
 
   // STIMULUS
   task automatic load_stream(input int segment);
-    u_ant.queue.delete();
+    u_ant.clear();
     u_ant.load_file($sformatf("%s/seg%0d_ant.hex", casedir, segment));
     check(u_ant.queue.size() == segment_samples[segment], $sformatf(
           "segment %0d stream holds %0d samples, plan says %0d",
@@ -1271,16 +1365,64 @@ module tb_mon4;
           ));
   endtask
 
-  task automatic load_zeros(input longint count);
-    u_ant.queue.delete();
-    for (longint n = 0; n < count; n++) u_ant.push('0);
+  // Every antenna stops at the count of the one furthest ahead, and the front end is
+  // given time to join what the FIFOs hold, because a soft reset keeps it.
+  task automatic stop_inputs();
+    bit aligned;
+    u_ant.align(AlignCycles, aligned);
+    check(aligned, $sformatf("antennas not aligned after %0d cycles", AlignCycles));
+    u_ant.stop();
+    u_ant.release_limits();
+    repeat (JoinCycles) @(posedge clk);
   endtask
 
-  // The source stops at an edge that takes its sample or has none, so nothing is withdrawn.
-  task automatic stop_source();
-    do @(posedge clk); while (ant_tvalid && !ant_tready);
-    u_ant.stop();
-    @(posedge clk);
+  // The first samples of the next segment go into the FIFOs, as many on each antenna
+  // as the plan says (none without a preload entry), with none on antenna 0 so that
+  // nothing is joined. A soft reset keeps them, and they must come out first and
+  // aligned after it.
+  task automatic preload_fifos(input int segment);
+    bit filled;
+    logic [NumAnt-1:0] full;
+    load_stream(segment);
+    u_ant.start(0, 1);
+    for (int a = 0; a < NumAnt; a++) u_ant.limit[a] = preload ? longint'(preload_count[a]) : 0;
+    u_ant.offer_all = 1'b1;
+    filled = 1'b0;
+    for (int n = 0; n < PreloadCycles && !filled; n++) begin
+      @(posedge clk);
+      filled = ant_tvalid == '0;
+      for (int a = 0; a < NumAnt; a++) begin
+        if (u_ant.taken[a] != u_ant.limit[a]) filled = 1'b0;
+      end
+    end
+    check(filled, $sformatf(
+          "FIFOs not filled with %0d, %0d, %0d and %0d samples: %0d, %0d, %0d and %0d taken",
+          u_ant.limit[0],
+          u_ant.limit[1],
+          u_ant.limit[2],
+          u_ant.limit[3],
+          u_ant.taken[0],
+          u_ant.taken[1],
+          u_ant.taken[2],
+          u_ant.taken[3]
+          ));
+    for (int a = 0; a < NumAnt; a++) full[a] = u_ant.limit[a] >= FifoDepth;
+    reg_expect(RegStatus, 32'(full) << 8, StatusAntFull, "STATUS.ANT_FULL with the FIFOs filled");
+  endtask
+
+  // The input runs on until just past the close of the next window, so that its
+  // record is on its way to the DMA when the soft reset comes.
+  task automatic run_past_close(input int segment);
+    longint target;
+    longint close;
+    target = -1;
+    foreach (expected[k]) begin
+      close = expected[k].close_sample + ResamplerReach;
+      if (expected[k].segment == segment && close >= fed() && close < segment_samples[segment] &&
+          (target < 0 || close < target))
+        target = close;
+    end
+    if (target >= 0) while (fed() < target) @(posedge clk);
   endtask
 
   // PROGRAMMING
@@ -1321,30 +1463,29 @@ module tb_mon4;
     end
   endtask
 
-  // The commits of disabled carriers are decided at the frame boundary like any
-  // other, and a frame model advances only with the input, so zeros are fed until
-  // every carrier has made its first decision.
+  // The input has not started, so the commits of the disabled carriers are taken
+  // without a decision: at once after a reset, or once the carrier has had no word
+  // for 4,096 cycles at most.
   task automatic wait_commits();
     logic [31:0] data;
-    longint start;
+    longint unsigned start;
     bit pending;
-    start   = accepted;
+    start   = cycle;
     pending = 1'b1;
     while (pending) begin
       pending = 1'b0;
-      if (u_ant.queue.size() < PrerollSamples / 4) begin
-        for (int n = 0; n < PrerollSamples; n++) u_ant.push('0);
-      end
       foreach (carrier_number[k]) begin
         reg_read(carrier_reg(carrier_number[k], Commit), data);
         if (data[0]) pending = 1'b1;
       end
-      if (pending && accepted - start > CommitSamples) begin
+      if (pending && cycle - start > CommitCycles) begin
         check(1'b0, $sformatf(
-              "commits of disabled carriers not taken after %0d samples", accepted - start));
+              "commits of disabled carriers not taken %0d cycles after the last, with the input stopped",
+              cycle - start));
         return;
       end
     end
+    check(fed() == 0, $sformatf("%0d samples taken during the set-up", fed()));
     foreach (carrier_number[k]) begin
       int c;
       c = carrier_number[k];
@@ -1493,7 +1634,8 @@ module tb_mon4;
     check(resp == RespSlverr, $sformatf("byte write to a table answered %0d", resp));
   endtask
 
-  // Soft reset with ENABLE set: drain, clear, then a sample in the first cycle after.
+  // Soft reset with ENABLE set and the input stopped: drain, clear, then a sample in
+  // the first cycle after.
   // Samples may be taken again once a read has returned SOFT_RESET low, never before.
   // The DMA must have finished every record it started, and the rings keep their
   // heads, tails and overrun counts.
@@ -1501,39 +1643,53 @@ module tb_mon4;
     logic [31:0] data;
     logic [31:0] ctrl;
     longint drops_before[NumRings];
+    longint lead[NumAnt];
     longint unsigned last_busy;
-    bit first_ready;
     for (int r = 0; r < NumRings; r++) begin
       reg_read(ring_reg(r, RingDrops), data);
       drops_before[r] = longint'(data);
     end
     ctrl = CtrlEnable | CtrlSoftReset | (active_bank ? CtrlTableBank : 32'h0);
-    stop_source();
+    fed_base = joined();
+    preload_fifos(next_segment);
     reg_write(RegCtrl, ctrl);
     held_accept = 0;
     inputs_held = 1'b1;
-    fed_base = accepted;
-    load_stream(next_segment);
-    u_ant.start(cadence_num, cadence_den);
+
+    // Every antenna offers its next sample through the drain.
+    u_ant.release_limits();
+    u_ant.offer_all = 1'b1;
     data = 32'h2;
     last_busy = cycle;
+    // A read answers with the value at some cycle after its address was taken, so a
+    // sample may be taken after the address of the last read that still returned 1.
     while (data[1]) begin
       reg_read(RegCtrl, data);
       if (data[1]) begin
-        last_busy = cycle;
+        last_busy = u_axil.ar_edge;
         reg_expect(RegId, IdValue, 32'hFFFF_FFFF, "ID during the soft reset");
       end
     end
+    for (int a = 0; a < NumAnt; a++) lead[a] = antenna_accepted[a] - joined();
     @(posedge clk);
-    first_ready = &ant_tready;
+    for (int a = 0; a < NumAnt; a++) begin
+      check(ant_tvalid[a] && ant_tready[a] == (lead[a] < FifoDepth), $sformatf(
+            "antenna %0d in the first cycle after SOFT_RESET reads 0: tvalid %0d, tready %0d, FIFO holding %0d samples",
+            a,
+            ant_tvalid[a],
+            ant_tready[a],
+            lead[a]
+            ));
+    end
     inputs_held = 1'b0;
+    u_ant.offer_all = 1'b0;
+    u_ant.set_cadence(cadence_num, cadence_den);
     dma_segment = next_segment;
     check(held_accept == 0 || held_accept > last_busy, $sformatf(
-          "antenna sample accepted in cycle %0d, before SOFT_RESET read 0 (last read 1 in cycle %0d)",
+          "antenna sample accepted in cycle %0d, before SOFT_RESET read 0 (address of the last read of 1 taken in cycle %0d)",
           held_accept,
           last_busy
           ));
-    check(first_ready, "antenna input not ready in the first cycle after SOFT_RESET reads 0");
     check(data[0] == 1'b1, "ENABLE lost in the soft reset");
     check(dma_writes.size() == 0, $sformatf(
           "%0d DMA responses outstanding after the soft reset", dma_writes.size()));
@@ -1565,14 +1721,17 @@ module tb_mon4;
     clear_counters();
   endtask
 
-  // rst_n, with the sources and the memory reset alongside, and accesses in the first cycle after.
+  // rst_n, with the sources and the memory reset alongside, and accesses in the first
+  // cycle after: a register read and one sample on every antenna. The input then
+  // stops until the set-up is done.
   task automatic hard_reset(input bit first);
     logic [31:0] data;
     logic [1:0] resp;
     longint unsigned released;
     longint unsigned read_done;
-    longint unsigned first_sample;
-    longint unsigned first_offer;
+    longint unsigned first_offer[NumAnt];
+    longint unsigned first_take[NumAnt];
+    bit all_taken;
     if (!first) begin
       consumer_enabled = 1'b0;
       while (consumer_busy) @(posedge clk);
@@ -1581,38 +1740,55 @@ module tb_mon4;
     rst_n = 1'b0;
     u_ant.stop();
     repeat (5) @(negedge clk);
-    fed_base = accepted;
-    load_zeros(PrerollSamples);
-    u_ant.start(preroll_num, preroll_den);
+    fed_base = 0;
+    u_ant.clear();
+    u_ant.push('0);
+    u_ant.start(0, 1);
+    u_ant.offer_all = 1'b1;
     active_bank = 0;
     if (!first) hard_resets++;
     rst_n = 1'b1;
     released = cycle;
-    first_sample = 0;
+    for (int a = 0; a < NumAnt; a++) begin
+      first_offer[a] = 0;
+      first_take[a]  = 0;
+    end
     fork
       begin
         u_axil.read(first ? RegAgc : RegIrqEnable, data, resp);
         read_done = cycle;
       end
       begin
-        do @(posedge clk); while (!(&ant_tvalid));
-        first_offer = cycle;
-        while (!(&ant_tready)) @(posedge clk);
-        first_sample = cycle;
+        all_taken = 1'b0;
+        for (int n = 0; n < 4 * MaxSyncCycles && !all_taken; n++) begin
+          @(posedge clk);
+          all_taken = 1'b1;
+          for (int a = 0; a < NumAnt; a++) begin
+            if (ant_tvalid[a] && first_offer[a] == 0) first_offer[a] = cycle;
+            if (ant_tvalid[a] && ant_tready[a] && first_take[a] == 0) first_take[a] = cycle;
+            if (first_take[a] == 0) all_taken = 1'b0;
+          end
+        end
       end
     join
+    u_ant.stop();
+    u_ant.offer_all = 1'b0;
     check(resp == RespOkay && data == (first ? AgcReset : 32'h0), $sformatf(
           "first read after rst_n: response %0d, data 0x%08h", resp, data));
     check(read_done - released <= MaxSyncCycles, $sformatf(
           "first read after rst_n took %0d cycles", read_done - released));
-    check(first_sample - ((first_offer > released) ? first_offer : released) <= MaxSyncCycles,
-          $sformatf(
-          "first antenna sample after rst_n, offered %0d cycles after the release, accepted %0d cycles after it",
-          first_offer - released,
-          first_sample - released
-          ));
+    for (int a = 0; a < NumAnt; a++) begin
+      check(first_offer[a] != 0 && first_offer[a] - released <= 2 && first_take[a] != 0 &&
+              first_take[a] - released <= MaxSyncCycles, $sformatf(
+            "antenna %0d after rst_n: sample offered %0d cycles after the release, accepted %0d cycles after it",
+            a,
+            first_offer[a] - released,
+            first_take[a] - released
+            ));
+    end
     check(dma_writes.size() == 0 && !axi_awvalid && !axi_wvalid,
           "DMA write in flight right after rst_n");
+    fed_base = joined();
   endtask
 
   // SEGMENT END
@@ -1779,6 +1955,7 @@ module tb_mon4;
   // REPORT
   task automatic finish();
     report_figures();
+    $display("FIGURE cycles %0d", cycle);
     $display("FIGURE descriptors %0d", descriptors_read);
     for (int r = 0; r < NumRings; r++) begin
       $display("FIGURE ring %0d: %0d written, %0d dropped, %0d overruns reported", r,
@@ -1828,6 +2005,7 @@ module tb_mon4;
       end else begin
         while (fed() < segment_samples[s] - CutWindow) @(posedge clk);
       end
+      close_mode();
       case (segment_end[s])
         "rst": begin
           wait_mid_dma();
@@ -1841,6 +2019,8 @@ module tb_mon4;
           soft_reset(s + 1);
         end
         "soft": begin
+          run_past_close(s);
+          stop_inputs();
           wait_mid_dma();
           soft_reset(s + 1);
         end
