@@ -47,17 +47,19 @@ module pyr_ant_source_bfm #(
   int unsigned checks = 0;
 
   // CADENCE AND LAG STATE
-  // Each antenna keeps its own cadence clock. In the staggered modes the clock
-  // runs at half or one and a half times real time while the antenna's lag walks
-  // toward a random target, so the antenna's rate stays within half of the nominal
-  // one either way and the joined input has no long gap.
+  // Each antenna keeps its own cadence clock. In the staggered modes the clock runs
+  // at half or 1.2 times real time while the antenna's lag walks toward a random
+  // target, and stands still through a random gap, so an antenna never catches up
+  // in a burst. The joined input then stays within 1.2 times the nominal rate,
+  // because the block's timestamps are latched some hundred cycles after the
+  // window's first sample and so count the samples that arrive meanwhile.
   longint unsigned base = 0;  // run index of queue[0]
   longint unsigned due_base = 0;
   longint unsigned clock_count[NumAnt];
   int unsigned lag[NumAnt];
   int unsigned lag_target[NumAnt];
   int unsigned gap_left[NumAnt];
-  bit walk_phase = 1'b0;
+  int unsigned walk_phase = 0;
 
   // A pause holds tvalid low on the antennas of pause_mask once they have taken
   // pause_after samples of the run, until pause_gap cycles after the last of them
@@ -330,15 +332,17 @@ module pyr_ant_source_bfm #(
       end
 
       // CADENCE
-      walk_phase = !walk_phase;
+      walk_phase = (walk_phase + 1) % 10;
       for (int a = 0; a < NumAnt; a++) begin
-        if (mode == ModeLockstep || lag_max == 0) begin
+        if (mode == ModeLockstep) begin
           clock_count[a]++;
+        end else if (gap_left[a] != 0) begin
+          lag[a]++;
         end else begin
           if (lag[a] == lag_target[a]) lag_target[a] = $urandom_range(lag_max, 0);
-          if (lag[a] < lag_target[a] && walk_phase) begin
+          if (lag[a] < lag_target[a] && walk_phase % 2 == 0) begin
             lag[a]++;
-          end else if (lag[a] > lag_target[a] && walk_phase) begin
+          end else if (lag[a] > lag_target[a] && walk_phase % 5 == 0) begin
             lag[a]--;
             clock_count[a] += 2;
           end else begin

@@ -307,7 +307,9 @@ module tb_bfm_loopback;
     tx_records.push_back(record);
     tx_fault_beat.push_back(fault_beat);
     tx_change.push_back(change_stalled);
-    while (tx_records.size() != 0) @(posedge clk);
+
+    // The driver lets go of a record when its last beat is offered, not taken.
+    while (tx_records.size() != 0 || (rec_tvalid && !rec_tready)) @(posedge clk);
   endtask
 
   function automatic record_t make_record(input int unsigned bytes,
