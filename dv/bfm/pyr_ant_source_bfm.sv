@@ -27,7 +27,7 @@ module pyr_ant_source_bfm #(
   int unsigned mode = ModeLockstep;
   int unsigned lag_max = 0;  // cycles an antenna may fall behind the cadence
   int unsigned gap_max = 0;  // longest random tvalid gap after a transfer, cycles
-  int unsigned gap_percent = 20;  // transfers followed by a random gap
+  int unsigned gap_percent = 10;  // transfers followed by a random gap
   int unsigned skew_max = FifoDepth - 8;  // bounded mode: largest lead over the slowest antenna
   bit offer_all = 1'b0;  // every antenna offers its next sample at once
   bit ready_expected = 1'b0;  // tready must be high on every antenna with room to spare
@@ -48,11 +48,13 @@ module pyr_ant_source_bfm #(
 
   // CADENCE AND LAG STATE
   // Each antenna keeps its own cadence clock. In the staggered modes the clock runs
-  // at half or 1.2 times real time while the antenna's lag walks toward a random
+  // at 0.8 or 1.2 times real time while the antenna's lag walks toward a random
   // target, and stands still through a random gap, so an antenna never catches up
   // in a burst. The joined input then stays within 1.2 times the nominal rate,
   // because the block's timestamps are latched some hundred cycles after the
-  // window's first sample and so count the samples that arrive meanwhile.
+  // window's first sample and so count the samples that arrive meanwhile. It also
+  // gives every 32 samples within about 1,500 cycles, well inside the 2,048 cycles
+  // without a carrier word that make a stall.
   longint unsigned base = 0;  // run index of queue[0]
   longint unsigned due_base = 0;
   longint unsigned clock_count[NumAnt];
@@ -319,7 +321,8 @@ module pyr_ant_source_bfm #(
           taken[a]++;
           accepted[a]++;
           accepted_after_reset[a]++;
-          if (mode != ModeLockstep && gap_max != 0 && $urandom_range(99, 0) < gap_percent) begin
+          if (mode != ModeLockstep && gap_max != 0 && lag[a] < lag_max &&
+              $urandom_range(99, 0) < gap_percent) begin
             gap_left[a] = $urandom_range(gap_max, 1);
           end
         end
@@ -340,7 +343,7 @@ module pyr_ant_source_bfm #(
           lag[a]++;
         end else begin
           if (lag[a] == lag_target[a]) lag_target[a] = $urandom_range(lag_max, 0);
-          if (lag[a] < lag_target[a] && walk_phase % 2 == 0) begin
+          if (lag[a] < lag_target[a] && walk_phase % 5 == 0) begin
             lag[a]++;
           end else if (lag[a] > lag_target[a] && walk_phase % 5 == 0) begin
             lag[a]--;

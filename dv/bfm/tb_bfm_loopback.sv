@@ -577,7 +577,7 @@ module tb_bfm_loopback;
     ant_random(sent, 800);
     u_ant.clear_stats();
     u_ant.start(225, 8);
-    u_ant.stagger(1'b0, 500, 60);
+    u_ant.stagger(1'b0, 500, 40);
     u_ant.ready_expected = 1'b1;
     ant_run(40_000, "bounded");
     u_ant.ready_expected = 1'b0;
@@ -591,11 +591,11 @@ module tb_bfm_loopback;
   task automatic ant_beyond();
     logic [31:0] sent[NumAnt][$];
     ant_clear();
-    ant_random(sent, 800);
+    ant_random(sent, 2000);
     u_ant.clear_stats();
     u_ant.start(225, 8);
-    u_ant.stagger(1'b1, 1500, 200);
-    ant_run(60_000, "beyond");
+    u_ant.stagger(1'b1, 1500, 100);
+    ant_run(100_000, "beyond");
     ant_compare(sent, "beyond");
     check(u_ant.skew_largest == 32 && u_ant.bound_cycles > 0, $sformatf(
           "beyond: largest lead %0d samples, %0d cycles at the bound", u_ant.skew_largest,
@@ -625,13 +625,12 @@ module tb_bfm_loopback;
 
     baseline = u_ant.errors;
     consumer_depth = 33;
-    ant_random(sent, 400);
+    ant_random(sent, 200);
     u_ant.start(225, 8);
-    u_ant.stagger(1'b1, 1500, 200);
-    ant_run(40_000, "deep FIFO");
+    u_ant.pause(50, 2000, 4'b0100);
+    ant_run(20_000, "deep FIFO");
     check(u_ant.errors > baseline, "sample taken beyond the bound not caught");
     consumer_depth = 32;
-    u_ant.lockstep();
 
     baseline = u_ant.errors;
     consumer_ready_low_percent = 20;
