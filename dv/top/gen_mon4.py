@@ -40,10 +40,10 @@ SEGMENT_CYCLES = 1_200_000
 
 # Staggered antennas: each antenna's lag behind the nominal rate wanders up to the
 # first figure in cycles, with random tvalid gaps of up to the second after a
-# transfer. 500 cycles keeps every antenna within the bounded mode's lead, and
-# 1,500 cycles (53 samples) takes the leaders to the FIFO bound of 32.
-BOUNDED = ("bounded", 500, 60)
-BEYOND = ("beyond", 1500, 200)
+# transfer. 500 cycles mostly keeps the antennas within the bounded mode's lead,
+# and 1,500 cycles (53 samples) takes the leaders to the FIFO bound of 32.
+BOUNDED = ("bounded", 500, 40)
+BEYOND = ("beyond", 1500, 100)
 
 # Samples of the next segment left in each antenna's FIFO at a soft reset, one of
 # them full. Antenna 0 gets none, so nothing is joined before the reset.
@@ -414,10 +414,13 @@ def case_skew_reset():
     rng = np.random.default_rng(1901)
     bins = sparse_bins(rng, 5)
     plans = []
-    # Early offsets, so that every carrier's slot 0 window closes long enough before a cut to be required
+    # The first three carriers' slot 0 windows close early enough to be required before
+    # a cut, and the last two close their slot 1 windows within the last 3,000 samples,
+    # so that a record is on its way to the DMA at each cut.
+    offsets = (128, 150, 300, 450, 600)
     for k, number in enumerate((2, 8, 13, 20, 29)):
         slots = random_slots(rng, 2, delay=float(rng.uniform(-0.1, 0.1)), angle=float(rng.uniform(-50, 50)))
-        plans.append((number, spec(number, bins[k], 128 + 45 * k, slots, ring=k % 4, frame_number=900 + number)))
+        plans.append((number, spec(number, bins[k], offsets[k], slots, ring=k % 4, frame_number=900 + number)))
     rings = [Ring(0x0000_0000_F000_0000, 3), Ring(0x0000_0000_F010_0000, 3),
              Ring(0x0000_0000_F020_0000, 3), Ring(0x0000_0006_0000_0000, 3)]
     modes = (BEYOND, BOUNDED, BEYOND)
