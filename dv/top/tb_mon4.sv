@@ -25,7 +25,7 @@ module tb_mon4;
   localparam int PollCycles = 300;  // software looks at its rings this often
   localparam int StatusCycles = 2_000;  // error response to RING_STATUS
   localparam int StallArm = 64;  // samples before a gap at which the source is told
-  localparam int StallSeen = 2_400;  // cycles into a gap by which a stall must be detected
+  localparam int StallMargin = 200;  // cycles before a gap ends by which its stall must be seen
   localparam int StallCleared = 4_000;  // cycles after the input resumes by which STALLED must fall
   localparam int StopSlack = 4;  // cycles after an error response in which a record may still start
   localparam longint BaseStep = 64'h0000_0000_0100_0000;  // ring bases move by this at each rst_n
@@ -1300,6 +1300,10 @@ module tb_mon4;
   // holds every antenna. A gap of 2,200 cycles or more is a stall: it must be seen in
   // STATUS, IRQ_STATUS, irq and STALL_COUNT while it lasts, and STALLED must fall soon
   // after the input resumes.
+  // The gaps start at a bank frame boundary, so the last carrier word before a gap
+  // leaves the front end a pipeline delay into it, and the stall is detected 2,048
+  // cycles after that word. STATUS is therefore polled until STALLED is set, up to
+  // StallMargin cycles before the gap ends, and the delay is reported.
   task automatic input_stall(input longint n, input int gap, input logic [NumAnt-1:0] mask);
     logic [31:0] data;
     logic [NumAnt-1:0] waiting;
@@ -1307,7 +1311,11 @@ module tb_mon4;
     while (fed() < n) @(posedge clk);
     stopped = cycle;
     if (gap >= 2_200 && stall_checks) begin
-      while (cycle - stopped < StallSeen) @(posedge clk);
+      data = 32'h0;
+      while (!(data & StatusStalled) && cycle - stopped < gap - StallMargin) begin
+        reg_read(RegStatus, data);
+      end
+      $display("FIGURE stall seen in STATUS %0d cycles into a gap of %0d", cycle - stopped, gap);
       check(fed() == n, $sformatf("sample %0d taken during the gap", fed()));
 
       // The antennas that go on offering fill their FIFOs and are then held.
