@@ -1418,16 +1418,18 @@ module tb_mon4;
     reg_expect(RegStatus, 32'(full) << 8, StatusAntFull, "STATUS.ANT_FULL with the FIFOs filled");
   endtask
 
-  // The input runs on until just past the close of the next window, so that its
-  // record is on its way to the DMA when the soft reset comes.
+  // The input runs on until just past the close of the next window whose ring takes
+  // records, so that its record is on its way to the DMA when the soft reset comes.
   task automatic run_past_close(input int segment);
     longint target;
     longint close;
+    ring_state rs;
     target = -1;
     foreach (expected[k]) begin
       close = expected[k].close_sample + ResamplerReach;
+      rs = rings[ring_of_carrier(expected[k].carrier)];
       if (expected[k].segment == segment && close >= fed() && close < segment_samples[segment] &&
-          (target < 0 || close < target))
+          rs.enabled && !rs.held && !rs.stopped && (target < 0 || close < target))
         target = close;
     end
     if (target >= 0) while (fed() < target) @(posedge clk);
