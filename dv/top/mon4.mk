@@ -21,12 +21,22 @@ mon4-gen-%:
 	@mkdir -p $(BUILD)/tests/mon4_$*
 	@$(MON4_GEN) $(call mon4_case,$*) $(BUILD)/tests/mon4_$* > $(BUILD)/tests/mon4_$*/gen.log
 
-$(foreach t,$(MON4_TESTS),$(eval $(call vl_test,mon4_$(t),tb_mon4,$(MON4_FLISTS),$(MON4_RUNARGS),mon4-gen-$(t))))
-$(foreach t,$(MON4_REGRESS),$(eval $(call vl_test_regress,mon4_$(t),tb_mon4,$(MON4_FLISTS),$(MON4_RUNARGS),mon4-gen-$(t))))
+# Only Verilator counts line and branch coverage, so mon4_directed runs there. The
+# other cases run in the four-state simulator from a random two-state start of the
+# design, as the MON1 cases do, and in Verilator where that simulator is missing.
+MON4_TEST_TIMEOUT ?= 1800
+$(eval $(call vl_test,mon4_directed,tb_mon4,$(MON4_FLISTS),$(MON4_RUNARGS),mon4-gen-directed))
+mon4_test = $(if $(value fourstate_test), \
+  $(call fourstate_test,mon4_$(1),tb_mon4,$(MON4_FLISTS),,mon4-gen-$(1),pyr_mon4_top), \
+  $(call vl_test,mon4_$(1),tb_mon4,$(MON4_FLISTS),$(MON4_RUNARGS),mon4-gen-$(1)))
+$(foreach t,$(filter-out directed,$(MON4_TESTS)) $(MON4_REGRESS),$(eval $(call mon4_test,$(t))))
+TEST_TARGETS := $(filter-out $(MON4_REGRESS:%=test-mon4_%),$(TEST_TARGETS))
+REGRESS_TARGETS += $(MON4_REGRESS:%=test-mon4_%)
 $(eval $(call fourstate_test,mon4_directed_4state,tb_mon4,$(MON4_FLISTS),,mon4-gen-directed_4state,pyr_mon4_top))
 
-# The runs carry their own cycle watchdog, and the regression runs a wall-clock
-# limit to match their length on a loaded machine.
+# The runs carry their own cycle watchdog, so the wall-clock limits only catch a
+# simulator that hangs, and they are set for a loaded machine.
+$(MON4_TESTS:%=test-mon4_%): TEST_TIMEOUT = $(MON4_TEST_TIMEOUT)
 $(MON4_REGRESS:%=test-mon4_%): TEST_TIMEOUT = $(MON4_REGRESS_TIMEOUT)
 
 # Statistical run outside make test, as top-rates with four antennas and the DMA
