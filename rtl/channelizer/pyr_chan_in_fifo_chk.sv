@@ -73,11 +73,14 @@ module pyr_chan_in_fifo_chk
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> in_ready == '0)
   else $error("antenna ready high in reset");
-  /* verilator lint_on SYNCASYNCNET */
 
+  // The reset term keeps the check exact in the cycle of the release, where a simulator may
+  // take the disable from the new reset value and the operands from the old.
   a_ready_is_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (room & {NumAnt{!regs_dp_drain}}))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_ready == (room & {NumAnt{!regs_dp_drain && rst_n}}))
   else $error("antenna ready %b differs from the registered room %b", in_ready, room);
+  /* verilator lint_on SYNCASYNCNET */
 
   a_full_flag :
   assert property (@(posedge clk) disable iff (!rst_n) in_full == ~room)
