@@ -22,8 +22,6 @@ Failing tests
      - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.8 % of 800 pairs (target 99.5 %), measured after the channel estimator's presence decision.
    * - ``sync_cochannel_a1``
      - The same case with one antenna is flagged in 67.0 % of 800 pairs, because the two bursts' cross term hides the weaker peak, and 16.9 % of the pairs are found empty by the channel estimator.
-   * - ``mon4_stall``
-     - MON4_STALL_PLACEHOLDER
 
 Missed targets and weaknesses
 -----------------------------
