@@ -30,6 +30,7 @@ The units themselves take the antenna count as a parameter and are tested with o
 
 ## Features
 
+- One AXI4-Stream handshake and a 32-sample FIFO per antenna, with samples joined by index behind the FIFOs, so sources up to 32 samples apart stay aligned sample for sample; `STATUS.ANT_FULL` shows which antennas wait.
 - 64-bin 2x-oversampled polyphase filter bank with a loadable 768-tap prototype, radix-2^2 streaming FFT, 35 selectable bins and per-(carrier, slot) AGC switched at guard strobes.
 - 35 NCO contexts with a second-order frequency loop and a per-carrier acquisition gear (a programmable number of estimates at a larger gain, restarted on a retune), and a cubic Farrow resampler at exactly 65/48 with a per-carrier timing loop applied as a bounded ramp in the guard period.
 - Quarter-symbol TDMA frame model per carrier, capture windows up to 188 symbols into double-buffered burst memory, frame-boundary commits of shadowed settings, drops counted when the back end falls behind. A disabled carrier keeps its frame phase and finishes its last window with a record. Input stalls of 2,048 cycles or more are counted, flagged in every record whose window spans one, and raise a status bit and an interrupt.
@@ -49,24 +50,26 @@ Figures below were measured by the make target named with them, on this tree unl
 | sync cycles per burst, 4 antennas | 2,126 at most | 4,000 | `make test-sync_cycles_a4` |
 | channel estimator cycles, 4 antennas, L = 7, with the presence decision | 1,096 (1,236 under memory contention) | 4,000 | `make test-chanest_freq4`, `make test-chanest_budget4` |
 | prefilter cycles per burst | 1,770 | 4,000 | `make test-prefilter_bursts` |
-| timing, modulation and TSC right at Eb/N0 3 dB, single path, after the channel estimator's presence decision | MON4 100.0 % of 1,000 (95 % lower bound 99.7 %), MON1 99.0 % of 1,000 (lower bound 98.3 %, missed) | 99.5 % | `make test-sync_rate_single_a4`, `make test-sync_rate_single_a1` (the 20,000-burst `make sync-rates` was not run on this tree) |
-| same, multipath profiles (measured beside the target) | MON4 98.3 to 100 %, MON1 80.6 to 99.6 % | 99.5 % | `make test-sync_rate_multi_a4`, `make test-sync_rate_multi_a1` |
-| empty windows reported as bursts | MON4 0.10 %, MON1 0.40 % of 4,000 | 1 % at most | same runs |
+| timing, modulation and TSC right at Eb/N0 3 dB, single path, after the channel estimator's presence decision | MON4 20,000 of 20,000 (95 % lower bound 99.985 %), MON1 99.29 % of 20,000 (95 % bounds 99.18 to 99.38 %, missed) | 99.5 % | `make sync-rates` (commit 2e34524, whose sync unit and channel estimator are unchanged since) |
+| same, multipath profiles (measured beside the target, modulation and TSC) | MON4 98.78 % (urban6) to 100 %, MON1 83.40 % (urban6) to 99.03 % of 4,000 each | 99.5 % | `make sync-rates` |
+| empty windows reported as bursts | MON4 0.24 %, MON1 0.40 % of 20,000 | 1 % at most | `make sync-rates` |
 | same-midamble interferer 8 to 16 symbols away flagged ambiguous | MON4 98.8 %, MON1 67.0 % of 800 (missed) | 99.5 % | `make test-sync_cochannel_a4`, `make test-sync_cochannel_a1` |
 | all 35 carriers aligned, every slot captured | 0 drops over 3 frames (scheduler alone) | no drop | `make test-scheduler_aligned` |
-| MON4 top level, all 35 carriers aligned, every slot busy for two frames, four rings, memory busy 30 % | 560 records, `DROP_COUNT` 0, 160 bit errors against the model's 164 (limit 293) | no drop | `make test-mon4_aligned` |
-| input stalls of 6,000 and 40,000 cycles at the MON1 top level | both counted, in `STATUS`, `IRQ_STATUS` and `irq`, 16 of 40 records flagged as the model flags them; an 800-cycle gap not counted | as specified | `make test-top_stall` |
-| MON4 top level, all 35 carriers at Eb/N0 3 dB: timing, modulation and TSC right, carriers without a neighbour bin | 100.00 % of 862 (95 % lower bound 99.65 %), model the same; earlier tree, not rerun | 99.5 % | `make top-rates-mon4` |
-| MON1 top level, same | 99.15 % of 2,106 (95 % bounds 98.74 to 99.45 %, missed); earlier tree, not rerun | 99.5 % | `make top-rates` |
-| MON1 raw bit errors against the model, both counted from the record's soft values | 4,214 against 4,210 (`top_random`, limit 4,788) and 5,103 against 5,112 (`top_aligned`, limit 5,577), every record compared field by field with the frequency error exact | F m + 3 √(F m), the 0.3 dB target at these counts | `make test-top_random`, `make test-top_aligned` |
+| MON4 top level, all 35 carriers aligned, every slot busy for one frame, four rings | 280 records, 38 bit errors against the model's 40 (limit 83) | no drop | `make test-mon4_aligned_frame` (the two-frame `make test-mon4_aligned` is in `make regress` and was not rerun on this tree) |
+| input stalls at the top level | MON1: gaps counted, in `STATUS`, `IRQ_STATUS` and `irq`, records flagged as the model flags them, a short gap not counted; MON4: one antenna's `tvalid` held low for 5,000 cycles, then two for 20,000, each seen in `STATUS` 2,495 cycles into the gap, 12 records as the model's | as specified | `make test-top_stall`, `make test-mon4_stall` |
+| MON4 with every antenna's `tvalid` staggered at random, within the FIFO bound and beyond it, and `rst_n` and soft resets under it | 14 and 24 records equal to the model's, `tready` low on an antenna 32 samples ahead, `STATUS.ANT_FULL` as the FIFO levels | records as the model's | `make test-mon4_skew`, `make test-mon4_skew_reset` |
+| MON4 top level, all 35 carriers at Eb/N0 3 dB: timing, modulation and TSC right, carriers without a neighbour bin | 862 of 862 (95 % lower bound 99.65 %), 298 of 298 beside a neighbour, model the same; one record check of 206,990 fails (carrier 27, frame 31, slot 0, training errors) | 99.5 % | `make top-rates-mon4` (commit 2e34524) |
+| MON1 top level, same | 2,095 of 2,106, 99.48 % (95 % bounds 99.14 to 99.71 %, missed), model the same; every record check passes | 99.5 % | `make top-rates` (commit 2e34524) |
+| MON1 raw bit errors against the model, both counted from the record's soft values | 1,268 against 1,248 (`top_random`, limit 1,470) and 4,395 against 4,393 (`top_aligned`, limit 4,807), every record compared field by field with the frequency error exact | F m + 3 √(F m), the 0.3 dB target at these counts | `make test-top_random`, `make test-top_aligned` |
 | MON4 interferer bursts, bit errors against the model | 35 against 28 (limit 61) | F m + 3 √(F m) | `make test-mon4_interferer` |
 | MON4 top-level raw BER at ±1 kHz, multipath, GMSK | +0.03 dB from the model (95 % interval −0.02 to +0.11) on the earlier 6-frame scene without the loop's gear; the 16-frame scene with the gear has not finished | 0.3 dB | `make ber-top` |
-| same, 8PSK | not measured: in the model 8PSK stays near 1.4e-2 above 11 dB even with the NCO at the exact offset and the loop held (missed) | 0.3 dB at 1e-2 | `make ber-top`, `make loop-study` |
+| same, 8PSK | not measured at the top level. The model's floor was traced to a scene that put every 8PSK burst on two profiles and to TSC blind detection errors on weak_lead; on the corrected scene the model reaches 1e-2 on single, two_path and urban6, and weak_lead floors at 8.0e-3 to 1.1e-2 | 0.3 dB at 1e-2 | `make ber-floor` |
 | frequency loop with its gear (ka 2 for 16 estimates, then kp 6, ki 13), model | pull-in from ±1 kHz in 12 frames; 8PSK BER 0.44 dB (10 dB) and 0.49 dB (11 dB) worse than with the NCO at the exact offset | 0.5 dB | `make loop-study`, `dv/top/gen_ber_top.py sweep` |
-| MON4 top-level bit errors against the model, loop held, GMSK 5 dB and 8PSK 12.5 dB | 340 against 347 in 20,068 bits (limit 589), all 88 records field by field with the frequency error exact | sign-flip chance above 0.001 | `make test-mon4_ber` |
+| MON4 top-level bit errors against the model, loop held, GMSK 5 dB and 8PSK 12.5 dB, corrected scene | GMSK 97 against 88, 8PSK 195 against 204 (88 records field by field) | sign-flip chance above 0.001 | `make test-mon4_ber` (in `make regress`) |
 | MON4 back-end BER at 1e-2 against the model | GMSK multipath +0.00 dB, 8PSK multipath −0.05 dB, 8PSK flat +0.01 dB; earlier tree | 0.3 dB | `make ber` |
 | 8PSK flat BER above AWGN theory with the 6.02 dB array gain | block 3.63 dB, model 3.62 dB (the measured ladder's budget, not a target); earlier tree | none stated | `make ber`, `make ber-ladder` |
 | combiner SINR against Wiener, two-wave case, λ = 1 (GMSK 10/20 dB, 8PSK 10/20 dB), narrowed words | 0.22 / 0.23 / 0.38 / 0.22 dB | 0.5 dB | `make test-combiner_two_wave` |
+| combiner at λ = 0xE000, the lower end of the register's range, two-wave case | every cell within 0.01 dB of the fixed-point model, invariants held | 0.1 dB of the model | `make test-combiner_lambda_low` |
 | combiner cycles per job in a stream | 3,892 at most | 4,000 | `make test-comb_stage` |
 | combiner cycles for the first job into an empty stage | 4,466 (4,484 for GMSK, L = 5) | 4,500 | `make test-combiner_flow`, `make test-comb_stage` |
 | combiner area at 360 MHz | 443,841 cells, met by 73 ps (missed) | 300,000 cells | `make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f` |
@@ -74,12 +77,12 @@ Figures below were measured by the make target named with them, on this tree unl
 | MON4 synthesis at the slow corner, 2,778 ps | met by 78 ps on the layout estimate, 1,140,461 cells; port constraints before the clock-tree latency | met | `make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4` |
 | DMA: 35 records of 416 bytes back to back | 48,513 cycles worst | 207,690 | `make test-dma_backpressure` |
 | line and branch coverage of the RTL | 99.0 % and 98.0 % | 90 % | `make coverage` after `make test` |
-| formal proofs (regions, index bound, dispatch order, equalizer banks, DMA rings, stream output) | 10 of 10 tasks pass, all unbounded | all | `make formal` |
+| formal proofs (regions, index bound, dispatch order, equalizer banks, DMA rings, stream output, antenna join) | 12 of 12 tasks pass, all unbounded | all | `make formal` |
 | layout, unit by unit (the combiner by its seven submodules) | 21 of 21 units routed with no DRC, no unrouted net and positive setup and hold slack at both corners under the earlier port constraints, most at earlier RTL; with the port delays referred to the clock tree's insertion delay, the loader (41,687 cells, was 53,677) and the selector miss hold at BC by 0.3 and 1.7 ps | all | `make pnr-<unit>`, `make pnr-loader`, `make pnr-selector` |
 | equivalence of routed units, RTL to synthesized and synthesized to routed | 21 of 21 units proved at the RTL they were laid out from; loader and selector proved again with the new port constraints | proved | `make pnr-<unit>` |
 | MON1 with channelizer, prefilter, equalizer and demapper as netlists, from x | 2,577 checks and 14 records pass, every control output known on 1,414,481 edges; earlier tree | pass | `make test-top_directed_gates` |
 | MON4 with combiner, prefilter, equalizer and demapper as netlists, from x | records passed; the rerun after the DMA's reset fix stopped at the script's 900 s limit; earlier tree | pass | `make test-mon4_directed_gates` |
-| MON1 and MON4 RTL from x | records pass (14 and 11) and every control output is known, but the NCO, FIFO and resampler RAM checkers refuse the unknown bins carried on disabled carriers before the prototype is written (fail) | pass | `make test-top_directed_xstart`, `make test-mon4_directed_xstart` |
+| MON1 and MON4 RTL from x | records pass (8 and 11) and every control output is known | pass | `make test-top_directed_xstart`, `make test-mon4_directed_xstart` |
 | CI on two cores | 93 min 45 s before this landing's new tests, now well over 120 min (missed) | 75 min | `.ci/run` under `taskset -c 0,1` |
 
 ## Layout of the repository
