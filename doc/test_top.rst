@@ -6,15 +6,17 @@ The top-level testbench ``tb_mon1`` (``dv/top``) drives ``pyr_mon1_top`` through
 How a test runs
 ---------------
 
-1. ``rst_n`` is asserted with the sources and the sink, and released. A register read and an antenna sample are offered in the first cycle after the release, and both must be taken within 16 cycles. The read returns the reset value of ``AGC`` (or of ``IRQ_ENABLE`` after a later reset).
+1. ``rst_n`` is asserted with the sources and the sink, and released. A register read and one antenna sample are offered in the first cycle after the release, and both must be taken within 16 cycles. The read returns the reset value of ``AGC`` (or of ``IRQ_ENABLE`` after a later reset). The source then offers nothing until step 6.
 2. ``ID``, ``BUILD``, ``CTRL`` and ``STATUS`` are read. A table write to bank 0, which is active after reset, must return SLVERR. The case's tables go into bank 1 and ``CTRL.TABLE_BANK`` selects it.
 3. The prototype is written (first reset only) and read back in part. After a later ``rst_n`` it is only read back, because it survives the reset.
 4. The bus responses of the interface document are tried once: an unmapped read and write (DECERR, data 0), a write to ``ID`` (OKAY, ignored), a byte write of ``IRQ_ENABLE`` (only byte 0 changes) and a byte write to a table (SLVERR).
-5. Global registers that the case changes are written and read back, ``IRQ_ENABLE`` is set to ``DROP``, ``LATE``, ``RECORD`` and ``STALL``, and every carrier's ``SET_*`` registers are written, read back and committed. A disabled carrier's commit is decided at its frame boundary like any other, and after ``rst_n`` its frame model runs at offset 0 and moves only with the input, so the first decision comes about 58,000 samples after the release. Zeros are therefore fed as fast as the block takes them until every commit is taken, which must happen within 70,000 samples, and ``ACT_*`` must then equal ``SET_*``.
-6. ``CTRL`` is written with ``ENABLE``, ``SOFT_RESET`` and the table bank. The frame models then restart from the active settings with the input count at 0, which is where the model starts. No sample may be taken until ``SOFT_RESET`` has read 0, and the input must be ready in the cycle after that read. Every carrier is then committed again with the same settings, because the soft reset clears the settings-changed flag of the commits made during set-up. The commit is taken at the carrier's first frame boundary, before its first window opens.
-7. The segment's stream is fed at 225 cycles per 8 samples (12.8 MS/s). Records are checked as they arrive. When the stream has been taken, the testbench waits for every required record and 160,000 cycles more, then checks the counters, ``IRQ_STATUS``, ``irq``, ``STATUS``, ``FRAME_NOW`` and ``NCO_NOW``.
+5. Global registers that the case changes are written and read back, ``IRQ_ENABLE`` is set to ``DROP``, ``LATE``, ``RECORD`` and ``STALL``, and every carrier's ``SET_*`` registers are written, read back and committed. After ``rst_n`` every carrier is disabled and no carrier word has been made, so these commits are taken without a frame decision (interface document, section Where requests meet). The testbench polls ``COMMIT`` with the input idle. Every ``COMMIT`` must read 0 within 5,000 cycles, no antenna sample may be taken meanwhile, and ``ACT_CTRL``, ``ACT_NCO`` and ``ACT_FRAME`` must then equal the values written to ``SET_*``.
+6. ``CTRL`` is written with ``ENABLE``, ``SOFT_RESET`` and the table bank, and the source starts offering the segment's stream. The frame models then restart from the active settings with the input count at 0, which is where the model starts. No sample may be taken until ``SOFT_RESET`` has read 0, and the input must be ready in the cycle after that read. Every carrier is then committed again with the same settings, because the soft reset clears the settings-changed flag of the commits made during set-up. The commit is taken at the carrier's first frame boundary, before its first window opens. A carrier write that a case places at sample 0 (``top_disable``) goes into this commit, because the shadow set must not be written while a commit is pending.
+7. The segment's stream is fed at 225 cycles per 8 samples (12.8 MS/s). Records are checked as they arrive. When the stream has been taken, the testbench waits up to 900,000 cycles for every required record and 160,000 cycles more, then checks the counters, ``IRQ_STATUS``, ``irq``, ``STATUS``, ``FRAME_NOW`` and ``NCO_NOW``.
 
-A segment can instead end with ``rst_n`` or with a soft reset, while a record is on the stream. Records of the new segment are then compared with a new model run that starts from sample 0 again. No commit follows a soft reset that ends a segment, so the first record of each carrier in the next segment must have the settings-changed flag clear (interface document, where requests meet).
+Every case has its own cycle budget, and the testbench fails the case once the budget is spent. It is the sum over the segments of the samples at 225/8 cycles each and 2,360,000 cycles for the set-up, the drain and the waits for the last records, plus the length of every input gap the case makes. The run also fails when no sample, record beat or register response has come for 2,000,000 cycles. The wall-clock limit of the make target therefore only stops a simulator that hangs.
+
+A segment can instead end with ``rst_n`` or with a soft reset, while a record is on the stream. After ``rst_n`` steps 2 to 6 run again. Records of the new segment are then compared with a new model run that starts from sample 0 again. No commit follows a soft reset that ends a segment, so the first record of each carrier in the next segment must have the settings-changed flag clear (interface document, where requests meet).
 
 A record is required when its window closed at least 256 input samples before the end of its segment. A segment that ends with a reset is cut at the first record on the stream in its last 3,000 samples, and there a record is required when its window closed at least 12,000 samples before the segment's end. Windows that close later may give a record. If they do, it is checked like any other.
 
@@ -110,67 +112,96 @@ Tests
 
 Run ``make test-top_<name>``. The case folder is ``build/tests/top_<name>``, with ``gen.log`` from the generator and ``run.log`` from the simulator. The plusarg ``+dump`` prints every record's main fields as it arrives.
 
-.. list-table::
+The cases of ``make test`` run about one frame after their set-up. The runs of more than a frame (``top_agc``, ``top_enable`` and ``top_geometry``) are in ``make regress`` with the same checks, and each feature they reach is also reached by a shorter case of ``make test`` (test plan, section Features in make test and make regress).
+
+``top_directed`` runs in Verilator, because only Verilator counts line and branch coverage. Every other case runs in the four-state simulator, with the design started from random two-state values drawn from ``SEED``, and in Verilator where that simulator is missing. Two more runs of the directed case are in ``make test``:
+
+- ``top_directed_4state`` runs it in the four-state simulator from a random two-state start, like the other cases.
+- ``top_directed_xstart`` runs it in the four-state simulator on the RTL with every register starting at x. The bound checker fails the run on every clock edge, from the second edge of reset on, where a control output is unknown. The block takes samples before the prototype is written, so the first bins are unknown, and they must reach no carrier word.
+
+.. list-table:: MON1 cases
    :header-rows: 1
-   :widths: 14 56 14 16
+   :widths: 13 9 8 10 60
 
    * - test
-     - content
+     - set
+     - frames
      - seeds
-     - length
+     - content
    * - ``top_directed``
-     - Four carriers (0, 7, 19, 34) on bins two apart, one all GMSK and one all 8PSK on every slot, one GMSK on even slots and one 8PSK on odd slots, Eb/N0 30 dB, one timing per carrier. Carrier 7's frame number wraps at 2^22. Carrier 19 is 600 Hz off its bin and ``SET_NCO`` removes it. Also the four-state run ``top_directed_4state``.
+     - test
+     - 0.5
      - 101, 102
-     - 0.75 frame
+     - Four carriers (0, 7, 19, 34) on bins two apart, one all GMSK and one all 8PSK on every slot, one GMSK on even slots and one 8PSK on odd slots, Eb/N0 30 dB, one timing per carrier. Carrier 7's frame number wraps at 2^22. Carrier 19 is 600 Hz off its bin and ``SET_NCO`` removes it.
    * - ``top_random``
-     - All 35 carriers on random bins (adjacent ones included), offsets 128 to 1,300 quarter symbols, random modulation, TSC and single or two-path profile on every (frame, slot), ±300 Hz with ``SET_NCO`` 0, loop gains kp 2 to 3 and ki 5 to 6, random frame numbers, Eb/N0 20 dB, output ``tready`` low half the time. The timing loop is off (shift 15), because a two-path burst can move the strongest lag by five samples from one slot to the next.
+     - test
+     - 0.5
      - 201, 202
-     - 1.2 frames
-   * - ``top_agc``
-     - Three carriers. Slot 0 and 3 empty, slot 1 at -16 dBFS in frame 0 and -4 dBFS (clipped) in frame 1, slot 2 at -10 dBFS. So an empty slot precedes a saturated one and a strong slot precedes an empty one, each with different gains.
-     - 301, 302
-     - 1.6 frames
+     - All 35 carriers on random bins (adjacent ones included), offsets 128 to 1,300 quarter symbols, random modulation, TSC and single or two-path profile on every (frame, slot), ±300 Hz with ``SET_NCO`` 0, loop gains kp 2 to 3 and ki 5 to 6, random frame numbers, Eb/N0 20 dB, output ``tready`` low half the time. The timing loop is off (shift 15), because a two-path burst can move the strongest lag by five samples from one slot to the next.
    * - ``top_bank``
-     - Six carriers at offsets 300 to 350. Half way through, the idle bank is loaded with the same midambles in a rotated order and selected between window openings. Writes to the old bank and the new one must return SLVERR, the old bank must become idle, and a write to it must then succeed. Records of windows opened after the switch carry the new TSC numbers.
+     - test
+     - 1.0
      - 401, 402
-     - 1.0 frame
+     - Six carriers at offsets 300 to 350. At 0.45 frame the idle bank is loaded with the same midambles in a rotated order and selected between window openings. Writes to the old bank and the new one must return SLVERR, the old bank must become idle, and a write to it must then succeed. Records of windows opened after the switch carry the new TSC numbers.
    * - ``top_reset``
-     - Six carriers. ``rst_n`` while a record is on the stream after 0.55 frame, then the setup again and 0.5 frame, then a soft reset while a record is on the stream, then 0.45 frame.
+     - test
+     - 0.45, 0.4, 0.25
      - 501, 502
-     - 1.5 frames
+     - Six carriers. ``rst_n`` while a record is on the stream near 0.45 frame, then the set-up again and 0.4 frame, then a soft reset while a record is on the stream, then 0.25 frame.
    * - ``top_aligned``
-     - All 35 carriers at offset 256, all slots, random bins and bursts, Eb/N0 20 dB, output always ready. Every slot of every carrier must give a record and ``DROP_COUNT`` must stay 0.
+     - test
+     - 1.1
      - 601, 602
-     - 1.2 frames
+     - All 35 carriers at offset 256, all slots, random bins and bursts, Eb/N0 20 dB, output always ready. Every slot of the first frame must give a record on every carrier, and ``DROP_COUNT`` must stay 0.
    * - ``top_corner``
-     - Carriers at +1 kHz and -1 kHz from their bins with ``SET_NCO`` 0, a weak-lead profile with its strongest path on the slot start, and two carriers with an equal-power interferer on the same TSC 7 symbols late on odd slots (ambiguous in the model on at least two of them).
+     - test
+     - 0.8
      - 701, 702
-     - 1.2 frames
-   * - ``top_stall``
-     - Six carriers on every slot, Eb/N0 25 dB. The antenna stream is held for 800 cycles at 0.15 frame (never a stall), for 6,000 cycles before a bank frame in the middle of a window at 0.35 frame, and for 40,000 cycles before the bank frame whose first output is the last sample of a window at 0.7 frame, so that the first word after the stall closes that window.
-     - 1001, 1002
-     - 1.0 frame
-   * - ``top_enable``
-     - Six carriers on every slot, timing loop off. Carrier 4 is disabled from frame 1 and its enable is written 0.3 frame after the disable is taken, carrier 10 is disabled for frames 1 and 2, carrier 17 is disabled and set back in the shadow set before its commit is taken, and carrier 33 is disabled from frame 1 to the end.
-     - 1101, 1102
-     - 3.45 frames
-   * - ``top_geometry``
-     - Six carriers on every slot, timing loop off. ``ENABLE`` is low for 2,500 cycles after ``WINDOW`` is written from 20 to 12 symbols before the slot. The write comes 32 samples after carrier 1's decision for frame 1, where a second decision would be made if the moved decision point were taken again, and no opening point before or after the change falls in the time ``ENABLE`` is low.
-     - 1201, 1202
-     - 1.5 frames
+     - Carriers at +1 kHz and -1 kHz from their bins with ``SET_NCO`` 0, a weak-lead profile with its strongest path on the slot start, and two carriers with an equal-power interferer on the same TSC 7 symbols late on odd slots (ambiguous in the model on at least two of them).
    * - ``top_gate``
-     - Four carriers 400 to 900 Hz off their bins with ``SET_NCO`` 0, each at its own timing 0.03 to 0.13 symbol from the slot start, loop gains kp 2 and ki 5 and the timing loop at its reset value. Even slots at Eb/N0 25 dB, odd slots 25 dB weaker (SNR -0.5 to 4.8 dB in the model, below ``SYNC.loop_quality``). The record checks then hold both loops and the loops-updated and low-quality flags to the model, so a weak burst that steered either loop would fail.
+     - test
+     - 0.9
      - 901, 902
-     - 1.2 frames
+     - Four carriers 400 to 900 Hz off their bins with ``SET_NCO`` 0, each at its own timing 0.03 to 0.13 symbol from the slot start, loop gains kp 2 and ki 5 and the timing loop at its reset value. Even slots at Eb/N0 25 dB, odd slots 25 dB weaker (SNR -0.5 to 4.8 dB in the model, below ``SYNC.loop_quality``). The record checks then hold both loops and the loops-updated and low-quality flags to the model, so a weak burst that steered either loop would fail.
+   * - ``top_stall``
+     - test
+     - 0.6
+     - 1001, 1002
+     - Six carriers on every slot, Eb/N0 25 dB. The antenna stream is held for 800 cycles at 0.1 frame (never a stall), for 6,000 cycles before a bank frame in the middle of a window near 0.25 frame, and for 40,000 cycles before the bank frame whose first output is the last sample of a window near 0.45 frame, so that the first word after the stall closes that window.
+   * - ``top_disable``
+     - test
+     - 1.18
+     - 1301, 1302
+     - Five carriers at offsets 128 to 176, timing loop off, Eb/N0 25 dB. The changes are taken at the decision before frame 1. Carrier 5 is disabled from frame 1, carrier 12 is disabled and set back in the shadow set before its commit is taken, and carrier 18 is disabled by the commit that starts the run and enabled from frame 1. Carrier 25 has an empty slot 0 in frame 0 and a saturated one (-4 dBFS) in frame 1, and carrier 30 a strong slot 2 (-10 dBFS) before an empty slot 3.
+   * - ``top_window``
+     - test
+     - 0.55
+     - 1401, 1402
+     - Six carriers, timing loop off, Eb/N0 25 dB, one of them (carrier 32) at offset 1,500. The ``WINDOW`` change of ``top_geometry``, with ``ENABLE`` low around it, is made within the first frame, just after a carrier's decision before frame 0, with the late carrier tried first.
+   * - ``top_agc``
+     - regress
+     - 1.6
+     - 301, 302
+     - Three carriers. Slot 0 and 3 empty, slot 1 at -16 dBFS in frame 0 and -4 dBFS (clipped) in frame 1, slot 2 at -10 dBFS. So an empty slot precedes a saturated one and a strong slot precedes an empty one, each with different gains.
+   * - ``top_enable``
+     - regress
+     - 3.45
+     - 1101, 1102
+     - Six carriers on every slot, timing loop off. Carrier 4 is disabled from frame 1 and its enable is written 0.3 frame after the disable is taken, carrier 10 is disabled for frames 1 and 2, carrier 17 is disabled and set back in the shadow set before its commit is taken, and carrier 33 is disabled from frame 1 to the end.
+   * - ``top_geometry``
+     - regress
+     - 1.5
+     - 1201, 1202
+     - Six carriers on every slot, timing loop off. ``ENABLE`` is low for 2,500 cycles after ``WINDOW`` is written from 20 to 12 symbols before the slot. The write comes 32 samples after carrier 1's decision for frame 1, where a second decision would be made if the moved decision point were taken again, and no opening point before or after the change falls in the time ``ENABLE`` is low.
 
-The generator refuses a case that no longer does what it is for: the directed case must have no marginal record and no model bit error, the AGC case a clipped window in frame 1 and different gains on neighbouring slots, the corner case ambiguous records and both edge carriers moved toward their offsets, the aligned case a record for every slot, and the gate case loops updated by every good burst, by no weak one, and a third or more of the weak bursts taken as low quality.
+The generator refuses a case that no longer does what it is for: the directed case must have no marginal record and no model bit error, the AGC case a clipped window in frame 1 and different gains on neighbouring slots, the corner case ambiguous records and both edge carriers moved toward their offsets, the aligned case a record for every slot, the gate case loops updated by every good burst, by no weak one, and a third or more of the weak bursts taken as low quality, and the disable case its required records in the planned frames, the settings-changed flag on the planned records only and a clipped slot 0 of carrier 25 in frame 1 at a higher gain than in frame 0.
 
 Enable, window changes and input stalls
 ---------------------------------------
 
 In these cases the testbench acts on the block at set input sample counts of the segment. It commits a carrier's ``SET_CTRL`` (with the frame number load bit of ``SET_FN`` cleared, so the frame model keeps numbering the frames), rewrites ``SET_CTRL`` without a commit, reads ``COMMIT`` and ``ACT_CTRL`` half way between two decisions, drops ``ENABLE`` around a ``WINDOW`` write, or holds the antenna stream for a number of cycles. The generator places the writes at least 0.1 frame from the carrier's decisions and the ``ENABLE`` low time where no window opens.
 
-The expected records of ``top_enable`` and ``top_geometry`` come from ``top_model.run_with_changes``, which runs the model's carrier chains with the interface document's rules for carrier enable and disable and for window geometry changes:
+The reference model takes the commits of ``top_enable`` and ``top_disable`` in its carrier settings (``enable_changes``). The window changes of ``top_geometry`` and ``top_window`` are not in it, so ``top_model.run_with_changes`` runs the model's carrier chains for those cases. Both follow the interface document's rules for carrier enable and disable and for window geometry changes:
 
 - a commit is taken at the decision before a frame, where its slot 0 window opens,
 - a disabled carrier's frame model, strobes and slot count run on, and only its windows are not opened,
@@ -178,7 +209,7 @@ The expected records of ``top_enable`` and ``top_geometry`` come from ``top_mode
 - the first record after every commit carries the settings-changed flag, and ``sequence`` goes on from the last record,
 - a window keeps the geometry in force when it opens.
 
-The function places the geometry change by the input sample that makes each window's first sample, which is exact only with the grid phase at 0, so both cases run with the timing loop off. Every carrier's records are checked as in the other tests, so a window after an enable that does not sit where the model puts it fails on its timestamp, its timestamp step or its frame and slot. ``SUPPRESS_COUNT`` must read 0 at the end.
+``run_with_changes`` places the geometry change by the input sample that makes each window's first sample, which is exact only with the grid phase at 0, so these cases run with the timing loop off. Every carrier's records are checked as in the other tests, so a window after an enable that does not sit where the model puts it fails on its timestamp, its timestamp step or its frame and slot. ``SUPPRESS_COUNT`` must read 0 at the end.
 
 The stall flag of each record is computed by the generator from the input stall rule of the interface document: the first word of a carrier after a gap is its first resampler output whose newest input lies in the bank frame of the first sample after the gap, and a window that holds that word at a sample other than its first is flagged. Every test compares flag 6 with this, so a record flagged without a stall fails. In ``top_stall`` the testbench checks, 2,400 cycles into each gap of 2,200 cycles or more, that ``STATUS.STALLED``, ``IRQ_STATUS.STALL`` and ``irq`` are set and that ``STALL_COUNT`` has grown by one, and 4,000 cycles after the input resumes that ``STALLED`` has fallen. The 800-cycle gap must leave ``STALL_COUNT`` unchanged. At the end the input has stopped, so ``STALL_COUNT`` must read one more than the stalls made and ``STALLED`` must read 1.
 
@@ -195,7 +226,7 @@ Carriers sit on their bins at -30 dBFS each (16-bit scale), with the case's offs
 Results
 -------
 
-Each test was run on the MON1 top as integrated at the time of writing, with ``SEED`` 1, the shared checks and the model of this page. The bit figures give the block's errors and the model's soft-value errors (equal to its hard-decision errors), and the records compared field by field are those in step with the model.
+Each test was run on the MON1 top as integrated at the time of writing, with ``SEED`` 1, the shared checks and the model of this page. These runs (all in Verilator but ``top_directed_4state``) were made with the earlier set-up, which fed zeros until the first frame decisions took the set-up commits, and with the longer cases of that time (0.75 to 3.45 frames). The present cases have been run again for their outcome and time (test plan, section Running the checks), and the figures below were not measured again on them. The bit figures give the block's errors and the model's soft-value errors (equal to its hard-decision errors), and the records compared field by field are those in step with the model.
 
 .. list-table::
    :header-rows: 1
@@ -249,51 +280,121 @@ Known problems
 Simulation speed
 ----------------
 
-Verilator runs the MON1 top at 11,800 cycles a second with an idle datapath and 8,000 to 17,000 cycles a second in the tests, so a TDMA frame (1.66 million cycles) takes two to three minutes. The scheduler's AGC, window and frame blocks and the memory models take about 40% of that time. We size every CI test at 1.6 frames or less. Each case starts with a commit of disabled carriers, and after ``rst_n`` a carrier's first decision comes only at the decision point of a frame at offset 0, about 58,000 input samples after the release. The set-up therefore feeds zeros as fast as the block takes them. In ``top_stall`` the segment started about 235,000 cycles after the release, and in ``mon4_stall`` the MON4 channelizer had taken 41,600 samples in the first 500,000 cycles, so the set-up costs MON4 about 0.4 frame of simulation time.
+Verilator runs the MON1 top at 11,800 cycles a second with an idle datapath and 8,000 to 17,000 cycles a second in the tests, so a TDMA frame (1.66 million cycles) takes two to three minutes. The scheduler's AGC, window and frame blocks and the memory models take about 40% of that time. The four-state simulator needs about a quarter of Verilator's processor time for a case and no build of its own, which is why every case but ``top_directed`` runs there.
+
+The set-up commits are taken before the input starts (step 5), where the earlier set-up fed some 235,000 cycles of zeros until the first frame decisions. The cases of ``make test`` are therefore sized at about one frame after the set-up.
 
 MON4 top-level tests
 ====================
 
-``tb_mon4`` drives ``pyr_mon4_top`` through its ports: four antenna sources, the AXI4-Lite master and ``pyr_axi_mem_bfm``, a write-only AXI4 memory with random ready and response delays, chosen error responses and a sparse store. The testbench plays ring software. It polls each ring's descriptor at the head, checks it, clears it and moves ``RING_TAIL``, and it watches every write for the AXI rules and for writes outside a slot. ``gen_mon4.py`` builds the cases from ``top_model.py`` with the model in its MON4 configuration (four antennas, the QR-RLS combiner), and the record checks, tolerances and loop rebuild are those of MON1 above. The MON4 ``noise`` field is compared with the mean noise of the eight streams, referred to the input like ``power``. ``gen_mon4.py`` runs sync and the channel estimator in integer mode, as ``gen_top.py`` does, and writes an ``E`` line after every record, so a MON4 record in step is compared field by field with ``check_exact``. The MON4 noise is allowed one step there, because the rounding of the mean of the eight noise values is left open.
+``tb_mon4`` drives ``pyr_mon4_top`` through its ports: the antenna source with one AXI4-Stream handshake per antenna, the AXI4-Lite master and ``pyr_axi_mem_bfm``, a write-only AXI4 memory with random ready and response delays, chosen error responses and a sparse store. The testbench plays ring software. It polls each ring's descriptor at the head, checks it, clears it and moves ``RING_TAIL``, and it watches every write for the AXI rules and for writes outside a slot. ``gen_mon4.py`` builds the cases from ``top_model.py`` with the model in its MON4 configuration (four antennas, the QR-RLS combiner), and the record checks, tolerances and loop rebuild are those of MON1 above. The MON4 ``noise`` field is compared with the mean noise of the eight streams, referred to the input like ``power``. ``gen_mon4.py`` runs sync and the channel estimator in integer mode, as ``gen_top.py`` does, and writes an ``E`` line after every record, so a MON4 record in step is compared field by field with ``check_exact``. The MON4 noise is allowed one step there, because the rounding of the mean of the eight noise values is left open.
 
-.. list-table::
+Set-up and soft reset
+---------------------
+
+The MON4 set-up follows the MON1 steps, with these differences:
+
+- After ``rst_n`` every antenna offers one sample within 2 cycles of the release, and each sample must be taken within 16 cycles. No DMA write may be in flight then.
+- Before the carriers are written, every ring register must read its reset value, and each ring's base, size and enable are written and read back. On the first reset ``RING_CFG`` is also written below and above its size range and must read back clamped. Each later ``rst_n`` moves the ring bases by 16 MB.
+- The commits must be taken within 5,120 cycles, which allows for 4,096 cycles without a carrier word and one round of ``COMMIT`` reads, and no sample may be taken meanwhile.
+
+A soft reset that ends a segment comes just past the close of a window whose ring takes records, so that its record is on its way to the DMA. The antennas are first brought to the same sample count and stopped. In ``mon4_skew`` and ``mon4_skew_reset`` every soft reset then starts with the first samples of the next segment in the antenna FIFOs, 0, 32, 17 and 5 on antennas 0 to 3. Antenna 0 holds none, so nothing is joined, and ``STATUS.ANT_FULL`` must show antenna 1 alone. These samples must come out first and aligned after the soft reset. During the drain every antenna offers its next sample, and each must be ready in the first cycle after ``SOFT_RESET`` reads 0, unless its FIFO was left full. After the soft reset no DMA response may be outstanding, no record may have started without its descriptor, and every ring must keep its head, tail, configuration and overrun count. Every carrier is then committed again, as in MON1.
+
+The generator writes the case's cycle budget into its plan: the input at the nominal rate with a quarter to spare, 1,200,000 cycles a segment for the set-up, the drain and the last records, and the input gaps. The testbench fails a run that passes its budget, or that has no sample, DMA beat or register response for 2,000,000 cycles.
+
+Antenna modes
+-------------
+
+The antenna source runs in lockstep unless a case chooses a staggered mode (bus-functional models note, section Antenna source). ``mon4_skew`` and ``mon4_skew_reset`` use both staggered modes:
+
+- bounded, with each antenna's lag wandering up to 500 cycles and gaps of up to 40 cycles, which mostly keeps the antennas within the lead at which ``tready`` stays high,
+- beyond, with lags up to 1,500 cycles (53 samples) and gaps of up to 100 cycles, which takes the leaders to the FIFO bound of 32.
+
+The source's checker requires ``tready`` low on an antenna that is 32 samples ahead of the slowest.
+
+Tests
+-----
+
+``mon4_directed`` runs in Verilator, which counts coverage. Every other case runs in the four-state simulator from a random two-state start of the design, as the MON1 cases do, and in Verilator where that simulator is missing. ``mon4_directed_4state`` and ``mon4_directed_xstart`` run the directed case in the four-state simulator from a random two-state start and with every register at x, as their MON1 counterparts do. ``mon4_ber`` runs in Verilator. ``mon4_aligned`` and ``mon4_ber`` are in ``make regress``, and the other cases are in ``make test``.
+
+The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned`` were measured with the earlier set-up, which fed zeros until the first frame decisions took the set-up commits. The cases added since then have no result recorded here.
+
+.. list-table:: MON4 cases
    :header-rows: 1
-   :widths: 18 42 30 10
+   :widths: 13 8 8 27 27 17
 
    * - test
+     - set
+     - frames
      - stimulus
      - checks
      - result
    * - ``mon4_directed``
+     - test
+     - 0.6
      - four carriers on four rings (one base above 4 GB), GMSK and 8PSK at different angles, Eb/N0 20 dB, a frame number that wraps, 600 Hz removed by ``SET_NCO``, memory busy 10 %
-     - every record field, hard bits against the sent bits, descriptors, AXI rules. Also run in the four-state simulator (``mon4_directed_4state``)
+     - every record field, hard bits against the sent bits, descriptors, AXI rules
      - pass, 11 records
    * - ``mon4_rings``
+     - test
+     - 0.7
      - eight carriers on four rings, a 2-slot ring held by slow software, SLVERR on a body and DECERR on a descriptor of another ring with clears, a ring enabled late, memory busy 30 %
      - full bit, ``RING_FULL``, ``RING_DROPS``, stop bit, ``DMA_ERROR``, exact overrun counts, slot and head reused after a clear, no drops on the other rings
      - pass, 20 records, 12 dropped and counted
    * - ``mon4_reset``
+     - test
+     - 0.4, 0.4, 0.3
      - ``rst_n`` during a DMA burst, then a soft reset during a burst with a full ring, then a drained segment
-     - first-cycle register read and antenna sample after each reset, antenna alignment, nothing outstanding after the soft reset, heads, tails and counts kept
+     - first-cycle register read and one sample on every antenna after each reset, antenna alignment, nothing outstanding after the soft reset, heads, tails and counts kept
      - pass, 20 records in 3 segments
    * - ``mon4_interferer``
+     - test
+     - 0.5
      - five carriers, an equal-power co-channel interferer at −40° on another TSC, Eb/N0 9 dB
      - records decoded, bit errors at most F m + 3 √(F m) with F = 1.5
      - pass, 34 block and 28 model errors in 2,436 bits (limit 61)
-   * - ``mon4_aligned``
-     - all 35 carriers at offset 256 on 32 odd bins and bins 10, 22 and 44, a random burst in every slot, nine carriers a ring on all four rings of 32 slots (one base above 4 GB), Eb/N0 20 dB, timing loop off, memory busy 30 %, 2.1 frames
-     - a record for each of the 560 slots of the first two frames, ``DROP_COUNT`` 0, every record field, the records of one ring in window-close order with ties by carrier number, descriptors and AXI rules
-     - pass, 560 records (144, 144, 144 and 128 on rings 0 to 3), none dropped, block 162 and model 151 bit errors in 130,616 bits (limit 272)
    * - ``mon4_stall``
-     - five carriers on four rings, Eb/N0 20 dB, antenna 2 alone held for 5,000 cycles in the middle of windows, then antennas 0 and 3 held for 20,000 cycles until the first word after the gap closes a window, 0.45 frame
+     - test
+     - 0.45
+     - five carriers on four rings, Eb/N0 20 dB, antenna 2 alone held for 5,000 cycles in the middle of windows, then antennas 0 and 3 held for 20,000 cycles until the first word after the gap closes a window
      - stall flags against the generator's, ``STATUS.STALLED``, ``IRQ_STATUS.STALL``, ``irq`` and ``STALL_COUNT`` during and after each stall and with the input stopped at the end, as in ``top_stall``
      - not yet run to the end (known issues)
+   * - ``mon4_skew``
+     - test
+     - 0.5
+     - five carriers on four rings, Eb/N0 20 dB, memory busy 10 %, antennas bounded from the start and beyond the bound from 0.25 frame, FIFOs preloaded at the soft reset
+     - every record field with the antennas staggered, ``tready`` at the FIFO bound, ``STATUS.ANT_FULL`` and the first cycle after the soft reset
+     - none recorded
+   * - ``mon4_skew_reset``
+     - test
+     - 0.4, 0.4, 0.3
+     - five carriers on four rings, memory busy 20 %, ``rst_n`` with the antennas beyond the bound, then a soft reset with them bounded and the FIFOs preloaded, then a drained segment beyond the bound, each cut while a record is on its way to the DMA
+     - as ``mon4_reset``, with the preloaded samples first and aligned after the soft reset
+     - none recorded
+   * - ``mon4_aligned_frame``
+     - test
+     - 1.1
+     - the scene of ``mon4_aligned``
+     - as ``mon4_aligned``, with a record for each of the 280 slots of the first frame
+     - none recorded
+   * - ``mon4_aligned``
+     - regress
+     - 2.1
+     - all 35 carriers at offset 256 on 32 odd bins and bins 10, 22 and 44, a random burst in every slot, nine carriers a ring on all four rings of 32 slots (one base above 4 GB), Eb/N0 20 dB, timing loop off, memory busy 30 %
+     - a record for each of the 560 slots of the first two frames, ``DROP_COUNT`` 0, every record field, the records of one ring in window-close order with ties by carrier number, descriptors and AXI rules
+     - pass, 560 records (144, 144, 144 and 128 on rings 0 to 3), none dropped, block 162 and model 151 bit errors in 130,616 bits (limit 272)
+   * - ``mon4_ber``
+     - regress
+     - 0.5
+     - the scene of ``make ber-top`` with the offset in the NCO and the loop held
+     - record checks and the paired bit-error test (`Test in make regress`_)
+     - pass on the present scene
 
 In ``mon4_interferer`` the block makes 1.21 times the model's errors. The comparison of loaded bursts below was made with an earlier model, when the counts were 53 and 45. ``make mon4-front`` runs the case with the back-end tap and compares every loaded burst with the model's window: 13 of 15 are equal within the derotator's rounding, one has a gain one code apart and one took the other side of a marginal TSC decision. The channel estimates agree to −55 dB. The excess sits on one 8PSK burst (carrier 34, frame 1360, slot 0), where the decision-directed combiner has a decision with no slicer margin. The model's combiner on the block's loaded burst and channel codes makes 12 errors there, the block 10 and the model on its own input 3. ``make top-front-random`` does the same for MON1: the sync decision and mid_start agree on 268 of 271 bursts, and by the equalizer's decisions the block makes 4,316 errors against the model's 4,287 on the same 266 bursts. The loaded samples there differ by up to 1.5 LSB on a part of each burst (median −44 dB), where the NCO word switches at a different bank frame.
 
 The descriptor sequence number continues across a soft reset, and dropped records are counted in ``RECORD_COUNT``.
 
-In ``mon4_aligned`` the windows of nine carriers on one ring close in the same bank frame, and the interface document orders their records by carrier number. The timing loop is off so that every carrier's grid phase stays at 0 and its windows close in the same bank frame as the model's, and the generator refuses the case if a grid phase moves. The simulation of 3.5 million cycles took 1,967 s, of which 877 s were CPU time, on a machine at a load of about 28 on 8 cores, and generating the case took about 4 minutes of CPU time (``make test-mon4_aligned``). The case runs 2.1 frames, the least that holds a record for every slot of two whole frames.
+In ``mon4_aligned`` the windows of nine carriers on one ring close in the same bank frame, and the interface document orders their records by carrier number. The timing loop is off so that every carrier's grid phase stays at 0 and its windows close in the same bank frame as the model's, and the generator refuses the case if a grid phase moves. The simulation of 3.5 million cycles took 1,967 s, of which 877 s were CPU time, on a machine at a load of about 28 on 8 cores, and generating the case took about 4 minutes of CPU time (``make test-mon4_aligned``, with the earlier set-up). The case runs 2.1 frames, the least that holds a record for every slot of two whole frames, so it is in ``make regress``. ``mon4_aligned_frame`` runs the same scene for 1.1 frames in ``make test``, the least that holds every slot of one frame.
 
 BER at the top level
 --------------------
@@ -753,10 +854,10 @@ The record checks failed on three records, so the run failed on them as well. Tw
 
 GMSK meets the target with its whole interval below 0.3 dB. For 8PSK the block is no worse than the model, but the model is at 4e-2, not 1e-2, and its slope is a third of the GMSK slope, so the figure does not answer the target as stated. ``make ber-top`` fails on the operating-point rule for 8PSK for that reason.
 
-Test in make test
-~~~~~~~~~~~~~~~~~
+Test in make regress
+~~~~~~~~~~~~~~~~~~~~
 
-``make test-mon4_ber`` runs the same bench for half a frame (seed 9201, 32 carriers, 88 records). ``SET_NCO`` is set to each carrier's offset and the loop is held (kp = ki = 0), so no slot goes to pull-in and block and model derotate every burst with the same word. GMSK runs at 5.0 dB and 8PSK at 12.5 dB. Two runs took 522 and 565 s with two jobs on a loaded machine, most of it in the simulator (about 1.2 million cycles), and must also pass its record checks.
+``make test-mon4_ber`` runs the same bench for half a frame (seed 9201, 32 carriers, 88 records) in Verilator. It is part of ``make regress``, not of ``make test``. ``SET_NCO`` is set to each carrier's offset and the loop is held (kp = ki = 0), so no slot goes to pull-in and block and model derotate every burst with the same word. GMSK runs at 5.0 dB and 8PSK at 12.5 dB. Two runs took 522 and 565 s with two jobs on a loaded machine, most of it in the simulator (about 1.2 million cycles), and must also pass its record checks.
 
 At these points the block and the model agree on nearly every burst, and the errors of both sit on a few bursts that fail whole. A burst decoded as the other modulation counts half its bits, which gives the 174 and 58 errors seen below. We therefore hold the block to the model by a paired test rather than by the slope:
 
