@@ -144,7 +144,7 @@ The decisions that a commit waits for come once a frame, and the first one after
      - ``mon4_directed_4state``
      - 
 
-The MON4 column gives the present test names. ``top_directed_xstart`` and ``mon4_directed_xstart``, which start every register at x, belong to ``make gates`` and not to either set.
+The MON4 column gives the present test names. ``top_directed_xstart`` and ``mon4_directed_xstart``, which start every register at x, are in ``make test`` and in ``make gates``, and reach the run from unknown state for each build.
 
 Measured targets
 ----------------
