@@ -209,7 +209,6 @@ module tb_mon1;
   string casedir;
   int cadence_num = 225;
   int cadence_den = 8;
-  int unused_preroll[2];  // set-up cadence that the generator still writes
   int sink_ready_low = 0;
   bit drop_free = 1'b1;
   int num_tables = 1;
@@ -278,7 +277,6 @@ module tb_mon1;
       if (got != 1) break;
       case (word)
         "cadence": got = $fscanf(fd, "%d %d", cadence_num, cadence_den);
-        "preroll_cadence": got = $fscanf(fd, "%d %d", unused_preroll[0], unused_preroll[1]);
         "sink_ready_low": got = $fscanf(fd, "%d", sink_ready_low);
         "zero_errors": got = $fscanf(fd, "%d", zero_errors);
         "drop_free": got = $fscanf(fd, "%d", drop_free);

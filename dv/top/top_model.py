@@ -258,10 +258,6 @@ class Case:
     tables: list = None  # table images, first loaded before the run
     tsc_map: list = None  # TSC of the second table for each TSC of the first
     cadence: tuple = (225, 8)
-    # After rst_n a carrier makes its first decision only at the decision point of a
-    # frame at offset 0, about 58,000 samples in, so the set-up feeds zeros as fast as
-    # the block takes them until the commits are taken.
-    preroll_cadence: tuple = (0, 1)
     sink_ready_low: int = 0  # percent
     zero_errors: bool = True  # a burst the model decodes perfectly must be perfect
     drop_free: bool = True
@@ -644,7 +640,6 @@ def generate(case, outdir, with_windows=False):
             f.write(f"{c} {set_ctrl(cc):08x} {cc.nco_freq & 0xFFFFFFFF:08x} {set_frame(cc):08x} {fn:08x}\n")
 
     plan = [f"cadence {case.cadence[0]} {case.cadence[1]}",
-            f"preroll_cadence {case.preroll_cadence[0]} {case.preroll_cadence[1]}",
             f"sink_ready_low {case.sink_ready_low}",
             f"zero_errors {int(case.zero_errors)}",
             f"drop_free {int(case.drop_free)}",
