@@ -28,6 +28,7 @@ module tb_mon4;
   localparam int StallMargin = 200;  // cycles before a gap ends by which its stall must be seen
   localparam int StallCleared = 4_000;  // cycles after the input resumes by which STALLED must fall
   localparam int StopSlack = 4;  // cycles after an error response in which a record may still start
+  localparam int GeometryHold = 2_500;  // cycles of ENABLE low after a WINDOW or GUARD write
   localparam longint BaseStep = 64'h0000_0000_0100_0000;  // ring bases move by this at each rst_n
   localparam longint Never = 64'h3FFF_FFFF_FFFF_FFFF;
 
@@ -45,6 +46,7 @@ module tb_mon4;
   localparam logic [15:0] RegRecordCount = 16'h0028;
   localparam logic [15:0] RegStallCount = 16'h002C;
   localparam logic [15:0] RegAgc = 16'h0040;
+  localparam logic [15:0] RegWindow = 16'h0044;
   localparam logic [15:0] RegGuard = 16'h0048;
   localparam logic [15:0] RegTimingLoop = 16'h0050;
   localparam logic [15:0] RegUnmapped = 16'h0060;
@@ -295,12 +297,13 @@ module tb_mon4;
   longint event_sample[$];
   string event_kind[$];
   int event_ring[$];
-  int segment_actions[$];  // input gaps at a sample of a segment
+  int segment_actions[$];  // register writes and input gaps at a sample of a segment
   longint action_sample[$];
   string action_kind[$];
   longint action_first[$];
   longint action_second[$];
   bit stall_checks = 1'b0;  // STALL_COUNT, STATUS.STALLED and the STALL interrupt are checked
+  int expect_suppress = 0;  // SUPPRESS_COUNT at the end of a drained segment
   int stalls_seen = 0;
   string source_mode = "lockstep";
   bit mode_open = 1'b0;  // a span of one source mode is being measured
@@ -404,6 +407,7 @@ module tb_mon4;
           got = $fscanf(fd, "%s %d", text, value);
           case (text)
             "stall_checks": stall_checks = value != 0;
+            "suppress": expect_suppress = int'(value);
             default: check(1'b0, $sformatf("plan: unknown expectation %s", text));
           endcase
         end
@@ -1236,11 +1240,12 @@ module tb_mon4;
   endtask
 
   // ACTIONS
-  // Input gaps on the antennas of a mask, and changes of the way the antennas'
-  // tvalid are driven, at a sample count of the segment
+  // Carrier settings committed, window geometry changed with ENABLE low, input gaps
+  // on the antennas of a mask, and changes of the way the antennas' tvalid are
+  // driven, each at a sample count of the segment
   task automatic run_actions(input int segment);
     foreach (action_kind[k]) begin
-      if (segment_actions[k] != segment) continue;
+      if (segment_actions[k] != segment || start_action(k, segment)) continue;
 
       // A gap is armed ahead of its sample, so the source never offers that sample.
       if (action_kind[k] == "stall") begin
@@ -1252,6 +1257,13 @@ module tb_mon4;
                action_second[k], fed());
       case (action_kind[k])
         "stall": input_stall(action_sample[k], int'(action_first[k]), NumAnt'(action_second[k]));
+        "carrier": carrier_commit(int'(action_first[k]), 32'(action_second[k]));
+        "shadow": carrier_shadow(int'(action_first[k]), 32'(action_second[k]));
+        "active": active_check(int'(action_first[k]), 32'(action_second[k]));
+        "geometry": geometry_change(32'(action_first[k]), 32'(action_second[k]));
+        "retune": begin
+          state_of(segment, int'(action_first[k])).retune_g.push_back(int'(action_second[k]));
+        end
         "lockstep", "bounded", "beyond": begin
           close_mode();
           source_mode = action_kind[k];
@@ -1260,6 +1272,43 @@ module tb_mon4;
         default: check(1'b0, $sformatf("unknown action %s", action_kind[k]));
       endcase
     end
+  endtask
+
+  function automatic bit start_action(input int index, input int segment);
+    return segment_actions[index] == segment && action_sample[index] == 0 &&
+        action_kind[index] == "carrier";
+  endfunction
+
+  // The frame number is loaded only by the commit that starts the segment, so later
+  // commits leave the numbering to the frame model.
+  task automatic carrier_commit(input int c, input logic [31:0] ctrl);
+    reg_write(carrier_reg(c, SetFn), carrier_fn[c] & 32'h003F_FFFF);
+    carrier_shadow(c, ctrl);
+    reg_write(carrier_reg(c, Commit), 32'h1);
+  endtask
+
+  task automatic carrier_shadow(input int c, input logic [31:0] ctrl);
+    reg_write(carrier_reg(c, SetCtrl), ctrl);
+    reg_expect(carrier_reg(c, SetCtrl), ctrl, 32'h0FF3_3F01, "SET_CTRL");
+  endtask
+
+  // Active set and commit flag between two decisions
+  task automatic active_check(input int c, input logic [31:0] ctrl);
+    reg_expect(carrier_reg(c, Commit), 32'h0, 32'h1, $sformatf("COMMIT of carrier %0d", c));
+    reg_expect(carrier_reg(c, ActCtrl), ctrl, 32'h0FF3_3F01, $sformatf("ACT_CTRL of carrier %0d", c
+               ));
+  endtask
+
+  task automatic geometry_change(input logic [31:0] window, input logic [31:0] guard);
+    logic [31:0] ctrl;
+    ctrl = active_bank ? CtrlTableBank : 32'h0;
+    reg_write(RegCtrl, ctrl);
+    reg_write(RegWindow, window);
+    reg_write(RegGuard, guard);
+    reg_expect(RegWindow, window, 32'h0000_FF1F, "WINDOW");
+    reg_expect(RegGuard, guard, 32'h0000_03FF, "GUARD");
+    repeat (GeometryHold) @(posedge clk);
+    reg_write(RegCtrl, ctrl | CtrlEnable);
   endtask
 
   // STAGGERED ANTENNAS
@@ -1512,8 +1561,19 @@ module tb_mon4;
   // the first after a commit. Every carrier is committed again with the same
   // settings, taken at its first frame boundary before any window opens, so the
   // first record is the first after a commit in every reading.
-  task automatic recommit();
-    foreach (carrier_number[k]) reg_write(carrier_reg(carrier_number[k], Commit), 32'h1);
+  // A carrier action at sample 0 goes into this commit, because the shadow set must
+  // not be written while the commit is pending.
+  task automatic recommit(input int segment);
+    foreach (carrier_number[k]) begin
+      int c;
+      c = carrier_number[k];
+      foreach (action_kind[j]) begin
+        if (start_action(j, segment) && int'(action_first[j]) == c) begin
+          carrier_shadow(c, 32'(action_second[j]));
+        end
+      end
+      reg_write(carrier_reg(c, Commit), 32'h1);
+    end
   endtask
 
   // RC counters clear on a write of any value.
@@ -1541,6 +1601,7 @@ module tb_mon4;
     carrier_state cs;
     cs = state_of(segment, c);
     if (cs.blind) return;
+    while (cs.retune_g.size() != 0) retune(cs);
     reg_read(carrier_reg(c, NcoNow), data);
     offset = cs.offset;
     rate   = cs.rate;
@@ -1727,7 +1788,7 @@ module tb_mon4;
       $display("ring %0d after the soft reset: head %0d, tail %0d, %0d drops kept", r,
                rings[r].head, rings[r].tail, data);
     end
-    recommit();
+    recommit(next_segment);
     load_segment(next_segment, 1'b0);
     clear_counters();
   endtask
@@ -1917,7 +1978,7 @@ module tb_mon4;
     reg_read(RegDropCount, data);
     if (drop_free) check(data == 0, $sformatf("DROP_COUNT %0d", data));
     reg_expect(RegLateCount, 32'h0, 32'hFFFF_FFFF, "LATE_COUNT");
-    reg_expect(RegSuppressCount, 32'h0, 32'hFFFF_FFFF, "SUPPRESS_COUNT");
+    reg_expect(RegSuppressCount, 32'(expect_suppress), 32'hFFFF_FFFF, "SUPPRESS_COUNT");
     reg_expect(RegRecordCount, 32'(records_seen[segment] + records_dropped[segment]), 32'hFFFF_FFFF,
                "RECORD_COUNT");
 
@@ -1936,8 +1997,10 @@ module tb_mon4;
           data <= 32'(records_clipped[segment] + records_dropped[segment]),
         $sformatf("CLIP_COUNT %0d, %0d clipped records seen", data, records_clipped[segment]));
     reg_read(RegIrqStatus, data);
-    check(data[6] == (records_seen[segment] != 0) && (!drop_free || !data[0]) && !data[1],
-          $sformatf("IRQ_STATUS 0x%08h", data));
+    check(
+        data[6] == (records_seen[segment] != 0) && (!drop_free || !data[0]) && !data[1] &&
+            data[3] == (expect_suppress != 0),
+        $sformatf("IRQ_STATUS 0x%08h", data));
     check(irq == ((data & IrqWatched) != 0), $sformatf("irq %0d with IRQ_STATUS 0x%08h", irq, data
           ));
     reg_write(RegIrqStatus, IrqWatched);
