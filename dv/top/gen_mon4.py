@@ -15,6 +15,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import top_model as M
+from gen_top import GEOMETRY_HOLD, GEOMETRY_PRE, decision_sample, quiet_after_decision, retunes
 from pyrmodel import channelizer, hexio, receiver, stimulus, sync, toplevel
 from pyrmodel import params as P
 from pyrmodel.tables import Tables
@@ -73,9 +74,12 @@ class Mon4Case:
     zero_errors: bool = True
     drop_free: bool = True
     intent: list = field(default_factory=list)
-    actions: object = None  # input gaps and antenna modes: f(segment, result, fed) gives (sample, kind, first, second)
+    actions: object = None  # register writes, input gaps and antenna modes: f(segment, result, fed) gives (sample, kind, first, second)
     stall_checks: bool = False
     preload: tuple = None  # samples per antenna left in the FIFOs at each soft reset
+    commits: dict = None  # carrier -> (frame, enable) commits after the start
+    geometry: object = None  # top_model.Geometry
+    expect_suppress: int = 0  # SUPPRESS_COUNT at the end of a drained segment
 
 
 def spec(number, bin_index, offset, slots, ring, freq_hz=0.0, nco_hz=0.0, frame_number=0, mask=0xFF, kp=2, ki=5):
@@ -514,6 +518,119 @@ def case_rates():
                     zero_errors=False, intent=[every_slot, loops_still])
 
 
+# ENABLE, DISABLE AND WINDOW CHANGES
+# The first decision after the start comes before frame 1, about one frame in, so a
+# carrier's first record after a commit taken there closes 0.17 frame into the run.
+DISABLE_FRAMES = 1.18
+
+
+def case_disable():
+    """A disable, an enable and a commit of unchanged settings, all taken at the
+    decision before frame 1, beside empty and saturated slots."""
+    rng = np.random.default_rng(2001)
+    bins = sparse_bins(rng, 5)
+    numbers = (5, 12, 18, 25, 30)
+    offsets = [128 + 12 * k for k in range(5)]
+    plans = []
+    for k, number in enumerate(numbers):
+        slots = random_slots(rng, 2, timing=0.04, delay=float(rng.uniform(-0.1, 0.1)),
+                             angle=float(rng.uniform(-50, 50)))
+        plans.append((number, spec(number, bins[k], offsets[k], slots, ring=k % 4, frame_number=700 * number + 11)))
+
+    # The empty slot 0 of carrier 25 takes its gain up by a whole step, so the
+    # saturated burst in slot 0 of frame 1 clips. Carrier 30 has a strong slot before
+    # an empty one.
+    levels = {25: {(0, 0): None, (1, 0): -4.0}, 30: {(0, 2): -10.0, (0, 3): None}}
+    for number, carrier in plans:
+        for key, level in levels.get(number, {}).items():
+            old = carrier.plan.slots[key]
+            carrier.plan.slots[key] = (dataclasses.replace(old, empty=True) if level is None
+                                       else dataclasses.replace(old, level_db=level))
+    rings = [Ring(0x0000_0000_7000_0000, 4), Ring(0x0000_0000_7010_0000, 4),
+             Ring(0x0000_0007_0000_0000, 4), Ring(0x0000_0000_7020_0000, 4)]
+    glob = P.GlobalConfig(timing_gain_shift=15)
+    frame = M.samples_for(1.0)
+    fed = M.samples_for(DISABLE_FRAMES)
+    on = {number: M.set_ctrl(s.config) for number, s in plans}
+    off = {number: value & ~1 for number, value in on.items()}
+    offset_of = dict(zip(numbers, offsets))
+
+    def at(number, frame_index, fraction):
+        return decision_sample(offset_of[number], frame_index, glob) + int(fraction * frame)
+
+    # Carrier 5 is disabled from frame 1. Carrier 12 is disabled and set back in the
+    # shadow set, so only the commit is taken. Carrier 18 is disabled by the commit
+    # that starts the run and enabled from frame 1.
+    commits = {5: [(1, False)], 12: [(1, True)], 18: [(0, False), (1, True)]}
+
+    def actions(k, res, fed):
+        return [
+            (0, "carrier", 18, off[18]),
+            (at(18, 1, -0.5), "carrier", 18, on[18]),
+            (at(18, 1, 0.08), "active", 18, on[18]),
+            (at(5, 1, -0.45), "carrier", 5, off[5]),
+            (at(5, 1, 0.06), "active", 5, off[5]),
+            (at(12, 1, -0.6), "carrier", 12, off[12]),
+            (at(12, 1, -0.3), "shadow", 12, on[12]),
+            (at(12, 1, 0.07), "active", 12, on[12]),
+        ] + retunes(commits, offset_of, glob)
+
+    def followed(k, res, counts, c):
+        got = {}
+        for job in res.jobs:
+            if job.desc.close_sample + M.END_MARGIN <= fed:
+                got.setdefault(job.carrier, []).append(job.slot.g)
+        frames_of = {number: sorted({g // P.SLOTS_PER_FRAME for g in gs}) for number, gs in got.items()}
+        want = {5: [0], 12: [0, 1], 18: [1], 25: [0, 1], 30: [0, 1]}
+        for number, frames_wanted in want.items():
+            if frames_of.get(number) != frames_wanted:
+                return False, f"carrier {number} has required records in frames {frames_of.get(number)}"
+        if 7 not in got[5]:
+            return False, "carrier 5: no record for slot 7 before the disable"
+        flagged = sorted((j.carrier, j.slot.g) for j in res.jobs if j.result.record.settings_changed)
+        wanted = [(5, 0), (12, 0), (12, 8), (18, 8), (25, 0), (30, 0)]
+        return flagged == wanted, f"settings-changed records {flagged}"
+
+    def saturated(k, res, counts, c):
+        clips = {(j.carrier, j.slot.g): j.desc.window_clips for j in res.jobs}
+        gains = {(j.carrier, j.slot.g): j.desc.gain for j in res.jobs}
+        ok = clips.get((25, 8), 0) > 0 and gains.get((25, 8), 0) > gains.get((25, 0), 0)
+        return ok, f"carrier 25: {clips.get((25, 8))} clipped in frame 1, gains {gains.get((25, 0))} to {gains.get((25, 8))}"
+
+    return Mon4Case("disable", 2002, table_of(plans), [M.Segment(DISABLE_FRAMES)], rings, ebn0=20.0, glob=glob,
+                    mem_random=10, actions=actions, commits=commits, intent=[followed, saturated])
+
+
+def case_window():
+    """A WINDOW change under ENABLE low, written just after the decision before frame 0
+    of a carrier that starts half a frame in."""
+    rng = np.random.default_rng(2101)
+    bins = sparse_bins(rng, 6)
+    offsets = [150 + 130 * k for k in range(5)] + [1500]
+    plans = []
+    for k, number in enumerate((2, 9, 15, 20, 27, 32)):
+        slots = random_slots(rng, 2, timing=0.04, delay=float(rng.uniform(-0.1, 0.1)),
+                             angle=float(rng.uniform(-50, 50)))
+        plans.append((number, spec(number, bins[k], offsets[k], slots, ring=k % 4, frame_number=600 * number + 5)))
+    rings = [Ring(0x0000_0000_7800_0000, 4), Ring(0x0000_0000_7810_0000, 4),
+             Ring(0x0000_0000_7820_0000, 4), Ring(0x0000_0008_0000_0000, 4)]
+    glob = P.GlobalConfig(timing_gain_shift=15)
+    new = dataclasses.replace(glob, win_pre=GEOMETRY_PRE)
+    start = quiet_after_decision(offsets[::-1], 0, glob, new)
+    window = GEOMETRY_PRE | glob.win_len << 8
+
+    def actions(k, res, fed):
+        return [(start, "geometry", window, glob.guard_point)]
+
+    def moved(k, res, counts, c):
+        after = [j for j in res.jobs if j.desc.open_sample > start + GEOMETRY_HOLD]
+        before = [j for j in res.jobs if j.desc.open_sample < start]
+        return len(after) >= 6 and len(before) >= 6, f"{len(before)} windows before the change, {len(after)} after"
+
+    return Mon4Case("window", 2102, table_of(plans), [M.Segment(0.55)], rings, ebn0=20.0, glob=glob,
+                    mem_random=10, actions=actions, geometry=M.Geometry(start, GEOMETRY_HOLD, new), intent=[moved])
+
+
 CASES = {
     "directed": case_directed,
     "rings": case_rings,
@@ -525,6 +642,8 @@ CASES = {
     "skew": case_skew,
     "skew_reset": case_skew_reset,
     "rates": case_rates,
+    "disable": case_disable,
+    "window": case_window,
 }
 
 
@@ -569,6 +688,7 @@ def generate(case, outdir, with_records=False, with_windows=False):
             f"drop_free {int(case.drop_free)}",
             f"record_lag {RECORD_LAG}",
             f"expect stall_checks {int(case.stall_checks)}",
+            f"expect suppress {case.expect_suppress}",
             f"segments {len(case.segments)}"]
     if case.preload:
         assert len(case.preload) == ANTENNAS and case.preload[0] == 0 and max(case.preload) <= 32
@@ -582,12 +702,13 @@ def generate(case, outdir, with_records=False, with_windows=False):
                                               toplevel.frontend_latency(M.RESAMPLER_START),
                                               M.noise_dbfs(case), tables=tables)
         i_words, q_words, input_clips = stimulus.to_input_words(x)
-        res = M.run_model(i_words + 1j * q_words, configs, cfg, tables, codes)
+        res = M.run_model(i_words + 1j * q_words, configs, cfg, tables, codes, True, case.commits, case.geometry)
         actions = case.actions(k, res, fed) if case.actions else []
         cycles += fed * case.cadence[0] / case.cadence[1] * CYCLE_SLACK + SEGMENT_CYCLES
         cycles += sum(first for _, kind, first, _ in actions if kind == "stall")
         if M.stall_starts(actions) and M.MODEL_STALLS:
-            res = M.run_model(i_words + 1j * q_words, configs, cfg, tables, codes, stalls=M.stall_starts(actions))
+            res = M.run_model(i_words + 1j * q_words, configs, cfg, tables, codes, True, case.commits, case.geometry,
+                              stalls=M.stall_starts(actions))
         with open(os.path.join(outdir, f"seg{k}_ant.hex"), "w") as f:
             for n in range(fed):
                 f.write(" ".join(f"{hexio.pack_iq(i_words[a][n], q_words[a][n], P.IN_IQ_BITS):08x}"
