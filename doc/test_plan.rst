@@ -101,12 +101,12 @@ The decisions that a commit waits for come once a frame, and the first one after
    * - register and table writes under traffic
      - ``top_bank`` (table bank), ``top_disable`` (carrier registers), ``top_window`` (``WINDOW``, ``CTRL``)
      - ``top_enable``, ``top_geometry``
-     - ``mon4_rings`` (ring registers)
+     - ``mon4_rings`` (ring registers), ``mon4_disable`` (carrier registers), ``mon4_window`` (``WINDOW``, ``CTRL``)
      - 
    * - shadow commits
      - ``top_disable`` (a disable written and set back before its decision)
      - ``top_enable``
-     - 
+     - ``mon4_disable`` (a disable written and set back before its decision)
      - 
    * - soft reset and ``rst_n`` under traffic, with an access in the first cycle after each
      - ``top_reset``
@@ -116,7 +116,7 @@ The decisions that a commit waits for come once a frame, and the first one after
    * - carrier enable and disable
      - ``top_disable``
      - ``top_enable``
-     - 
+     - ``mon4_disable``
      - 
    * - input stalls
      - ``top_stall``
@@ -126,12 +126,12 @@ The decisions that a commit waits for come once a frame, and the first one after
    * - window geometry change
      - ``top_window``
      - ``top_geometry``
-     - 
+     - ``mon4_window``
      - 
    * - empty and saturated slots, AGC steps
      - ``top_disable``
      - ``top_agc``
-     - 
+     - ``mon4_disable``
      - 
    * - all 35 carriers aligned, every slot
      - ``top_aligned``
