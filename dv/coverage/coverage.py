@@ -88,7 +88,8 @@ def collect_inputs(build, tests, regress=()):
         if result != "PASS":
             skipped.append((name, "failed, not counted"))
         elif not verilator_run:
-            skipped.append((name, "four-state run, counts no coverage"))
+            kind = "four-state run" if os.path.isfile(os.path.join(test_dir, "status.txt")) else "not a Verilator run"
+            skipped.append((name, kind + ", counts no coverage"))
         elif os.path.isfile(data):
             inputs.append(data)
         else:
