@@ -58,7 +58,6 @@ Missed targets and weaknesses
 - **Unknown words on disabled carriers.** In runs from x, the bins that the filter bank computes before the prototype is written travel on disabled carriers. The NCO and resampler checkers require known words wherever a carrier in use can read them, the FIFO checker compares words with ``===``, and the 1R1W RAM checker accepts an unknown write to an address that has never held a known word. An unknown word that enters a FIFO, or a first unknown write to a RAM address, therefore no longer fails at that checker anywhere in the design, and must be caught by the checkers of the units around it or by the benches (channelizer document, Unknown words after the channelizer).
 - **Model self-test.** ``model_selftest`` runs in ``make test``. Its MON1 urban6 burst at 40 dB is taken for TSC 3 instead of TSC 1 by the model, as by the unit's integer sync, because with one antenna the noise floor hides most of a spread channel's lag energy. The self-test then decodes that burst again with the right TSC and requires it exact, and a wrong detection on urban6 is counted without failing, which is weaker than the former rule. The model's expected values depend on the processor's vector instructions (NumPy uses fused multiply-add in array products), so another machine may differ in the last bits.
 - **Test time limits on a loaded machine.** Every top-level case ends on its own cycle budget, and the wall-clock limits (1,800 s in ``make test``, 3,600 s in ``make regress``) only catch a simulator that hangs. The unit tests keep the 900 s limit, and two formal proofs needed more than their 600 s on a machine at a load of about 40.
-- **CI time on two cores.** ``.ci/run`` took 93 minutes 45 seconds on two cores (80 min 48 s in the test stage, running note) before the tests of this landing were added, against the 75 minutes that CI must stay within on such a machine and the half hour it aims at. Since then ``mon4_aligned`` (about 15 processor minutes), ``top_stall``, the three enable tests (which run into their limit of 900 s while they are known failures) and a longer set-up of every top-level test (below) have been added, so a two-core run now takes well over 120 minutes and would not finish in CI's time. The 13 top-level runs took 73 minutes of processor time and the 41 Verilator builds 41, and the lengths of the top-level cases are set in their generators. This landing's CI ran on eight cores.
 - **Formal sizes and progress.** The DMA ring proof runs on two rings of two slots and the dispatch proof on two carriers. Larger rings, rings 2 and 3, and 35 carriers at dispatch rest on the unit tests. The proofs are safety properties, so that a queued job or record eventually leaves rests on simulation. The DMA cover run takes about 4 minutes and is outside the formal stage (``make formal-dma_rings-cover``).
 - **Dispatch checker in simulation.** It has not been seen failing on a deliberate bug in simulation, because the scheduler's own checker fires first.
 - **Timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 14 ps to spare and MON4 with 78 ps (``make synth``). No latest path starts at ``rst_n`` any more. Synthesis draws its cells anew on any change of the text, and one MON4 run of the tree before the recursion's gain shift was moved missed by 195 ps on a register that the estimate launched 444 ps into its clock tree. Neither build has been placed and routed whole.

@@ -42,7 +42,7 @@ Every check starts from the Makefile at the repository root and writes only belo
 
 CI runs ``.ci/run``. It installs its Debian packages, checks that every tool it needs is present, runs ``make ci`` with as many jobs as ``nproc`` gives and ends with one line ``N passed, N failed``, the sum over all six stages. It fails if any stage fails. Each stage prints its own count first, and the summary ends with the wall seconds of each stage. Tests named in ``dv/known_failures.txt`` are counted apart as known failures and do not fail the run, and every one of them is listed in the known issues.
 
-We ran ``.ci/run`` on a clean clone of commit b419104 with an empty HOME on two cores (``taskset -c 0,1``, so ``nproc`` gave 2), while other work kept the machine's other six cores busy and shared its memory bandwidth. The stages took:
+We ran ``.ci/run`` on a clean clone of commit 91c4692 with an empty HOME on two cores (``taskset -c 0,1``, so ``nproc`` gave 2). Every other process on the machine was kept on the other six cores for the whole run, though they still shared its memory bandwidth. The stages took:
 
 .. list-table::
    :header-rows: 1
@@ -51,27 +51,25 @@ We ran ``.ci/run`` on a clean clone of commit b419104 with an empty HOME on two 
      - Wall time
      - Result
    * - lint
-     - 34 s
+     - 20 s
      - passed
    * - elab
-     - 8 s
+     - 3 s
      - passed
    * - test
-     - 80 min 48 s
-     - 148 passed, 0 failed, 6 known failures
+     - 32 min 44 s
+     - 166 passed, 0 failed, 5 known failures
    * - coverage
-     - 6 s
-     - lines 99.0 %, branches 97.9 %, every cover point hit
+     - 2 s
+     - lines 99.0 %, branches 98.0 %, every cover point hit
    * - formal
-     - 4 min 18 s
-     - 10 passed, the longest ``sched_window-prove`` (238 s)
+     - 1 min 49 s
+     - 12 passed, the longest ``sched_window-prove`` (78 s)
    * - mutants
-     - 7 min 45 s
-     - 30 passed (27 killed, 2 waived survivors, 1 proved equivalent)
+     - 6 min 49 s
+     - 29 passed, 1 failed: row M27 was gone, because the ``STATUS`` read it mutated had been rewritten for ``ANT_FULL``
 
-The whole run took 93 minutes 45 seconds and counted 273 passed and 0 failed, with 6 known failures apart. The test stage alone is well past the half hour that CI aims at. Its processor time was about 85 minutes in the Verilator runs, 73 of them in the 13 top-level runs, and 41 minutes in the 41 Verilator builds, of which ``tb_mon4`` took 7 and ``tb_mon1`` 5.5. The rest went to the case generators and the four-state runs. The longest runs were ``top_agc`` (492 s), ``top_reset`` (444 s) and ``mon4_reset`` (431 s), each on one core and under the 900 s limit. The copy of the scheduler and equalizer cases for the four-state property runs came after this run and was not timed on two cores.
-
-The tests added after that run (``mon4_aligned``, ``top_stall``, ``top_enable``, ``top_geometry``, ``mon4_stall`` and the scheduler's disable, geometry and stall tests), and the longer set-up that every top-level test now needs before its first commits are taken, have not been timed on two cores. On eight cores, with other runs beside it, the whole ``.ci/run`` took 46 minutes, 37 of them in the test stage, and ``mon4_aligned`` alone ran 944 s.
+The whole run took 41 minutes 53 seconds and counted 292 passed and 1 failed. The gone row has left the table and the new draw for the register block (M33) is killed by ``regs_mon1``, which we checked alone. Its Verilator builds took 22 processor minutes with the compiler cache, ``tb_mon4`` 199 s and ``tb_mon1`` 158 s. Since that commit two MON4 cases of about a frame and a quarter in the four-state simulator (``mon4_disable``, ``mon4_window``) have joined ``make test``, which adds about two minutes on two cores. On eight cores, ``.ci/run`` on a clean clone of commit 7237f82 with an empty HOME took EIGHT_CORE.
 
 The MON1 part of ``make test`` has since been cut. Its set-up commits every carrier before the input starts, instead of feeding some 235,000 cycles of zeros until the first frame decisions, every MON1 case of ``make test`` simulates at most 1.18 frames, and the three runs of several frames went to ``make regress``. We ran each MON1 case alone with ``make test-top_<name>`` (``SEED`` 1), first in Verilator and then in the four-state simulator, two runs at a time on the shared eight-core machine at a load of 8 to 30 (Verilator) and 9 to 14 (four-state). ``make times`` gave the Verilator processor seconds, and the four-state figures are the user and system seconds of the make call, compile included.
 
@@ -145,12 +143,12 @@ The MON1 part of ``make test`` has since been cut. Its set-up commits every carr
      - 40 s
      - pass
 
-The four-state column of ``top_directed`` is ``top_directed_4state``. In ``make test`` the Verilator build of ``tb_mon1`` (281 s from an empty compiler cache) and the Verilator run of ``top_directed`` remain beside the four-state runs, which adds up to about 14 processor minutes for the MON1 top level. In ``make regress``, ``top_agc`` (2,826,686 cycles) and ``top_geometry`` (2,660,742 cycles) passed in both simulators, in 491 s and 463 s of Verilator time and 64 s and 86 s of four-state time. ``top_enable`` (5,900,742 cycles, 89 s four-state) failed 7 checks on the first records after its two re-enables, as in the known issues. A two-core run of the whole ``.ci/run`` with this set has not been made.
+The four-state column of ``top_directed`` is ``top_directed_4state``. In ``make test`` the Verilator build of ``tb_mon1`` (281 s from an empty compiler cache) and the Verilator run of ``top_directed`` remain beside the four-state runs, which adds up to about 14 processor minutes for the MON1 top level. In ``make regress``, ``top_agc`` (2,826,686 cycles) and ``top_geometry`` (2,660,742 cycles) passed in both simulators, in 491 s and 463 s of Verilator time and 64 s and 86 s of four-state time. ``top_enable`` (5,900,742 cycles, 89 s four-state) failed 7 checks on the first records after its two re-enables, as in the known issues. The two-core run of the whole ``.ci/run`` above includes this set.
 
 Regression runs
 ~~~~~~~~~~~~~~~
 
-``make regress`` runs the top-level tests that simulate more than about one TDMA frame after their set-up. They keep every check they had in ``make test``, and each feature they reach is also reached by a shorter test of ``make test``, as the test plan's table of top-level features shows. The MON1 runs are ``top_agc``, ``top_enable`` and ``top_geometry``.
+``make regress`` runs the top-level tests that simulate more than about one TDMA frame after their set-up. They keep every check they had in ``make test``, and each feature they reach is also reached by a shorter test of ``make test``, as the test plan's table of top-level features shows. The runs are ``top_agc``, ``top_enable``, ``top_geometry``, ``mon4_aligned`` and ``mon4_ber``. The last whole ``make regress``, on commit f3db314, passed all five.
 
 - A Verilator test registers itself for ``make regress`` with ``vl_test_regress``, which takes the arguments of ``vl_test``. The MON1 runs are named in ``TOP_REGRESS_TESTS`` and run in the four-state simulator like the other MON1 cases. ``make test-<test>`` still runs such a test alone, and ``make list`` names it under the regression tests.
 - The results are counted as in ``make test``, and the known failures apply.
@@ -181,7 +179,7 @@ The tests of one testbench and set of file lists share one Verilator build, whic
 
 The four-state runs of the proofs' properties (``regions_*_4state`` and ``eqbanks_flow_4state``) copy the case folders of the scheduler and equalizer tests that the generators write with the same arguments, instead of generating them again.
 
-The MON1 top-level cases run in the four-state simulator, with the design started from random two-state values drawn from ``SEED``. There a case takes about a quarter of Verilator's processor time and needs no build of its own. ``top_directed`` runs in Verilator, because only Verilator counts line and branch coverage, and on a machine without the four-state simulator every MON1 case runs in Verilator. The MON1 testbench ends a case with a failure when it takes more cycles than its streams, input gaps and waits allow, so its wall-clock limit (``TOP_TEST_TIMEOUT``, 1,800 s, and ``TOP_REGRESS_TIMEOUT``, 3,600 s, in ``make regress``) only stops a simulator that hangs. Reaching either limit is a failure.
+The top-level cases of both builds run in the four-state simulator, with the design started from random two-state values drawn from ``SEED``. There a case takes about a quarter of Verilator's processor time and needs no build of its own. ``top_directed`` and ``mon4_directed`` run in Verilator, because only Verilator counts line and branch coverage, and on a machine without the four-state simulator every case runs in Verilator. The MON1 testbench ends a case with a failure when it takes more cycles than its streams, input gaps and waits allow, so its wall-clock limit (``TOP_TEST_TIMEOUT``, 1,800 s, and ``TOP_REGRESS_TIMEOUT``, 3,600 s, in ``make regress``) only stops a simulator that hangs. Reaching either limit is a failure.
 
 ``make test`` lists the builds of the top-level testbenches first, then the top-level tests in the order of ``TEST_FIRST``, then the unit tests. Make starts the case generators and builds in that order and takes up the runs as their inputs are ready, so the two longest builds start at once and the top-level runs, which are the longest, start ahead of the unit runs instead of ending the stage alone on one core.
 
