@@ -69,7 +69,7 @@ We ran ``.ci/run`` on a clean clone of commit 91c4692 with an empty HOME on two 
      - 6 min 49 s
      - 29 passed, 1 failed: row M27 was gone, because the ``STATUS`` read it mutated had been rewritten for ``ANT_FULL``
 
-The whole run took 41 minutes 53 seconds and counted 292 passed and 1 failed. The gone row has left the table and the new draw for the register block (M33) is killed by ``regs_mon1``, which we checked alone. Its Verilator builds took 22 processor minutes with the compiler cache, ``tb_mon4`` 199 s and ``tb_mon1`` 158 s. Since that commit two MON4 cases of about a frame and a quarter in the four-state simulator (``mon4_disable``, ``mon4_window``) have joined ``make test``, which adds about two minutes on two cores. On eight cores, ``.ci/run`` on a clean clone of commit 7237f82 with an empty HOME took EIGHT_CORE.
+The whole run took 41 minutes 53 seconds and counted 292 passed and 1 failed. The gone row has left the table and the new draw for the register block (M33) is killed by ``regs_mon1``, which we checked alone. Its Verilator builds took 22 processor minutes with the compiler cache, ``tb_mon4`` 199 s and ``tb_mon1`` 158 s. Since that commit two MON4 cases of about a frame and a quarter in the four-state simulator (``mon4_disable``, ``mon4_window``) have joined ``make test``, which adds about two minutes on two cores. On eight cores, ``.ci/run`` on a clean clone of commit 7237f82 with an empty HOME took 17 minutes 7 seconds (test stage 11 min 40 s, mutants 3 min 20 s) and counted 295 passed and 0 failed, with 5 known failures apart.
 
 The MON1 part of ``make test`` has since been cut. Its set-up commits every carrier before the input starts, instead of feeding some 235,000 cycles of zeros until the first frame decisions, every MON1 case of ``make test`` simulates at most 1.18 frames, and the three runs of several frames went to ``make regress``. We ran each MON1 case alone with ``make test-top_<name>`` (``SEED`` 1), first in Verilator and then in the four-state simulator, two runs at a time on the shared eight-core machine at a load of 8 to 30 (Verilator) and 9 to 14 (four-state). ``make times`` gave the Verilator processor seconds, and the four-state figures are the user and system seconds of the make call, compile included.
 

@@ -76,14 +76,14 @@ Figures below were measured by the make target named with them, on this tree unl
 | MON1 synthesis at the slow corner, 2,778 ps | met by 14 ps on the layout estimate, 646,123 cells; earlier tree and port constraints, not rerun | met | `make synth` |
 | MON4 synthesis at the slow corner, 2,778 ps | met by 78 ps on the layout estimate, 1,140,461 cells; port constraints before the clock-tree latency | met | `make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4` |
 | DMA: 35 records of 416 bytes back to back | 48,513 cycles worst | 207,690 | `make test-dma_backpressure` |
-| line and branch coverage of the RTL | 99.0 % and 98.0 % | 90 % | `make coverage` after `make test` |
+| line and branch coverage of the RTL, `make test` set alone | 99.0 % and 98.0 % | 90 % | `make coverage` after `make test` |
 | formal proofs (regions, index bound, dispatch order, equalizer banks, DMA rings, stream output, antenna join) | 12 of 12 tasks pass, all unbounded | all | `make formal` |
 | layout, unit by unit (the combiner by its seven submodules) | 21 of 21 units routed with no DRC, no unrouted net and positive setup and hold slack at both corners under the earlier port constraints, most at earlier RTL; with the port delays referred to the clock tree's insertion delay, the loader (41,687 cells, was 53,677) and the selector miss hold at BC by 0.3 and 1.7 ps | all | `make pnr-<unit>`, `make pnr-loader`, `make pnr-selector` |
 | equivalence of routed units, RTL to synthesized and synthesized to routed | 21 of 21 units proved at the RTL they were laid out from; loader and selector proved again with the new port constraints | proved | `make pnr-<unit>` |
 | MON1 with channelizer, prefilter, equalizer and demapper as netlists, from x | 2,577 checks and 14 records pass, every control output known on 1,414,481 edges; earlier tree | pass | `make test-top_directed_gates` |
 | MON4 with combiner, prefilter, equalizer and demapper as netlists, from x | records passed; the rerun after the DMA's reset fix stopped at the script's 900 s limit; earlier tree | pass | `make test-mon4_directed_gates` |
 | MON1 and MON4 RTL from x | records pass (8 and 11) and every control output is known | pass | `make test-top_directed_xstart`, `make test-mon4_directed_xstart` |
-| CI on two cores | 93 min 45 s before this landing's new tests, now well over 120 min (missed) | 75 min | `.ci/run` under `taskset -c 0,1` |
+| CI on two cores | 41 min 53 s (commit 91c4692, before two four-state MON4 cases were added); 17 min 7 s on eight cores (commit 7237f82) | 75 min | `.ci/run` under `taskset -c 0,1`, and as it is |
 
 ## Layout of the repository
 
@@ -97,7 +97,8 @@ Figures below were measured by the make target named with them, on this tree unl
 
 ```
 make ci          # lint, elab, test, coverage, formal and mutants, as CI runs them (.ci/run)
-make test        # all tests; make test-<name> runs one, make list names them
+make test        # all tests of CI; make test-<name> runs one, make list names them
+make regress     # the multi-frame top-level runs, outside CI
 make lint        # Verilator -Wall and slang on each build and unit
 make elab        # synthesis in lint mode: no latch, loop, undriven or multiply driven net
 make coverage    # line, branch and cover-point counts of the tests that ran
@@ -112,4 +113,4 @@ make top-rates   # detection at the MON1 top level (top-rates-mon4 for MON4), ou
 make ber-top     # MON4 top-level BER at ±1 kHz against the model, outside CI
 ```
 
-The test command for CI is `make ci`. On eight cores `.ci/run` on a clean clone with an empty HOME took 46 minutes in the last whole run (test stage 37 minutes, with other runs beside it). That run failed lint on a checker-only parameter of the RAM wrapper and two proof tasks on a harness port, both fixed since and checked by `make lint`, `make elab` and `make formal` alone; its test, coverage and mutant stages passed with 8 known failures. On two cores it took 93 minutes 45 seconds before this release's new top-level tests, and with them we expect it to pass the 120 minutes that CI allows (not measured), so a two-core machine cannot yet run it in time (`doc/known_issues.rst`). Measurement runs (`make sync-rates`, `make top-rates`, `make top-rates-mon4`, `make ber-top`, `make ber`, `make loop-study`) stay outside CI. It needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3 with NumPy, and the tools named in `tools/README.rst`.
+The test command for CI is `make ci`. `.ci/run` on a clean clone with an empty HOME took 41 minutes 53 seconds on two cores (`taskset -c 0,1`, test stage 32 min 44 s, commit 91c4692) and 17 minutes 7 seconds on eight (commit 7237f82, 295 passed, 0 failed, 5 known failures apart). The two-core run failed one mutant row whose line had been rewritten; the row has left the table and its new draw is killed. Every top-level case except `top_directed` and `mon4_directed` runs in the four-state simulator (`tools/README.rst`). The multi-frame runs are in `make regress`, whose last whole run (commit f3db314) passed all five (`top_agc`, `top_enable`, `top_geometry`, `mon4_aligned`, `mon4_ber`). Measurement runs (`make sync-rates`, `make top-rates`, `make top-rates-mon4`, `make ber-top`, `make ber`, `make loop-study`) stay outside CI. It needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3 with NumPy, and the tools named in `tools/README.rst`.
