@@ -65,7 +65,7 @@ Missed targets and weaknesses
 Not yet built or not yet measured
 ---------------------------------
 
-- **Layout of the whole combiner.** The combiner is laid out by its seven submodule units. The logic of ``pyr_combiner`` outside them (job banks, arbiter, operand selection and the input buffer with 32 register files, about 30,000 cells) has no layout, because a run of the whole combiner (498,399 cells) did not get past detailed placement in a session on two cores. Its proof of the RTL against the synthesized netlist passed (1,850 s) on the RTL before the recursion change, and its second proof was not run.
+- **Layout of the whole combiner.** The combiner is laid out by its seven submodule units. The logic of ``pyr_combiner`` outside them (job banks, arbiter, operand selection and the input buffer with 32 register files, about 30,000 cells) has no layout, because a run of the whole combiner (498,399 cells) did not get past detailed placement in five hours on two cores. Its proof of the RTL against the synthesized netlist passed (1,850 s) on the RTL before the recursion change, and its second proof was not run.
 - **Layout rows and settings.** Every laid-out unit passes every check (``make pnr-<unit>``), but the rows are of three settings of the second hold repair, and most units have not been laid out again with the present one (layout note). Neither build has been placed and routed whole.
 - **Hold at the ports.** The port delays now count from a virtual clock with the fast corner's insertion delay (172 to 207 ps). One latency serves both corners, so slow-corner input hold is pessimistic by up to 130 ps and still takes hold buffers. The loader falls from 53,677 to 41,687 cells (``make pnr-loader``) but misses hold at BC by 0.3 ps on registered outputs (``load_buf_wr_addr``), a check the old constraints could not make. The selector, whose own tree is shallower than the stated insertion delay (89 to 113 ps at BC), takes 3,959 hold buffers and misses hold at BC by 1.7 ps on ``buf_load_job_ready`` (``make pnr-selector``). Both units pass every other check and both proofs. The scheduler met setup at WC by 10.8 ps and hold at BC by 6.1 ps with the old constraints and has not been laid out with the new ones.
 - **Layout with the new port constraints.** Only the loader and the selector have been laid out with them. The results table of the layout note comes from the old constraints, and every unit is to be laid out again.
