@@ -15,7 +15,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import top_model as M
-from gen_top import GEOMETRY_HOLD, GEOMETRY_PRE, decision_sample, quiet_after_decision, retunes
+from gen_top import (DISABLE_FRAMES, DISABLE_NUMBERS, DISABLE_OFFSETS, GEOMETRY_HOLD, GEOMETRY_PRE,
+                     disable_schedule, quiet_after_decision)
 from pyrmodel import channelizer, hexio, receiver, stimulus, sync, toplevel
 from pyrmodel import params as P
 from pyrmodel.tables import Tables
@@ -519,9 +520,7 @@ def case_rates():
 
 
 # ENABLE, DISABLE AND WINDOW CHANGES
-# The first decision after the start comes before frame 1, about one frame in, so a
-# carrier's first record after a commit taken there closes 0.17 frame into the run.
-DISABLE_FRAMES = 1.18
+# The disable case's commits and checks are the MON1 case's (gen_top.disable_schedule).
 
 
 def case_disable():
@@ -529,76 +528,20 @@ def case_disable():
     decision before frame 1, beside empty and saturated slots."""
     rng = np.random.default_rng(2001)
     bins = sparse_bins(rng, 5)
-    numbers = (5, 12, 18, 25, 30)
-    offsets = [128 + 12 * k for k in range(5)]
+    offsets = DISABLE_OFFSETS
     plans = []
-    for k, number in enumerate(numbers):
+    for k, number in enumerate(DISABLE_NUMBERS):
         slots = random_slots(rng, 2, timing=0.04, delay=float(rng.uniform(-0.1, 0.1)),
                              angle=float(rng.uniform(-50, 50)))
         plans.append((number, spec(number, bins[k], offsets[k], slots, ring=k % 4, frame_number=700 * number + 11)))
 
-    # The empty slot 0 of carrier 25 takes its gain up by a whole step, so the
-    # saturated burst in slot 0 of frame 1 clips. Carrier 30 has a strong slot before
-    # an empty one.
-    levels = {25: {(0, 0): None, (1, 0): -4.0}, 30: {(0, 2): -10.0, (0, 3): None}}
-    for number, carrier in plans:
-        for key, level in levels.get(number, {}).items():
-            old = carrier.plan.slots[key]
-            carrier.plan.slots[key] = (dataclasses.replace(old, empty=True) if level is None
-                                       else dataclasses.replace(old, level_db=level))
     rings = [Ring(0x0000_0000_7000_0000, 4), Ring(0x0000_0000_7010_0000, 4),
              Ring(0x0000_0007_0000_0000, 4), Ring(0x0000_0000_7020_0000, 4)]
     glob = P.GlobalConfig(timing_gain_shift=15)
-    frame = M.samples_for(1.0)
-    fed = M.samples_for(DISABLE_FRAMES)
-    on = {number: M.set_ctrl(s.config) for number, s in plans}
-    off = {number: value & ~1 for number, value in on.items()}
-    offset_of = dict(zip(numbers, offsets))
-
-    def at(number, frame_index, fraction):
-        return decision_sample(offset_of[number], frame_index, glob) + int(fraction * frame)
-
-    # Carrier 5 is disabled from frame 1. Carrier 12 is disabled and set back in the
-    # shadow set, so only the commit is taken. Carrier 18 is disabled by the commit
-    # that starts the run and enabled from frame 1.
-    commits = {5: [(1, False)], 12: [(1, True)], 18: [(0, False), (1, True)]}
-
-    def actions(k, res, fed):
-        return [
-            (0, "carrier", 18, off[18]),
-            (at(18, 1, -0.5), "carrier", 18, on[18]),
-            (at(18, 1, 0.08), "active", 18, on[18]),
-            (at(5, 1, -0.45), "carrier", 5, off[5]),
-            (at(5, 1, 0.06), "active", 5, off[5]),
-            (at(12, 1, -0.6), "carrier", 12, off[12]),
-            (at(12, 1, -0.3), "shadow", 12, on[12]),
-            (at(12, 1, 0.07), "active", 12, on[12]),
-        ] + retunes(commits, offset_of, glob)
-
-    def followed(k, res, counts, c):
-        got = {}
-        for job in res.jobs:
-            if job.desc.close_sample + M.END_MARGIN <= fed:
-                got.setdefault(job.carrier, []).append(job.slot.g)
-        frames_of = {number: sorted({g // P.SLOTS_PER_FRAME for g in gs}) for number, gs in got.items()}
-        want = {5: [0], 12: [0, 1], 18: [1], 25: [0, 1], 30: [0, 1]}
-        for number, frames_wanted in want.items():
-            if frames_of.get(number) != frames_wanted:
-                return False, f"carrier {number} has required records in frames {frames_of.get(number)}"
-        if 7 not in got[5]:
-            return False, "carrier 5: no record for slot 7 before the disable"
-        flagged = sorted((j.carrier, j.slot.g) for j in res.jobs if j.result.record.settings_changed)
-        wanted = [(5, 0), (12, 0), (12, 8), (18, 8), (25, 0), (30, 0)]
-        return flagged == wanted, f"settings-changed records {flagged}"
-
-    def saturated(k, res, counts, c):
-        clips = {(j.carrier, j.slot.g): j.desc.window_clips for j in res.jobs}
-        gains = {(j.carrier, j.slot.g): j.desc.gain for j in res.jobs}
-        ok = clips.get((25, 8), 0) > 0 and gains.get((25, 8), 0) > gains.get((25, 0), 0)
-        return ok, f"carrier 25: {clips.get((25, 8))} clipped in frame 1, gains {gains.get((25, 0))} to {gains.get((25, 8))}"
+    commits, actions, intent = disable_schedule(plans, offsets, glob)
 
     return Mon4Case("disable", 2002, table_of(plans), [M.Segment(DISABLE_FRAMES)], rings, ebn0=20.0, glob=glob,
-                    mem_random=10, actions=actions, commits=commits, intent=[followed, saturated])
+                    mem_random=10, actions=actions, commits=commits, intent=intent)
 
 
 def case_window():

@@ -504,33 +504,28 @@ def case_geometry():
 DISABLE_FRAMES = 1.18
 
 
-def case_disable():
-    """A disable, an enable and a commit of unchanged settings, all taken at the
-    decision before frame 1, beside empty and saturated slots."""
-    rng = np.random.default_rng(1301)
-    bins = sparse_bins(rng, 5)
-    numbers = (5, 12, 18, 25, 30)
-    offsets = [128 + 12 * k for k in range(5)]
-    plans = []
-    for k, number in enumerate(numbers):
-        slots = random_slots(rng, 2, timing=0.04, delay=float(rng.uniform(-0.1, 0.1)))
-        plans.append((number, spec(number, bins[k], offsets[k], slots, frame_number=700 * number + 11)))
+# The disable case of both builds: carriers, commits, level changes and checks. Both
+# builds' generators draw their own slots and call disable_schedule on the plans.
+DISABLE_NUMBERS = (5, 12, 18, 25, 30)
+DISABLE_OFFSETS = [128 + 12 * k for k in range(5)]
 
-    # Levels of the AGC case on the two carriers left alone. The empty slot 0 of
-    # carrier 25 takes its gain up by a whole step, so the saturated burst in slot 0
-    # of frame 1 clips. Carrier 30 has a strong slot before an empty one.
+
+def disable_schedule(plans, offsets, glob):
+    """Levels, commits, register actions and intent checks of the disable case."""
+    # The empty slot 0 of carrier 25 takes its gain up by a whole step, so the
+    # saturated burst in slot 0 of frame 1 clips. Carrier 30 has a strong slot before
+    # an empty one.
     levels = {25: {(0, 0): None, (1, 0): -4.0}, 30: {(0, 2): -10.0, (0, 3): None}}
     for number, carrier in plans:
         for key, level in levels.get(number, {}).items():
             old = carrier.plan.slots[key]
             carrier.plan.slots[key] = (dataclasses.replace(old, empty=True) if level is None
                                        else dataclasses.replace(old, level_db=level))
-    glob = P.GlobalConfig(timing_gain_shift=15)
     frame = M.samples_for(1.0)
     fed = M.samples_for(DISABLE_FRAMES)
     on = {number: M.set_ctrl(s.config) for number, s in plans}
     off = {number: value & ~1 for number, value in on.items()}
-    offset_of = dict(zip(numbers, offsets))
+    offset_of = dict(zip(DISABLE_NUMBERS, offsets))
 
     def at(number, frame_index, fraction):
         return decision_sample(offset_of[number], frame_index, glob) + int(fraction * frame)
@@ -552,7 +547,8 @@ def case_disable():
             (at(12, 1, 0.07), "active", 12, on[12]),
         ] + retunes(commits, offset_of, glob)
 
-    def followed(k, res, counts):
+    # The MON4 generator passes its case as a fourth argument, which these ignore.
+    def followed(k, res, counts, *_):
         got = {}
         for job in res.jobs:
             if job.desc.close_sample + M.END_MARGIN <= fed:
@@ -568,14 +564,31 @@ def case_disable():
         wanted = [(5, 0), (12, 0), (12, 8), (18, 8), (25, 0), (30, 0)]
         return flagged == wanted, f"settings-changed records {flagged}"
 
-    def saturated(k, res, counts):
+    def saturated(k, res, counts, *_):
         clips = {(j.carrier, j.slot.g): j.desc.window_clips for j in res.jobs}
         gains = {(j.carrier, j.slot.g): j.desc.gain for j in res.jobs}
         ok = clips.get((25, 8), 0) > 0 and gains.get((25, 8), 0) > gains.get((25, 0), 0)
         return ok, f"carrier 25: {clips.get((25, 8))} clipped in frame 1, gains {gains.get((25, 0))} to {gains.get((25, 8))}"
 
+    return commits, actions, [followed, saturated]
+
+
+def case_disable():
+    """A disable, an enable and a commit of unchanged settings, all taken at the
+    decision before frame 1, beside empty and saturated slots."""
+    rng = np.random.default_rng(1301)
+    bins = sparse_bins(rng, 5)
+    offsets = DISABLE_OFFSETS
+    plans = []
+    for k, number in enumerate(DISABLE_NUMBERS):
+        slots = random_slots(rng, 2, timing=0.04, delay=float(rng.uniform(-0.1, 0.1)))
+        plans.append((number, spec(number, bins[k], offsets[k], slots, frame_number=700 * number + 11)))
+
+    glob = P.GlobalConfig(timing_gain_shift=15)
+    commits, actions, intent = disable_schedule(plans, offsets, glob)
+
     return M.Case("disable", 1302, table_of(plans), [M.Segment(DISABLE_FRAMES)], ebn0=25.0, glob=glob,
-                  actions=actions, commits=commits, intent=[followed, saturated])
+                  actions=actions, commits=commits, intent=intent)
 
 
 def case_window():
