@@ -178,7 +178,9 @@ Software must change a ring's base and size only while the ring is disabled and 
 Checkers
 --------
 
-``pyr_dma_chk`` checks valid and ready low in reset, AW and W held while stalled, the fixed AW fields and 16-byte alignment, no 4 KB crossing, full write strobes, beats per burst equal to ``awlen`` + 1 with ``wlast`` on the last beat (paired in order, so W may lead), one response per burst and none without a tag, at most 16 bursts outstanding, idle only with nothing outstanding, the clear only while idle, the input word held while stalled, descriptors only after the body's OKAY, a record placed only in a free buffer half, no burst into a full queue, reported overruns within the drop count, and head never past tail on any ring.
+``pyr_dma_chk`` checks valid and ready low in reset, AW and W held while stalled, the fixed AW fields and 16-byte alignment, no 4 KB crossing, full write strobes, beats per burst equal to ``awlen`` + 1 with ``wlast`` on the last beat (paired in order, so W may lead), one response per burst and none without a tag, at most 16 bursts outstanding, idle only with nothing outstanding, the clear only while idle, the input word held while stalled, descriptors only after the body's OKAY, a record placed only in a free buffer half, no burst into a full queue, reported overruns within the drop count, and on every ring a head at most four records behind the allocation pointer. Software may move its tail anywhere, so no property of ``pyr_dma_chk`` relates the head to the tail.
+
+``pyr_dma_ring_chk`` checks that a slot is given only when it is free against the tail of the cycle before (the tail from which the registered full flag was computed), that each burst goes to the slot its record was given, that a descriptor follows every body burst's OKAY, and that head, overrun count and sequence number move only on a descriptor's OKAY and are kept over the soft reset.
 
 Verification
 ------------
@@ -198,6 +200,8 @@ The smoke test ``dma_smoke`` in ``dv/unit/dma`` runs 82 records in six phases fr
 
 Run it with ``make test-dma_smoke``. Flipping the descriptor flags, the reported count, the younger-record drop, the one-descriptor-per-ring rule, the drain's hold on new records, the idle output or the slot index pipeline each makes it fail.
 
-The smoke test does not cover ``rst_n`` in mid-traffic, tail moves during traffic, a ring of 2^16 slots, or records longer than 26 words.
+The test ``dma_tail`` (``tb_dma``, ``make test-dma_tail``) moves the tail of a ring of four slots ahead of the head. Its own ring model decides every record's fate and the full flag from the allocation pointer and the tail as written, and compares ``RING_STATUS`` (full and stopped) after every tail write, the records in memory, the drops and the ``RING_FULL`` pulses. It writes every tail against an idle head (tail 1 reads 2, tail 0 again reads 0), drops records while the tail is ahead and checks that the next record after the correction reports them, moves the tail past two records in flight, moves it between the head and the records in flight (the ring is then not full and takes a record), and repeats tail moves during traffic. It passes with 6,040 checks and 60 records written. With a head-behind-tail property in the checkers it fails at the first tail write.
+
+The smoke test does not cover ``rst_n`` in mid-traffic, a ring of 2^16 slots, or records longer than 26 words.
 
 Synthesis of the unit alone at the slow corner meets the 360 MHz clock by the layout estimate with 16 ps to spare (about 9,700 cells, 2,030 of them registers, and two 64 x 64 register-file macros for the buffer). The closest paths run from the input word through the fate decision to the entry fields. The unit has not been placed and routed.

@@ -85,8 +85,7 @@ module pyr_dma_formal
                    || (demap_dma_rec_word.ring < RingW'(UsedRings)));
 
   // SOFTWARE TAIL
-  // Software frees slots by moving its tail up to, and never past, the head it has read. The
-  // register block clears the tail with rst_n.
+  // Software may write any tail at any time. The register block clears it with rst_n.
   logic [NumRings-1:0][PtrW-1:0] head;
   logic [NumRings-1:0][PtrW-1:0] prev_tail_q;
   logic [NumRings-1:0][PtrW-1:0] prev_head_q;
@@ -101,11 +100,6 @@ module pyr_dma_formal
   for (genvar r = 0; r < UsedRings; r++) begin : g_tail
     a_tail_reset :
     assume property (@(posedge clk) rst_n || ((regs_dma_ring_tail[r] & Mask) == '0));
-
-    a_tail_behind_head :
-    assume property (@(posedge clk) !rst_n || !started_q
-                     || (((regs_dma_ring_tail[r] - prev_tail_q[r]) & Mask)
-                         <= ((prev_head_q[r] - prev_tail_q[r]) & Mask)));
   end
 
   // SOFT RESET SEQUENCE
@@ -328,8 +322,6 @@ module pyr_dma_formal
   logic [     1:0] aw_ring_q;
   logic [     1:0] aw_entry_q;
   logic            aw_desc_q;
-  logic [PtrW-1:0] aw_tail;
-  logic [PtrW-1:0] aw_head;
   logic [    54:0] aw_slot_base;
 
   always_ff @(posedge clk) begin
@@ -341,8 +333,6 @@ module pyr_dma_formal
     end
   end
 
-  assign aw_tail      = regs_dma_ring_tail[aw_ring_q];
-  assign aw_head      = head[aw_ring_q];
   assign aw_slot_base = regs_dma_ring_base[aw_ring_q][63:9] + 55'(aw_slot_q & (Slots - 1'b1));
 
   // RING PROPERTIES
@@ -357,10 +347,12 @@ module pyr_dma_formal
   p_write_to_slot :
   assert property (@(posedge clk) !rst_n || !aw_fire || (m_axi_awaddr[63:9] == aw_slot_base));
 
+  // A slot is given only when it is free against the tail of the cycle before, from which the
+  // registered full flag was computed.
   p_slot_free :
-  assert property (@(posedge clk) !rst_n || !aw_fire
-                   || ((((aw_slot_q - aw_tail) & Mask) >= ((aw_head - aw_tail) & Mask))
-                       && (((aw_slot_q - aw_tail) & Mask) < Slots)));
+  assert property (@(posedge clk) !rst_n || !started_q || !keep_fire
+                   || (((u_dma.alloc_q[demap_dma_rec_word.ring] - prev_tail_q[demap_dma_rec_word.ring])
+                        & Mask) < Slots));
 
   p_desc_after_body_okay :
   assert property (@(posedge clk) !rst_n || !desc_go
@@ -638,9 +630,8 @@ module pyr_dma_formal
                      || (u_dma.addr_add_q && (u_dma.add_entry_q == 2'(e))));
   end
 
-  // Ring pointers, measured from the tail of the previous cycle, which is what the full flag
-  // was computed from. An entry still to send a burst keeps its slot inside the free part of
-  // its ring, and a live record older than it sits on a lower slot.
+  // Ring pointers. The full flag is computed from the tail of the previous cycle. Software may
+  // move its tail anywhere, so slots are otherwise placed from the head.
   function automatic logic [PtrW-1:0] from_tail(input logic [1:0] ring, input logic [PtrW-1:0] ptr);
     return (ptr - prev_tail_q[ring]) & Mask;
   endfunction
@@ -701,17 +692,10 @@ module pyr_dma_formal
 
   for (genvar r = 0; r < UsedRings; r++) begin : g_pointers
     h_ring_pointers :
-    assert property (@(posedge clk) !rst_n || !started_q || ((from_tail(
-        r, head[r]
-    ) <= from_tail(
+    assert property (@(posedge clk) !rst_n || !started_q || ((u_dma.full_q[r] == (from_tail(
         r, u_dma.alloc_q[r]
-    )) && (from_tail(
-        r, u_dma.alloc_q[r]
-    ) <= Slots) && (u_dma.full_q[r] == (from_tail(
-        r, u_dma.alloc_q[r]
-    ) >= Slots)) && (((regs_dma_ring_tail[r] - prev_tail_q[r]) & Mask) <= from_tail(
-        r, head[r]
-    )) && (u_dma.alloc_q[r] == (u_dma.alloc_q[r] & Mask)) && (head[r] == (head[r] & Mask))));
+    ) >= Slots)) && (u_dma.alloc_q[r] == (u_dma.alloc_q[r] & Mask)) &&
+        (head[r] == (head[r] & Mask))));
   end
 
   for (genvar e = 0; e < NumEntries; e++) begin : g_slot
@@ -722,41 +706,11 @@ module pyr_dma_formal
     assign slot = u_dma.ent_slot_q[e];
 
     h_slot_in_ring :
-    assert property (@(posedge clk) !rst_n || !started_q || !to_send[e]
-                     || ((slot == (slot & Mask)) && (from_tail(
-        ring, slot
-    ) < Slots)));
-
-    h_slot_to_send :
-    assert property (@(posedge clk) !rst_n || !started_q || !to_send[e] || (from_tail(
-        ring, slot
-    ) >= from_tail(
-        ring, head[ring]
-    )));
-
-    h_live_below_alloc :
-    assert property (@(posedge clk) !rst_n || !started_q || !open[e] || (from_tail(
-        ring, slot
-    ) < from_tail(
-        ring, u_dma.alloc_q[ring]
-    )));
+    assert property (@(posedge clk) !rst_n || !started_q || !to_send[e] || (slot == (slot & Mask)));
 
     h_desc_at_head :
     assert property (@(posedge clk) !rst_n || !started_q || !open[e] || !u_dma.ent_desc_passed_q[e]
                      || (slot == head[ring]));
-
-    for (genvar f = 0; f < NumEntries; f++) begin : g_older
-      if (f != e) begin : g_other
-        h_older_live_lower :
-        assert property (@(posedge clk) !rst_n || !started_q || !open[f] || !u_dma.ent_valid_q[e]
-                         || (ring_q[f] != ring) || (age[f] >= age[e]) || (!to_send[e] && !live[e])
-                         || (from_tail(
-            ring, u_dma.ent_slot_q[f]
-        ) < from_tail(
-            ring, slot
-        )));
-      end
-    end
   end
 
   // Records not yet committed sit on consecutive slots from the head in age order, and a ring
@@ -785,9 +739,9 @@ module pyr_dma_formal
 
     h_open_count :
     assert property (@(posedge clk) !rst_n || !started_q
-                     || (((u_dma.alloc_q[r] - head[r]) & Mask) == PtrW'($countones(
+                     || (((u_dma.alloc_q[r] - head[r]) & Mask) == (PtrW'($countones(
         open_here
-    ))));
+    )) & Mask)));
 
     h_desc_busy :
     assert property (@(posedge clk) !rst_n || (u_dma.desc_busy_q[r] == (here != '0)) && ($countones(
@@ -824,14 +778,8 @@ module pyr_dma_formal
                    || ((queue_q[4'(queue_tail_q - 1'b1)].entry == aw_entry_q) && (queue_count_q != '0)
                        && (queue_q[4'(queue_tail_q - 1'b1)].desc == aw_desc_q)
                        && (aw_slot_q == u_dma.ent_slot_q[aw_entry_q]) && (aw_ring_q == ring_q[aw_entry_q])
-                       && u_dma.ent_valid_q[aw_entry_q]) && ((aw_ring_q < 2'(UsedRings)) && (aw_slot_q == (aw_slot_q & Mask))
-                       && (from_tail(
-      aw_ring_q, aw_slot_q
-  ) < Slots) && (from_tail(
-      aw_ring_q, aw_slot_q
-  ) >= from_tail(
-      aw_ring_q, head[aw_ring_q]
-  ))));
+                       && u_dma.ent_valid_q[aw_entry_q] && (aw_ring_q < 2'(UsedRings))
+                       && (aw_slot_q == (aw_slot_q & Mask))));
 
   // REACHABILITY
   c_second_body_burst :
@@ -846,6 +794,11 @@ module pyr_dma_formal
 
   c_body_error :
   cover property (@(posedge clk) rst_n && b_fire && !answered.desc && !okay);
+
+  c_given_past_head :
+  cover property (@(posedge clk) rst_n && keep_fire
+                  && (((u_dma.alloc_q[demap_dma_rec_word.ring] - head[demap_dma_rec_word.ring]) & Mask)
+                      >= Slots));
 
   c_head_kept_over_clear :
   cover property (@(posedge clk) rst_n && prev_clear_q && (head[0] != '0));

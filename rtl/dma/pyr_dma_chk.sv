@@ -10,10 +10,9 @@ module pyr_dma_chk
     input logic                           demap_dma_rec_valid,
     input logic                           dma_demap_rec_ready,
     input rec_word_t                      demap_dma_rec_word,
-    input logic      [NumRings-1:0][16:0] regs_dma_ring_tail,
     input logic      [NumRings-1:0][16:0] dma_regs_ring_head,
-    input logic      [NumRings-1:0][16:0] ring_slots,
     input logic      [NumRings-1:0][16:0] ring_mask,
+    input logic      [NumRings-1:0][16:0] alloc_q,
     input logic      [         3:0]       m_axi_awid,
     input logic      [        63:0]       m_axi_awaddr,
     input logic      [         7:0]       m_axi_awlen,
@@ -172,16 +171,19 @@ module pyr_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) desc_ok_event |-> b_overruns <= b_ring_drops)
   else $error("pyr_dma: reported overruns exceed the count");
 
+  // RING POINTERS
+  // Software may move its tail anywhere, so the head is held only to the allocation pointer,
+  // which runs ahead of it by the ring's records in flight.
   for (genvar r = 0; r < NumRings; r++) begin : g_ring
-    a_head_behind_tail :
+    a_head_behind_alloc :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     ((dma_regs_ring_head[r] - regs_dma_ring_tail[r]) & ring_mask[r]) <= ring_slots[r])
+                     ((alloc_q[r] - dma_regs_ring_head[r]) & ring_mask[r]) <= 17'd4)
     else
       $error(
-          "pyr_dma: ring %0d head %0d passed tail %0d",
+          "pyr_dma: ring %0d head %0d is more than four records behind allocation %0d",
           r,
           dma_regs_ring_head[r],
-          regs_dma_ring_tail[r]
+          alloc_q[r]
       );
   end
 
@@ -200,10 +202,9 @@ bind pyr_dma pyr_dma_chk u_pyr_dma_chk (
     .demap_dma_rec_valid(demap_dma_rec_valid),
     .dma_demap_rec_ready(dma_demap_rec_ready),
     .demap_dma_rec_word (demap_dma_rec_word),
-    .regs_dma_ring_tail (regs_dma_ring_tail),
     .dma_regs_ring_head (dma_regs_ring_head),
-    .ring_slots         (ring_slots),
     .ring_mask          (ring_mask),
+    .alloc_q            (alloc_q),
     .m_axi_awid         (m_axi_awid),
     .m_axi_awaddr       (m_axi_awaddr),
     .m_axi_awlen        (m_axi_awlen),

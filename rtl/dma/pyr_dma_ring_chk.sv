@@ -10,12 +10,14 @@ module pyr_dma_ring_chk
     input logic [NumRings-1:0][16:0] ring_slots,
     input logic [NumRings-1:0][16:0] ring_mask,
     input logic [NumRings-1:0][16:0] head_q,
+    input logic [NumRings-1:0][16:0] alloc_q,
     input logic [NumRings-1:0][31:0] reported_q,
     input logic [NumRings-1:0][31:0] seq_q,
     input logic [         3:0][16:0] ent_slot_q,
     input logic [         3:0][ 1:0] ent_ring_q,
     input logic [         3:0][ 4:0] ent_last_word_q,
     input logic                      keep_fire,
+    input logic [         1:0]       in_ring,
     input logic [         1:0]       alloc_ptr_q,
     input logic                      gen_fire,
     input logic                      desc_go,
@@ -108,44 +110,63 @@ module pyr_dma_ring_chk
   else $error("pyr_dma: descriptor of entry %0d before every body burst returned OKAY", gen_entry);
 
   // FREE SLOTS
-  // The slot and ring of a burst are taken when it is generated, and its address must be that
-  // slot's, between head and tail plus the ring size, when the slave takes it.
-  logic [16:0] aw_slot_q;
-  logic [ 1:0] aw_ring_q;
-  logic [16:0] aw_from_tail;
-  logic [16:0] aw_head_from_tail;
-  logic [16:0] aw_slot_index;
-  logic [54:0] aw_slot_base;
+  // A slot is given only when the ring holds it free against the tail as software wrote it.
+  // The full flag is registered, so the tail of the cycle before is the one that counts. Each
+  // burst must then go to the slot its record was given, kept here from the allocation.
+  logic [NumRings-1:0][16:0] tail_seen_q;
+  logic [         3:0][16:0] given_slot_q;
+  logic [         3:0][ 1:0] given_ring_q;
+  logic [        16:0]       alloc_from_tail;
+  logic [        16:0]       aw_slot_q;
+  logic [         1:0]       aw_ring_q;
+  logic [        16:0]       aw_slot_index;
+  logic [        54:0]       aw_slot_base;
 
-  always_ff @(posedge clk) begin
-    if (gen_fire) begin
-      aw_slot_q <= ent_slot_q[gen_entry];
-      aw_ring_q <= ent_ring_q[gen_entry];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_seen_q <= '0;
+    end else begin
+      tail_seen_q <= regs_dma_ring_tail;
     end
   end
 
-  assign aw_from_tail = (aw_slot_q - regs_dma_ring_tail[aw_ring_q]) & ring_mask[aw_ring_q];
-  assign aw_head_from_tail = (head_q[aw_ring_q] - regs_dma_ring_tail[aw_ring_q]) & ring_mask[aw_ring_q];
+  always_ff @(posedge clk) begin
+    if (keep_fire) begin
+      given_slot_q[alloc_ptr_q] <= alloc_q[in_ring];
+      given_ring_q[alloc_ptr_q] <= in_ring;
+    end
+    if (gen_fire) begin
+      aw_slot_q <= given_slot_q[gen_entry];
+      aw_ring_q <= given_ring_q[gen_entry];
+    end
+  end
+
+  assign alloc_from_tail = (alloc_q[in_ring] - tail_seen_q[in_ring]) & ring_mask[in_ring];
   assign aw_slot_index = aw_slot_q & (ring_slots[aw_ring_q] - 1'b1);
   assign aw_slot_base = regs_dma_ring_base[aw_ring_q][63:9] + 55'(aw_slot_index);
+
+  p_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   keep_fire |-> alloc_from_tail < ring_slots[in_ring])
+  else
+    $error(
+        "pyr_dma: slot %0d of ring %0d given with tail %0d",
+        alloc_q[in_ring],
+        in_ring,
+        tail_seen_q[in_ring]
+    );
+
+  p_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gen_fire |-> ent_slot_q[gen_entry] == given_slot_q[gen_entry]
+                   && ent_ring_q[gen_entry] == given_ring_q[gen_entry])
+  else $error("pyr_dma: entry %0d lost the slot it was given", gen_entry);
 
   p_write_to_slot :
   assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> m_axi_awaddr[63:9] == aw_slot_base)
   else
     $error(
         "pyr_dma: burst at %h is not in slot %0d of ring %0d", m_axi_awaddr, aw_slot_q, aw_ring_q
-    );
-
-  p_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   aw_fire |-> aw_from_tail >= aw_head_from_tail && aw_from_tail < ring_slots[aw_ring_q])
-  else
-    $error(
-        "pyr_dma: write to slot %0d of ring %0d, head %0d tail %0d",
-        aw_slot_q,
-        aw_ring_q,
-        head_q[aw_ring_q],
-        regs_dma_ring_tail[aw_ring_q]
     );
 
   // COMMITS
@@ -197,12 +218,14 @@ bind pyr_dma pyr_dma_ring_chk u_pyr_dma_ring_chk (
     .ring_slots        (ring_slots),
     .ring_mask         (ring_mask),
     .head_q            (head_q),
+    .alloc_q           (alloc_q),
     .reported_q        (reported_q),
     .seq_q             (seq_q),
     .ent_slot_q        (ent_slot_q),
     .ent_ring_q        (ent_ring_q),
     .ent_last_word_q   (ent_last_word_q),
     .keep_fire         (keep_fire),
+    .in_ring           (in_ring),
     .alloc_ptr_q       (alloc_ptr_q),
     .gen_fire          (gen_fire),
     .desc_go           (desc_go),

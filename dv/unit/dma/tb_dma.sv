@@ -274,7 +274,8 @@ module tb_dma;
   longint unsigned cfg_base[NumRings];
   int cfg_log2[NumRings];
   bit cfg_enable[NumRings];
-  int cfg_tail[NumRings];
+  int cfg_tail[NumRings];  // next slot software will read
+  int m_tail[NumRings];  // tail as written to the DMA, which may differ while software errs
   bit ring_lock[NumRings];
 
   function automatic int slots(input int r);
@@ -291,6 +292,7 @@ module tb_dma;
       regs_dma_ring_log2[r]   = 5'(cfg_log2[r]);
       regs_dma_ring_enable[r] = cfg_enable[r];
       regs_dma_ring_tail[r]   = 17'(cfg_tail[r]);
+      m_tail[r]               = cfg_tail[r];
     end
   endfunction
 
@@ -300,6 +302,7 @@ module tb_dma;
       regs_dma_ring_log2[r]   = 5'd1;
       regs_dma_ring_enable[r] = 1'b0;
       regs_dma_ring_tail[r]   = '0;
+      m_tail[r]               = 0;
     end
     regs_dma_ring_clear_error = '0;
   endfunction
@@ -377,8 +380,14 @@ module tb_dma;
     return total;
   endfunction
 
+  // A ring is full when the next slot to give, less the tail as written, is a whole ring or
+  // more. A tail ahead of the head therefore makes a quiet ring full.
   function automatic bit model_full(input int r);
-    return ((m_head[r] - cfg_tail[r]) & pos_mask(r)) == slots(r);
+    return ((m_alloc[r] - m_tail[r]) & pos_mask(r)) >= slots(r);
+  endfunction
+
+  function automatic int model_status(input int r);
+    return (int'(model_full(r)) << 1) | int'(m_stopped[r]);
   endfunction
 
   // The fate of a record is taken when its first word is accepted. Software changes a
@@ -401,7 +410,7 @@ module tb_dma;
       m_unrep[r]++;
       drops_stopped++;
       full_upper++;
-    end else if (((m_alloc[r] - cfg_tail[r]) & pos_mask(r)) >= slots(r)) begin
+    end else if (model_full(r)) begin
       rec_fate[id] = FATE_DROPPED;
       m_unrep[r]++;
       drops_full++;
@@ -1000,6 +1009,7 @@ module tb_dma;
       outstanding[r] = 0;
       aw_ring_pending[r] = 0;
       cfg_tail[r] = 0;
+      m_tail[r] = 0;
     end
     slot_owner.delete();
     aw_q.delete();
@@ -1151,7 +1161,20 @@ module tb_dma;
     end
     @(negedge clk);
     regs_dma_ring_tail[r] = 17'(cfg_tail[r]);
+    m_tail[r] = cfg_tail[r];
     settle(4);
+  endtask
+
+  // Software writes a tail of its choosing, with records of the ring still in flight. Only a
+  // record whose fate is undecided is waited for.
+  task automatic write_tail_locked(input int r, input int tail);
+    while (src_active && rec_ring[src_id] == r) @(posedge clk);
+    @(negedge clk);
+    regs_dma_ring_tail[r] = 17'(tail);
+    m_tail[r] = tail & pos_mask(r);
+    settle(4);
+    expect_eq($sformatf("ring %0d RING_STATUS with tail %0d", r, tail), longint'({
+              dma_regs_ring_full_now[r], dma_regs_ring_stopped[r]}), longint'(model_status(r)));
   endtask
 
   task automatic clear_error_locked(input int r);
@@ -1190,7 +1213,8 @@ module tb_dma;
     OP_ENABLE,
     OP_DISABLE,
     OP_FINISH,
-    OP_RANDOM
+    OP_RANDOM,
+    OP_TAIL
   } ring_op_e;
 
   ring_op_e op_kind[NumRings];
@@ -1209,7 +1233,7 @@ module tb_dma;
   task automatic run_ring_op(input int r);
     int action;
     lock_ring(r);
-    wait_quiet(r);
+    if (op_kind[r] != OP_TAIL) wait_quiet(r);
     case (op_kind[r])
       OP_SETTLE: check_ring_outputs(r);
       OP_CONSUME: consume_locked(r, op_arg[r]);
@@ -1217,6 +1241,7 @@ module tb_dma;
         check_ring_outputs(r);
         clear_error_locked(r);
       end
+      OP_TAIL: write_tail_locked(r, op_arg[r]);
       OP_ENABLE: set_enable_locked(r, 1'b1);
       OP_DISABLE: set_enable_locked(r, 1'b0);
       OP_FINISH: begin
@@ -1266,6 +1291,10 @@ module tb_dma;
 
   task automatic clear_error(input int r);
     ring_op(r, OP_CLEAR, 0);
+  endtask
+
+  task automatic write_tail(input int r, input int tail);
+    ring_op(r, OP_TAIL, tail);
   endtask
 
   task automatic set_enable(input int r, input bit enable);
@@ -2059,6 +2088,111 @@ module tb_dma;
     expect_eq("first record after rst_n in the drain written", rec_fate[next], FATE_DONE);
   endtask
 
+  // TEST: TAIL AHEAD OF THE HEAD
+  // Software may write any tail at any time. A tail ahead of the head makes a quiet ring full
+  // until it is corrected, and with records in flight the ring holds free exactly the slots
+  // that the written tail leaves it. Software reads from its own pointer throughout.
+  task automatic tail_records(input int r, input int count, output int ids[$]);
+    ids.delete();
+    for (int i = 0; i < count; i++)
+      ids.push_back(add_record(r, int'(rnd(NumCarriers)), rnd_range(int'(MinWords), int'(MaxWords))
+                    ));
+    wait_source_idle();
+  endtask
+
+  task automatic expect_fates(input string what, input int ids[$], input fate_e fate);
+    foreach (ids[i]) expect_eq($sformatf("%s, record %0d", what, ids[i]), rec_fate[ids[i]], fate);
+  endtask
+
+  task automatic expect_in_flight(input string what, input int r);
+    checks++;
+    if (m_inflight[r].size() == 0) fail($sformatf("%s: no record of ring %0d in flight", what, r));
+  endtask
+
+  task automatic test_tail();
+    int ids[$];
+    int others[$];
+    int full_before;
+    int head;
+    setup_ring(0, 64'h0000_0000_6000_0000, 3, 1'b1);
+    setup_ring(1, 64'h0000_0000_6000_8000, 1, 1'b1);
+    setup_ring(2, 64'h0000_0000_8000_0000, 2, 1'b1);
+    setup_ring(3, 64'h0000_0000_6001_0000, 2, 1'b0);
+    set_memory(100, 100, 100, 2, 10, 0, 0, 0);
+    reset_op(RESET_RELEASE, "", 1'b0, 0);
+
+    // no traffic: the tail one ahead of the head, and back 50 cycles later
+    ring_op(2, OP_SETTLE, 0);
+    write_tail(2, 1);
+    expect_eq("ring 2 RING_STATUS with the tail ahead", {
+              dma_regs_ring_full_now[2], dma_regs_ring_stopped[2]}, 2);
+    settle(50);
+    write_tail(2, 0);
+    expect_eq("ring 2 RING_STATUS with the tail corrected", {
+              dma_regs_ring_full_now[2], dma_regs_ring_stopped[2]}, 0);
+
+    // every tail against a head of 0, then records dropped while the tail is ahead
+    for (int t = 1; t <= pos_mask(2); t++) write_tail(2, t);
+    write_tail(2, 2);
+    full_before = full_pulses;
+    tail_records(2, 3, ids);
+    ring_op(2, OP_SETTLE, 0);
+    expect_fates("dropped with the tail ahead", ids, FATE_DROPPED);
+    expect_eq("ring 2 drops with the tail ahead", dma_regs_ring_drops[2], 3);
+    settle(PulseMargin);
+    expect_eq("RING_FULL pulses with the tail ahead", full_pulses - full_before, 3);
+    write_tail(2, cfg_tail[2]);
+    tail_records(2, 2, ids);
+    ring_op(2, OP_SETTLE, 0);
+    expect_fates("written after the correction", ids, FATE_DONE);
+    expect_eq("overruns carried after the correction", rec_latch[ids[0]], 3);
+    consume_all();
+
+    // traffic: records in flight behind a slow response, the tail moved past all of them
+    set_memory(100, 100, 100, 300, 600, 0, 0, 0);
+    tail_records(2, 2, ids);
+    expect_in_flight("tail past the records in flight", 2);
+    write_tail(2, (m_alloc[2] + 1) & pos_mask(2));
+    tail_records(0, 3, others);
+    tail_records(2, 2, ids);
+    expect_fates("dropped with the tail past the records in flight", ids, FATE_DROPPED);
+    ring_op(2, OP_SETTLE, 0);
+    write_tail(2, cfg_tail[2]);
+    consume(2, 1 << 20);
+    tail_records(2, 1, ids);
+    ring_op(2, OP_SETTLE, 0);
+    expect_fates("written after the correction in traffic", ids, FATE_DONE);
+    expect_eq("overruns carried after the correction in traffic", rec_latch[ids[0]], 2);
+    consume_all();
+
+    // traffic: the tail between the head and the records in flight, which leaves room
+    tail_records(2, 2, ids);
+    expect_in_flight("tail among the records in flight", 2);
+    head = m_head[2];
+    write_tail(2, (head + 1) & pos_mask(2));
+    tail_records(1, 1, others);
+    tail_records(2, 1, ids);
+    expect_fates("given a slot with the tail among the records in flight", ids, FATE_INFLIGHT);
+    ring_op(2, OP_SETTLE, 0);
+    expect_fates("written with the tail among the records in flight", ids, FATE_DONE);
+    write_tail(2, cfg_tail[2]);
+    consume_all();
+
+    // traffic again, with the tail ahead and corrected while the writes are under way
+    set_memory(70, 60, 80, 20, 200, 0, 0, 0);
+    src_gap_pct = 10;
+    src_rec_gap_max = 50;
+    // At most four records follow the head, so none lands on a slot software has not read.
+    for (int round = 0; round < 12; round++) begin
+      tail_records(2, int'(rnd(2)) + 1, ids);
+      tail_records(int'(rnd(2)), 2, others);
+      write_tail(2, (m_head[2] + int'(rnd(slots(2))) + 1) & pos_mask(2));
+      tail_records(2, int'(rnd(3)), ids);
+      write_tail(2, cfg_tail[2]);
+      consume_all();
+    end
+  endtask
+
   // TEST: RANDOM
   bit running = 1'b0;
   int threads = 0;
@@ -2170,6 +2304,7 @@ module tb_dma;
       "backpressure": test_backpressure();
       "reset": test_reset();
       "random": test_random();
+      "tail": test_tail();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(test_summary);

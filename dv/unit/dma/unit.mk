@@ -10,6 +10,7 @@ $(eval $(call vl_test,dma_error,tb_dma,$(DMA_FLISTS),$(DMA_ARGS) +test=error +se
 $(eval $(call vl_test,dma_backpressure,tb_dma,$(DMA_FLISTS),$(DMA_ARGS) +test=backpressure +seed=14,))
 $(eval $(call vl_test,dma_reset,tb_dma,$(DMA_FLISTS),$(DMA_ARGS) +test=reset +seed=15,))
 $(eval $(call vl_test,dma_random,tb_dma,$(DMA_FLISTS),$(DMA_ARGS) +test=random +seed=16,))
+$(eval $(call vl_test,dma_tail,tb_dma,$(DMA_FLISTS),$(DMA_ARGS) +test=tail +seed=17,))
 
 # The reset test again in four states, the DMA starting from random values.
 $(eval $(call fourstate_test,dma_reset_4state,tb_dma,$(DMA_FLISTS),+test=reset +seed=15,,pyr_dma))
