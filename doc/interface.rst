@@ -231,7 +231,7 @@ Global registers
    * - 0x01C
      - ``LATE_COUNT``
      - RC
-     - loop estimates that missed their strobe
+     - loop estimates that missed their strobe, one count for each loop's estimate, so a burst whose frequency and timing estimates both miss counts 2
    * - 0x020
      - ``CLIP_COUNT``
      - RC
@@ -299,7 +299,7 @@ Ring r (0 to 3) is at 0x080 + 0x20·r. In MON1 this range is unmapped.
    * - +0x00
      - ``RING_BASE_LO``
      - RW
-     - base address bits 31:0, bits 8:0 ignored (512-byte aligned)
+     - base address bits 31:0, bits 8:0 ignored and read as 0 (512-byte aligned)
    * - +0x04
      - ``RING_BASE_HI``
      - RW
@@ -414,7 +414,7 @@ Table bank b (0 or 1) is at 0x8000 + 0x4000·b. The midamble, layout, label and 
 Prototype filter
 ~~~~~~~~~~~~~~~~
 
-The 768 prototype coefficients are at 0x2000 + 4·k (k = 0 to 767), signed 18-bit in bits 17:0. They take effect as written, so software writes them while ``ENABLE`` is low or accepts the glitch. Reads return the written value. The coefficients are not reset. They keep their values through both resets and are undefined after power-up until written.
+The 768 prototype coefficients are at 0x2000 + 4·k (k = 0 to 767), signed 18-bit in bits 17:0. They take effect as written, so software writes them while ``ENABLE`` is low or accepts the glitch. Reads return bits 17:0 sign-extended to 32 bits. The coefficients are not reset. They keep their values through both resets and are undefined after power-up until written.
 
 Record format
 -------------
@@ -452,7 +452,7 @@ A record is a 64-byte header followed by one byte per soft bit, padded with zero
    * - 9
      - 1
      - num_taps
-     - L used by the channel estimate
+     - ``NUM_TAPS`` of the window's table bank (0 stands for 7)
    * - 10
      - 1
      - tsc_modulation
@@ -565,7 +565,7 @@ The following rules settle the cases where these meet.
 - ``RING_FULL`` is raised only for a record dropped on a full ring that is enabled and not stopped. Drops on a disabled or stopped ring are counted without it.
 - An error response drops its own record and every younger record of the ring that already has a slot. They are counted at once, and the next record after the clear takes the failed slot. Body writes those records already made are left beyond the head. Any response other than OKAY is an error.
 - The sequence number advances only on a descriptor's OKAY, so the record that reuses a failed slot carries the same number. A ring has at most one descriptor write outstanding.
-- W never leads its burst's AWVALID, but does not wait for AWREADY. BREADY is high whenever the block is out of reset.
+- W never leads its burst's AWVALID, but does not wait for AWREADY. BREADY is high from the second cycle after the synchronized release of ``rst_n``.
 - Head, sequence number, overrun count and the stop flag of every ring survive the soft reset. A record counts as started once its first body burst has been issued. A record taken but not started is discarded without being counted, and its slot is used by the next record.
 
 Carrier enable and disable

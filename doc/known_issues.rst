@@ -13,11 +13,11 @@ Failing tests
    * - test
      - reason
    * - ``sync_rate_single_a1``
-     - One antenna on a single path, after the channel estimator's presence decision, reaches 99.0 % of 1,000 bursts at Eb/N0 3 dB in this test. The long run of ``make sync-rates`` gives 19,857 of 20,000 (99.29 %, 95 % bounds 99.18 to 99.38 %, target 99.5 %), with 23 bursts found empty and 0.40 % of 20,000 empty windows reported as bursts, and 99.05 % at the ±8-symbol edges. The misses are GMSK bursts whose timing lands beyond half a sample. The sync unit's timing fit has a spread of 48.5/256 sample at one antenna, and no estimator from the channel estimator's LS taps did better (``make sync-timing-study``). Two reworks of the detection have not reached the target, so it is missed in this release.
+     - One antenna on a single path, after the channel estimator's presence decision, reaches 99.0 % of 1,000 bursts at Eb/N0 3 dB in this test. With the sync testbench's random midamble sets (sidelobes at most 4 up to 14 symbols, cross-correlations at most 9) the long run of ``make sync-rates`` gives 19,857 of 20,000 (99.29 %, 95 % bounds 99.18 to 99.38 %, target 99.5 %), with 23 bursts found empty and 0.40 % of 20,000 empty windows reported as bursts, and 99.05 % at the ±8-symbol edges. The misses are GMSK bursts whose timing lands beyond half a sample. The sync unit's timing fit has a spread of 48.5/256 sample at one antenna, and no estimator from the channel estimator's LS taps did better (``make sync-timing-study``). Two reworks of the detection have not reached the target, so it is missed in this release.
    * - ``sync_rate_multi_a4``
-     - Four antennas on the multipath profiles reach 99.75 to 100 % of 4,000 bursts each in ``make sync-rates`` (modulation and TSC), but urban6 reaches 98.78 % (95 % bounds 98.45 to 99.05 %), with 23 bursts found empty.
+     - Four antennas on the multipath profiles reach 99.75 to 100 % of 4,000 bursts each in ``make sync-rates`` (modulation and TSC, the same midamble sets), but urban6 reaches 98.78 % (95 % bounds 98.45 to 99.05 %), with 23 bursts found empty.
    * - ``sync_rate_multi_a1``
-     - One antenna on the multipath profiles reaches, in ``make sync-rates`` (4,000 bursts each), 93.85 % on two_path, 83.40 % on urban6, 94.30 % on weak_lead and 99.03 % on late5, mostly bursts found empty by the channel estimator (242, 641, 216 and 37).
+     - One antenna on the multipath profiles reaches, in ``make sync-rates`` (4,000 bursts each, the same midamble sets), 93.85 % on two_path, 83.40 % on urban6, 94.30 % on weak_lead and 99.03 % on late5, mostly bursts found empty by the channel estimator (242, 641, 216 and 37).
    * - ``sync_cochannel_a4``
      - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.8 % of 800 pairs (target 99.5 %), measured after the channel estimator's presence decision.
    * - ``sync_cochannel_a1``
@@ -26,7 +26,7 @@ Failing tests
 Missed targets and weaknesses
 -----------------------------
 
-- **MON1 detection at the top level.** ``make top-rates`` gets 2,095 of 2,106 bursts right on carriers without a neighbour bin (99.48 %, 95 % bounds 99.14 to 99.71 %), so the 99.5 % target is missed (earlier tree, before the per-antenna input FIFOs, which change nothing for one antenna in step). The model has the same figure on the same bursts. All 11 misses are GMSK bursts at one antenna (8 timing only, 2 found empty, 1 with modulation, TSC and timing wrong). Beside an equal-power neighbour 692 of 729 are right (94.92 %). A narrower prototype of the same length (120 kHz) raised that to 98.41 % in the model but raised the clear carriers' 8PSK BER at 10 dB from 1.23 % to 1.42 %, so the reference prototype was kept. ``make top-rates-mon4`` gets 862 of 862 on clear carriers (lower bound 99.65 %) and 298 of 298 beside a neighbour.
+- **MON1 detection at the top level.** With the project's own eight midambles (aperiodic autocorrelation sidelobes up to 10 within 14 symbols, cross-correlations up to 17), ``make top-rates`` gets 2,095 of 2,106 bursts right on carriers without a neighbour bin (99.48 %, 95 % bounds 99.14 to 99.71 %), so the 99.5 % target is missed (earlier tree, before the per-antenna input FIFOs, which change nothing for one antenna in step). The model has the same figure on the same bursts. All 11 misses are GMSK bursts at one antenna (8 timing only, 2 found empty, 1 with modulation, TSC and timing wrong). Beside an equal-power neighbour 692 of 729 are right (94.92 %). A narrower prototype of the same length (120 kHz) raised that to 98.41 % in the model but raised the clear carriers' 8PSK BER at 10 dB from 1.23 % to 1.42 %, so the reference prototype was kept. ``make top-rates-mon4`` gets 862 of 862 on clear carriers (lower bound 99.65 %) and 298 of 298 beside a neighbour.
 - **Record check of the MON4 rates run.** ``make top-rates-mon4`` fails one check of 206,990: carrier 27, frame 31, slot 0, an 8PSK burst (TSC 6) with 10 training errors where the model has 0 (tolerance 2), EVM −5.9 dB against −9.75 dB and 131 bit errors against the model's 81. SNR, C/I, noise, timing and frequency error match exactly. The loaded samples have not been compared, so the cause is not known and the release has an unexplained record mismatch. ``make top-rates`` now passes every check (143,248 over 2,835 records), the earlier gain mismatch included.
 - **Same-midamble interferer closer than 7 symbols.** It is never flagged ambiguous. It shows only in the training errors and the EVM.
 - **Combiner area.** The combiner alone is 443,841 cells at 360 MHz (``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f``), 1.48 times the 300,000 cells aimed at. Narrowing the recursion's words to the error budget took it from 498,767. The next step is the reference unit's work store, behind 108-to-1 read multiplexers, to which synthesis attributes about half of the combiner's word-level gates. The breakdown and the steps left are in the synthesis notes.

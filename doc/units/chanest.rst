@@ -112,6 +112,8 @@ With N = 27 − L, ``mid_start`` is the window sample of training symbol L − 1
 
 Each phase has a 26 x (32 · NumAnt) sample RAM behind ``pyr_ram_1r1w``, so one read of row n gives sample n of every stream. Both are 4,096 bits or smaller and are built from flops.
 
+Tap k of a stream multiplies training symbol m − k, so the L taps are at symbol spacing and the two phases of an antenna interleave them at T/2. The estimate therefore covers L symbols of delay (7 at most), the 2L lags of the sync unit's LS window (Sync and detection, Rules). A path or part of the channel outside that window is not in the taps. Its energy stays in the residual, where it counts as noise in the covariance, the noise, SNR and C/I, and the combiner and equalizer receive it as noise.
+
 Passes
 ~~~~~~
 

@@ -129,7 +129,7 @@ Bus rules
 - ``m_axi_awsize`` is 4, ``awburst`` INCR, ``awcache`` 4'b0011, ``awprot`` 0, ``wstrb`` all ones, and ``awlen`` is at most 15.
 - AW and W come from registers and hold while they are not accepted.
 - W is not held back for AW. The data of a burst is never valid before that burst's ``AWVALID``, but it does not wait for ``AWREADY``. A slave that takes W before AW is served as well as one that waits.
-- ``m_axi_bready`` is high in every cycle out of reset. ``m_axi_bid`` is ignored.
+- ``m_axi_bready`` is high from the second cycle after the synchronized release of ``rst_n``. ``m_axi_bid`` is ignored.
 - Any ``bresp`` other than OKAY counts as an error, EXOKAY included.
 
 Figures

@@ -168,13 +168,13 @@ Commits
 
 A commit is decided once a frame, at D of the active timing. If ``COMMIT`` is pending then, the shadow set is taken (``sched_regs_commit_take``), its offset applies from the same word, and the slot 0 window of the next frame opens with the new set, at the new timing's opening point. If ``frame_load`` is set, that frame is numbered ``frame_number``. A commit written after D waits for the next frame, including one written between the slot 0 window's opening and the boundary strobe. The window of slot 7 of the old frame, opened before D, finishes on the old set.
 
-A commit that moves the frame earlier by d quarter symbols (0 < d < 2,500, taken modulo 5000) would put its own D before the active one. It is therefore decided at the shadow timing's D if it is pending by then. At that point any window of the old frame that has not yet opened is skipped, and each such window that would have been due under the settings in force before the take (``ENABLE``, the carrier's enable and its slot mask) counts as suppressed. A commit of an earlier frame that becomes pending only after its own D has passed waits for the next frame. A later frame (d of 2,500 or more) is taken at the active D and its slot 0 window opens d quarter symbols later. Windows already open always finish on their latched values. A window due on a region whose earlier window is still open is suppressed and counted, so a (frame, slot) is never captured twice.
+A commit that moves the frame earlier by d quarter symbols (0 < d < 2,500, taken modulo 5000) would put its own D before the active one. It is therefore decided at the shadow timing's D if it is pending by then. At that point any window of the old frame that has not yet opened is skipped, and each such window that would have been due under the settings in force before the take (``ENABLE``, the carrier's enable and its slot mask) counts as suppressed. A commit of an earlier frame that becomes pending only after its own D has passed waits for the next frame. A later frame (d of 2,500 or more) is taken at the active D and its slot 0 window opens 5000 − d quarter symbols later. Windows already open always finish on their latched values. A window due on a region whose earlier window is still open is suppressed and counted, so a (frame, slot) is never captured twice.
 
 The register block copies the shadow set and clears ``COMMIT`` at the clock edge that samples the take, which is 6 cycles after the word. Words of the same carrier that are up to 5 cycles behind in the pipeline were placed with the old offset, so they take their positions and settings from the shadow set instead. This is the one forwarding path of the unit.
 
 A commit that disables or enables a carrier is decided like any other. The carrier's words never stop, so the window of slot 7 of the old frame, opened before the disabling decision, receives all its samples and yields its job, and the windows after an enabling decision sit where they would have been had the carrier never been disabled. That window closes up to 127 quarter symbols past the boundary (727 after an early move), after the channelizer strobe that carries ``boundary``. The channelizer therefore holds a disabled carrier's old bin from that strobe until the carrier's channelizer strobe for slot 3, which takes effect 1,274 quarter symbols past the boundary at the earliest, so a bin written with the disable never reaches the window.
 
-Words stop only before the input starts and in a stall, and then a disabled carrier has no D to wait for. A carrier that is disabled and has sent no word for a whole tick period of 2,048 cycles is idle. The tick is the last cycle of each period of a free-running 11-bit counter, which reads 0 in the first cycle after ``rst_n`` is released or ``regs_dp_clear`` ends, and a carrier is idle at a tick in cycle t if none of its words entered the unit in cycles t − 2048 to t − 1, so 2,049 to 4,096 cycles after its last word. Every carrier is idle after either reset. A commit for an idle carrier is taken in the cycle after ``COMMIT`` is seen (later if a word's take holds that cycle), one carrier a cycle, and the carrier then waits for its next D. Its phase is kept. Windows are never closed for want of words, so an idle carrier's open windows wait for its words like any other's.
+Words stop only before the input starts and in a stall, and then a disabled carrier has no D to wait for. A carrier that is disabled and has sent no word for a whole tick period of 2,048 cycles is idle. The tick is the last cycle of each period of a free-running 11-bit counter, which reads 0 in the first cycle after ``rst_n`` is released or ``regs_dp_clear`` ends, and a carrier is idle at a tick in cycle t if none of its words entered the unit in cycles t − 2048 to t − 1, so 2,049 to 4,096 cycles after its last word. Every carrier is idle after either reset. A commit for an idle carrier is taken in the cycle after ``COMMIT`` is seen (later if a word's take holds that cycle), one carrier a cycle, and the carrier then waits for its next D and opens no window before the slot 0 window that follows it. Its phase is kept. Windows are never closed for want of words, so an idle carrier's open windows wait for its words like any other's.
 
 The shadow set must not be written while ``COMMIT`` is pending, because the take word reads the offset 4 cycles and the other fields 2 cycles before the register block copies the set.
 

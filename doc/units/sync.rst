@@ -164,7 +164,14 @@ Decisions
 Target
 ~~~~~~
 
-Timing within half a sample (128 in 1/256 sample) of the true delay, with modulation and TSC right and the burst not flagged no-burst, on at least 99.5% of bursts at Eb/N0 3 dB, with at most 1% of empty windows reported as bursts (no-burst flag clear) at the reset values. The requirements give the Eb/N0 without a channel, so the target is judged on the static single-path channel: a burst delay anywhere within ±8 symbols, a carrier offset up to ±1 kHz, any of the eight TSCs, both modulations, one antenna (MON1) and four antennas (MON4). It is measured after the channel estimator's presence decision, in the unit testbench of sync and estimator together and at the top level of both builds. The true delay is the peak of the noiseless energy of the burst's channel after the receive filter, summed over antennas.
+Timing within half a sample (128 in 1/256 sample) of the true delay, with modulation and TSC right and the burst not flagged no-burst, on at least 99.5% of bursts at Eb/N0 3 dB, with at most 1% of empty windows reported as bursts (no-burst flag clear) at the reset values. The requirements give the Eb/N0 without a channel, so the target is judged on the static single-path channel: a burst delay anywhere within ±8 symbols, a carrier offset up to ±1 kHz, any of the eight TSCs of the loaded set, both modulations, one antenna (MON1) and four antennas (MON4). It is measured after the channel estimator's presence decision, in the unit testbench of sync and estimator together and at the top level of both builds. The true delay is the peak of the noiseless energy of the burst's channel after the receive filter, summed over antennas.
+
+The figures hold only for the midamble set they were measured with, because a wrong lag, TSC or rotation collects the set's aperiodic autocorrelation sidelobes and the cross-correlations between its sequences. Two kinds of set were used:
+
+- The unit testbench's figures, and every rate in the known-issues list that names a sync test or ``make sync-rates``, hold for the sets that testbench draws at random, one per table bank. It keeps only sequences whose aperiodic autocorrelation sidelobes are at most 4 up to 14 symbols of shift and whose cross-correlations are at most 9.
+- The top-level figures (``make top-rates``, ``make top-rates-mon4``) hold for the project's own eight midambles (0x33EB73E, 0x1123D12, 0x3944F94, 0x05C245C, 0x1608D60, 0x3ECA3EC, 0x2E25EE2, 0x262FA62). Their 16-symbol central parts have zero periodic autocorrelation at shifts 1 to 4 and are extended cyclically to 26 symbols. Their aperiodic autocorrelation sidelobes up to 14 symbols of shift reach 6 to 10, and their cross-correlations reach 17.
+
+A set with larger sidelobes or cross-correlations than these has not been measured, and it can detect fewer bursts.
 
 The multipath and co-channel figures are measured and reported beside the target. Their tests keep their own limits, which are the pass criteria of those tests: on the team's multipath profiles (two_path, urban6, weak_lead, late5) modulation and TSC right, and the burst not flagged no-burst, on at least 99.5% of bursts at Eb/N0 3 dB, and the co-channel limits under `No-burst and ambiguity`_. The known-issues list carries every case that misses them. Timing on multipath is reported against the noiseless strongest lag, without a limit.
 

@@ -42,7 +42,7 @@ The units themselves take the antenna count as a parameter and are tested with o
 
 ## Measured results
 
-Figures below were measured by the make target named with them, on this tree unless the row says otherwise. The full list of misses is in `doc/known_issues.rst`.
+Figures below were measured by the make target named with them, on this tree unless the row says otherwise. Detection figures hold for the midamble set named with them (Sync and detection, Target). The full list of misses is in `doc/known_issues.rst`.
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -50,16 +50,16 @@ Figures below were measured by the make target named with them, on this tree unl
 | sync cycles per burst, 4 antennas | 2,126 at most | 4,000 | `make test-sync_cycles_a4` |
 | channel estimator cycles, 4 antennas, L = 7, with the presence decision | 1,096 (1,236 under memory contention) | 4,000 | `make test-chanest_freq4`, `make test-chanest_budget4` |
 | prefilter cycles per burst | 1,770 | 4,000 | `make test-prefilter_bursts` |
-| timing, modulation and TSC right at Eb/N0 3 dB, single path, after the channel estimator's presence decision | MON4 20,000 of 20,000 (95 % lower bound 99.985 %), MON1 99.29 % of 20,000 (95 % bounds 99.18 to 99.38 %, missed) | 99.5 % | `make sync-rates` (commit 2e34524, whose sync unit and channel estimator are unchanged since) |
-| same, multipath profiles (measured beside the target, modulation and TSC) | MON4 98.78 % (urban6) to 100 %, MON1 83.40 % (urban6) to 99.03 % of 4,000 each | 99.5 % | `make sync-rates` |
+| timing, modulation and TSC right at Eb/N0 3 dB, single path, after the channel estimator's presence decision | MON4 20,000 of 20,000 (95 % lower bound 99.985 %), MON1 99.29 % of 20,000 (95 % bounds 99.18 to 99.38 %, missed), with the sync testbench's random midamble sets (autocorrelation sidelobes at most 4 up to 14 symbols, cross-correlations at most 9) | 99.5 % | `make sync-rates` (commit 2e34524, whose sync unit and channel estimator are unchanged since) |
+| same, multipath profiles (measured beside the target, modulation and TSC) | MON4 98.78 % (urban6) to 100 %, MON1 83.40 % (urban6) to 99.03 % of 4,000 each, same midamble sets | 99.5 % | `make sync-rates` |
 | empty windows reported as bursts | MON4 0.24 %, MON1 0.40 % of 20,000 | 1 % at most | `make sync-rates` |
 | same-midamble interferer 8 to 16 symbols away flagged ambiguous | MON4 98.8 %, MON1 67.0 % of 800 (missed) | 99.5 % | `make test-sync_cochannel_a4`, `make test-sync_cochannel_a1` |
 | all 35 carriers aligned, every slot captured | 0 drops over 3 frames (scheduler alone) | no drop | `make test-scheduler_aligned` |
 | MON4 top level, all 35 carriers aligned, every slot busy for one frame, four rings | 280 records, 38 bit errors against the model's 40 (limit 83) | no drop | `make test-mon4_aligned_frame` (the two-frame `make test-mon4_aligned` is in `make regress` and was not rerun on this tree) |
 | input stalls at the top level | MON1: gaps counted, in `STATUS`, `IRQ_STATUS` and `irq`, records flagged as the model flags them, a short gap not counted; MON4: one antenna's `tvalid` held low for 5,000 cycles, then two for 20,000, each seen in `STATUS` 2,495 cycles into the gap, 12 records as the model's | as specified | `make test-top_stall`, `make test-mon4_stall` |
 | MON4 with every antenna's `tvalid` staggered at random, within the FIFO bound and beyond it, and `rst_n` and soft resets under it | 14 and 24 records equal to the model's, `tready` low on an antenna 32 samples ahead, `STATUS.ANT_FULL` as the FIFO levels | records as the model's | `make test-mon4_skew`, `make test-mon4_skew_reset` |
-| MON4 top level, all 35 carriers at Eb/N0 3 dB: timing, modulation and TSC right, carriers without a neighbour bin | 862 of 862 (95 % lower bound 99.65 %), 298 of 298 beside a neighbour, model the same; one record check of 206,990 fails (carrier 27, frame 31, slot 0, training errors) | 99.5 % | `make top-rates-mon4` (commit 2e34524) |
-| MON1 top level, same | 2,095 of 2,106, 99.48 % (95 % bounds 99.14 to 99.71 %, missed), model the same; every record check passes | 99.5 % | `make top-rates` (commit 2e34524) |
+| MON4 top level, all 35 carriers at Eb/N0 3 dB: timing, modulation and TSC right, carriers without a neighbour bin | with the project's own eight midambles (aperiodic autocorrelation sidelobes up to 10 within 14 symbols, cross-correlations up to 17): 862 of 862 (95 % lower bound 99.65 %), 298 of 298 beside a neighbour, model the same; one record check of 206,990 fails (carrier 27, frame 31, slot 0, training errors) | 99.5 % | `make top-rates-mon4` (commit 2e34524) |
+| MON1 top level, same | with the project's own eight midambles: 2,095 of 2,106, 99.48 % (95 % bounds 99.14 to 99.71 %, missed), model the same; every record check passes | 99.5 % | `make top-rates` (commit 2e34524) |
 | MON1 raw bit errors against the model, both counted from the record's soft values | 1,268 against 1,248 (`top_random`, limit 1,470) and 4,395 against 4,393 (`top_aligned`, limit 4,807), every record compared field by field with the frequency error exact | F m + 3 √(F m), the 0.3 dB target at these counts | `make test-top_random`, `make test-top_aligned` |
 | MON4 interferer bursts, bit errors against the model | 35 against 28 (limit 61) | F m + 3 √(F m) | `make test-mon4_interferer` |
 | MON4 top-level raw BER at ±1 kHz, multipath, GMSK | +0.03 dB from the model (95 % interval −0.02 to +0.11) on the earlier 6-frame scene without the loop's gear; the 16-frame scene with the gear has not finished | 0.3 dB | `make ber-top` |
