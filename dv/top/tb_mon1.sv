@@ -350,6 +350,10 @@ module tb_mon1;
         ramp_max = int'(value[15:8]);
       end
       if (offset[15:0] == RegGuard) guard_point = int'(value[9:0]);
+      if (offset[15:0] == RegWindow) begin
+        window_pre = int'(value[4:0]);
+        window_len = int'(value[15:8]);
+      end
     end
     $fclose(fd);
     fd = open_case_file("carriers.txt");
@@ -1071,9 +1075,9 @@ module tb_mon1;
       now_frame = int'(data[21:0]);
       if (state[c].last_g >= 0) begin
         check(
-            ((now_frame - int'(carrier_fn[c][21:0])) & FrameMask) * SlotsPerFrame + int'(data[26:24]) >
-              state[c].last_g,
-            $sformatf("carrier %0d: FRAME_NOW 0x%08h is not after its last record", c, data));
+            ((now_frame - int'(carrier_fn[c][21:0])) & FrameMask) * SlotsPerFrame + int'(data[26:24]) >=
+              state[c].last_g + frame_now_lead(),
+            $sformatf("carrier %0d: FRAME_NOW 0x%08h is not where its last record leaves it", c, data));
       end
     end
   endtask
@@ -1086,6 +1090,7 @@ module tb_mon1;
     longint offset;
     longint rate;
     longint estimate;
+    int count;
     bit match;
     carrier_state cs;
     cs = state[c];
@@ -1093,10 +1098,11 @@ module tb_mon1;
     reg_read(carrier_reg(c, NcoNow), data);
     offset = cs.offset;
     rate   = cs.rate;
+    count  = cs.count;
     match  = ((signed32(longint'(carrier_nco[c])) + offset) & 64'hFFFF_FFFF) == longint'(data);
     foreach (cs.pending_freq[k]) begin
       estimate = cs.pending_freq[k];
-      if (estimate != NoEstimate) loop_step(carrier_ctrl[c], estimate, rate, offset);
+      if (estimate != NoEstimate) loop_step(carrier_ctrl[c], estimate, rate, offset, count);
       if (((signed32(longint'(carrier_nco[c])) + offset) & 64'hFFFF_FFFF) == longint'(data))
         match = 1'b1;
     end

@@ -83,6 +83,8 @@ package top_check_pkg;
   int timing_shift = 2;
   int ramp_max = 4;
   int guard_point = 616;
+  int window_pre = 20;  // symbols
+  int window_len = 188;  // symbols
 
   // EXPECTED RECORDS
   // Fields that depend on the window start, for the model's start and for every
@@ -240,6 +242,7 @@ package top_check_pkg;
     longint phase;
     longint offset;
     longint rate;
+    int count;  // estimates taken since the loop last restarted
     int pending_g[$];
     longint pending_timing[$];
     longint pending_freq[$];
@@ -252,6 +255,7 @@ package top_check_pkg;
       phase    = 0;
       offset   = 0;
       rate     = 0;
+      count    = 0;
       blind    = 1'b0;
       diverged = 1'b0;
       last_exact = 1'b0;
@@ -276,20 +280,28 @@ package top_check_pkg;
     end
     cs.offset = 0;
     cs.rate   = 0;
+    cs.count  = 0;
   endfunction
 
-  // Frequency loop step with the shifts of a SET_CTRL word. A shift of 0 turns its
-  // term off.
+  // Frequency loop step with the fields of a SET_CTRL word. The first Na estimates
+  // after a restart take the acquisition shift with the integrator held, and a shift
+  // of 0 turns its term off.
   function automatic void loop_step(input logic [31:0] ctrl, input longint estimate,
-                                    inout longint rate, inout longint offset);
+                                    inout longint rate, inout longint offset, inout int count);
     int kp;
     int ki;
-    kp = int'(ctrl[23:20]);
-    ki = int'(ctrl[27:24]);
+    if (count < int'(ctrl[7:1])) begin
+      kp = int'(ctrl[31:28]);
+      ki = 0;
+    end else begin
+      kp = int'(ctrl[23:20]);
+      ki = int'(ctrl[27:24]);
+    end
     if (ki != 0) rate += round_shift(estimate, ki);
     offset += ((kp != 0) ? round_shift(estimate, kp) : 0) + rate;
     offset = signed32(offset);
     rate   = signed32(rate);
+    if (count < 127) count++;
   endfunction
 
   // Grid phase moved by one timing estimate: the rounded correction, limited to
@@ -303,6 +315,13 @@ package top_check_pkg;
     if (correction > reach) return reach;
     if (correction < -reach) return -reach;
     return correction;
+  endfunction
+
+  // Slots that FRAME_NOW must be past a carrier's last record once the input has
+  // stopped a little after that record's window closed. A window that closes before
+  // the guard strobe ending its slot leaves the carrier in that slot.
+  function automatic int frame_now_lead();
+    return (4 * (window_len - window_pre) > guard_point) ? 1 : 0;
   endfunction
 
   // FIGURES
@@ -685,7 +704,7 @@ package top_check_pkg;
       void'(cs.pending_g.pop_front());
       cs.phase += cs.pending_timing.pop_front();
       diff = cs.pending_freq.pop_front();
-      if (diff != NoEstimate) loop_step(ctrl, diff, cs.rate, cs.offset);
+      if (diff != NoEstimate) loop_step(ctrl, diff, cs.rate, cs.offset, cs.count);
     end
     nco_freq   = field_l(bytes, 28, 4);
     nco_expect = (signed32(longint'(nco)) + cs.offset) & 64'hFFFF_FFFF;
