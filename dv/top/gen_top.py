@@ -23,10 +23,12 @@ USABLE_BINS = [b for b in range(P.NUM_BINS) if b not in (0, P.NUM_BINS // 2)]
 
 
 # Loop gains as the carrier recovery document recommends them
-def spec(number, bin_index, offset, slots, freq_hz=0.0, nco_hz=0.0, frame_number=0, mask=0xFF, kp=2, ki=5):
+def spec(number, bin_index, offset, slots, freq_hz=0.0, nco_hz=0.0, frame_number=0, mask=0xFF, kp=2, ki=5,
+         acq_count=0, acq_kp=0):
     plan = stimulus.CarrierPlan(bin_index, offset, freq_hz, slots)
     config = P.CarrierConfig(
         enable=True, bin=bin_index, ring=number % P.MAX_ANT, loop_kp_shift=kp, loop_ki_shift=ki,
+        loop_acq_count=acq_count, loop_acq_kp_shift=acq_kp,
         nco_freq=P.hz_to_nco(nco_hz) & NCO_MASK, frame_offset=offset, slot_mask=mask, frame_number=frame_number,
     )
     return M.CarrierSpec(plan, config)
@@ -613,6 +615,90 @@ def case_window():
                   geometry=M.Geometry(start, GEOMETRY_HOLD, new))
 
 
+# The front end's full rate: every sample is offered at once and tready paces the input.
+FULL_RATE = (0, 1)
+
+
+def case_shortwindow():
+    """Consecutive slots captured through a window that closes before the strobe that
+    applies the previous slot's loop estimates, with both loops running."""
+    rng = np.random.default_rng(1501)
+    plans = []
+    # Carrier 8 takes the acquisition gear, carrier 9 the plain loop.
+    layout = ((8, 10, 210, 600.0, (0.15, 0.35), dict(kp=6, ki=13, acq_count=6, acq_kp=2)),
+              (9, 30, 530, -500.0, (-0.35, -0.15), dict(kp=2, ki=5)))
+    for number, bin_index, offset, hz, (low, high), gains in layout:
+        slots = {}
+        for f in range(2):
+            for s in range(P.SLOTS_PER_FRAME):
+                slots[(f, s)] = stimulus.SlotPlan(GMSK, int(rng.integers(P.NUM_TSC)), -30.0, "single", "static",
+                                                  timing=float(rng.uniform(low, high)))
+        plans.append((number, spec(number, bin_index, offset, slots, freq_hz=hz, frame_number=80 * number,
+                                   **gains)))
+    glob = P.GlobalConfig(win_pre=20, win_len=140, guard_point=616, timing_gain_shift=2, timing_ramp_max=16)
+
+    def closes_early(k, res, counts):
+        for job in res.jobs:
+            later = framing.slot_timing(job.desc.g + 1, case_offsets[job.carrier], glob)
+            if later.last_sample >= later.strobe_close:
+                return False, f"carrier {job.carrier}: the window of slot {job.desc.g + 1} closes after its strobe"
+        return True, ""
+
+    def steered(k, res, counts):
+        for number in (8, 9):
+            jobs = [j for j in res.jobs if j.carrier == number]
+            gs = [j.desc.g for j in jobs]
+            updated = sum(j.result.record.loops_updated for j in jobs)
+            words = {j.result.record.nco_freq for j in jobs}
+            if gs != list(range(gs[0], gs[0] + len(gs))) or len(gs) < 7:
+                return False, f"carrier {number}: slots {gs} are not consecutive"
+            if updated < len(jobs) - 1 or len(words) < len(jobs) - 2:
+                return False, f"carrier {number}: {updated} of {len(jobs)} bursts steer, {len(words)} NCO words"
+        return True, ""
+
+    case_offsets = {number: offset for number, _, offset, _, _, _ in layout}
+    return M.Case("shortwindow", 1502, table_of(plans), [M.Segment(1.4)], ebn0=30.0, glob=glob,
+                  cadence=FULL_RATE, intent=[closes_early, steered])
+
+
+# Gaps of tvalid low at the full rate, in cycles. Each starts a few samples after the
+# bank frame of a window's first sample is complete, so that no input arrives while
+# that window starts, where the other windows start with the front end full.
+FAST_GAP = 6000
+FAST_GAP_POINTS = (0.1, 0.3, 0.48, 0.66)  # frame position of the window at each gap
+FAST_GAP_LEADS = (0, 8, 20, 40)  # input samples taken after that bank frame before the gap
+
+
+def case_fastinput():
+    """Eight carriers on every slot at the front end's full rate, with input gaps, so
+    that the front end holds a backlog of samples that each gap empties."""
+    rng = np.random.default_rng(1601)
+    bins = sparse_bins(rng, 8)
+    numbers = (3, 8, 13, 18, 22, 27, 30, 34)
+    plans = []
+    for k, number in enumerate(numbers):
+        slots = random_slots(rng, 2, timing=0.04, delay=float(rng.uniform(-0.1, 0.1)))
+        plans.append((number, spec(number, bins[k], 140 + 78 * k, slots, frame_number=900 * number + 1)))
+    frame = M.samples_for(1.0)
+
+    def actions(k, res, fed):
+        out = []
+        for point, lead in zip(FAST_GAP_POINTS, FAST_GAP_LEADS):
+            job = min(res.jobs, key=lambda j: abs(j.desc.open_sample - point * frame))
+            out.append((job.desc.open_sample + 1 + lead, "stall", FAST_GAP, 0))
+        return out
+
+    def covered(k, res, counts):
+        spans = [j for j in res.jobs if j.desc.spans_stall]
+        carriers = {j.carrier for j in res.jobs}
+        per = min(sum(1 for j in res.jobs if j.carrier == c) for c in numbers)
+        return len(carriers) == 8 and per >= 4 and len(spans) >= 8, \
+            f"{len(carriers)} carriers, at least {per} records each, {len(spans)} windows span a gap"
+
+    return M.Case("fastinput", 1602, table_of(plans), [M.Segment(0.85)], ebn0=25.0, cadence=FULL_RATE,
+                  actions=actions, intent=[covered])
+
+
 CASES = {
     "directed": case_directed,
     "random": case_random,
@@ -628,6 +714,8 @@ CASES = {
     "geometry": case_geometry,
     "disable": case_disable,
     "window": case_window,
+    "shortwindow": case_shortwindow,
+    "fastinput": case_fastinput,
 }
 
 
