@@ -22,6 +22,10 @@ Failing tests
      - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.8 % of 800 pairs (target 99.5 %), measured after the channel estimator's presence decision.
    * - ``sync_cochannel_a1``
      - The same case with one antenna is flagged in 67.0 % of 800 pairs, because the two bursts' cross term hides the weaker peak, and 16.9 % of the pairs are found empty by the channel estimator.
+   * - ``top_shortwindow``
+     - With consecutive slots captured through a window that closes before the guard strobe of its slot, the estimate of slot s + 1 reaches the loop hold before the strobe that applies slot s, and the hold keeps only the newer one. Every estimate is then dropped (``LATE_COUNT`` rises by two a burst), ``nco_freq`` and ``NCO_NOW`` stay at ``SET_NCO``. The resampler's hold drops the timing estimates in the same way, so the bursts stay at their offsets.
+   * - ``top_fastinput``
+     - At the front end's full rate the timestamp is taken from the live input count when the burst memory writes sample 0, so it counts the samples that the front end holds and has not yet turned into words. It runs 0 to 65 samples past the model's bank frame depending on the carrier and on how long before the window the input last paused, and the step between a carrier's records is off by up to 64 samples.
 
 Missed targets and weaknesses
 -----------------------------

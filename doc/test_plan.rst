@@ -138,6 +138,16 @@ The decisions that a commit waits for come once a frame, and the first one after
      - 
      - ``mon4_aligned``
      - 
+   * - loop estimates of consecutive slots through a window that closes before the guard strobe, acquisition gear
+     - ``top_shortwindow``
+     - 
+     - 
+     - 
+   * - input at the front end's full rate, timestamps across input gaps
+     - ``top_shortwindow``, ``top_fastinput``
+     - 
+     - 
+     - 
    * - run from unknown state
      - ``top_directed_4state`` and every MON1 case but ``top_directed``, in the four-state simulator
      - ``top_agc``, ``top_enable``, ``top_geometry``

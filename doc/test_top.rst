@@ -12,7 +12,7 @@ How a test runs
 4. The bus responses of the interface document are tried once: an unmapped read and write (DECERR, data 0), a write to ``ID`` (OKAY, ignored), a byte write of ``IRQ_ENABLE`` (only byte 0 changes) and a byte write to a table (SLVERR).
 5. Global registers that the case changes are written and read back, ``IRQ_ENABLE`` is set to ``DROP``, ``LATE``, ``RECORD`` and ``STALL``, and every carrier's ``SET_*`` registers are written, read back and committed. After ``rst_n`` every carrier is disabled and no carrier word has been made, so these commits are taken without a frame decision (interface document, section Where requests meet). The testbench polls ``COMMIT`` with the input idle. Every ``COMMIT`` must read 0 within 5,000 cycles, no antenna sample may be taken meanwhile, and ``ACT_CTRL``, ``ACT_NCO`` and ``ACT_FRAME`` must then equal the values written to ``SET_*``.
 6. ``CTRL`` is written with ``ENABLE``, ``SOFT_RESET`` and the table bank, and the source starts offering the segment's stream. The frame models then restart from the active settings with the input count at 0, which is where the model starts. No sample may be taken until ``SOFT_RESET`` has read 0, and the input must be ready in the cycle after that read. Every carrier is then committed again with the same settings, because the soft reset clears the settings-changed flag of the commits made during set-up. The commit is taken at the carrier's first frame boundary, before its first window opens. A carrier write that a case places at sample 0 (``top_disable``) goes into this commit, because the shadow set must not be written while a commit is pending.
-7. The segment's stream is fed at 225 cycles per 8 samples (12.8 MS/s). Records are checked as they arrive. When the stream has been taken, the testbench waits up to 900,000 cycles for every required record and 160,000 cycles more, then checks the counters, ``IRQ_STATUS``, ``irq``, ``STATUS``, ``FRAME_NOW`` and ``NCO_NOW``.
+7. The segment's stream is fed at 225 cycles per 8 samples (12.8 MS/s), or in the full-rate cases as fast as the block takes it. Records are checked as they arrive. When the stream has been taken, the testbench waits up to 900,000 cycles for every required record and 160,000 cycles more, then checks the counters, ``IRQ_STATUS``, ``irq``, ``STATUS``, ``FRAME_NOW`` and ``NCO_NOW``.
 
 Every case has its own cycle budget, and the testbench fails the case once the budget is spent. It is the sum over the segments of the samples at 225/8 cycles each and 2,360,000 cycles for the set-up, the drain and the waits for the last records, plus the length of every input gap the case makes. The run also fails when no sample, record beat or register response has come for 2,000,000 cycles. The wall-clock limit of the make target therefore only stops a simulator that hangs.
 
@@ -105,7 +105,7 @@ The limit for the 0.3 dB target follows from the model's own slope on the same b
 Counters and status
 -------------------
 
-The counters are cleared by a write when each segment starts. After a drained segment ``DROP_COUNT``, ``LATE_COUNT`` and ``SUPPRESS_COUNT`` must read 0, ``RECORD_COUNT`` the number of records and ``CLIP_COUNT`` the number of records with the clipped flag. ``IRQ_STATUS`` must show ``RECORD`` and neither ``DROP`` nor ``LATE``, and ``irq`` must follow it and fall when it is cleared. ``STATUS`` must show the active bank in use and the other idle. ``FRAME_NOW`` must be past each carrier's last record, and ``NCO_NOW`` must be the rebuilt word with none, some or all of the last estimates applied.
+The counters are cleared by a write when each segment starts. After a drained segment ``DROP_COUNT``, ``LATE_COUNT`` and ``SUPPRESS_COUNT`` must read 0, ``RECORD_COUNT`` the number of records and ``CLIP_COUNT`` the number of records with the clipped flag. ``IRQ_STATUS`` must show ``RECORD`` and neither ``DROP`` nor ``LATE``, and ``irq`` must follow it and fall when it is cleared. ``STATUS`` must show the active bank in use and the other idle. ``FRAME_NOW`` must be past each carrier's last record, or at its slot where the window closes before the guard point, and ``NCO_NOW`` must be the rebuilt word with none, some or all of the last estimates applied.
 
 Tests
 -----
@@ -178,6 +178,16 @@ The cases of ``make test`` run about one frame after their set-up. The runs of m
      - 0.55
      - 1401, 1402
      - Six carriers, timing loop off, Eb/N0 25 dB, one of them (carrier 32) at offset 1,500. The ``WINDOW`` change of ``top_geometry``, with ``ENABLE`` low around it, is made within the first frame, just after a carrier's decision before frame 0, with the late carrier tried first.
+   * - ``top_shortwindow``
+     - test
+     - 1.4
+     - 1501, 1502
+     - Carriers 8 (bin 10, +600 Hz, Na 6, ka 2, kp 6, ki 13) and 9 (bin 30, -500 Hz, kp 2, ki 5) with ``SET_NCO`` 0, a GMSK burst in every slot at Eb/N0 30 dB, carrier 8 late by 0.15 to 0.35 symbol and carrier 9 early by as much. ``WINDOW`` pre 20 and length 140, so every window closes 120 symbols after its slot start, before the guard strobe (616) that applies the estimates of the slot before. ``TIMING_LOOP`` gain shift 2 and ramp limit 16. Input at the front end's full rate.
+   * - ``top_fastinput``
+     - test
+     - 0.85
+     - 1601, 1602
+     - Eight carriers (3, 8, 13, 18, 22, 27, 30, 34) on every slot, offsets 140 to 686, Eb/N0 25 dB, input at the front end's full rate. The stream is held for 6,000 cycles four times, each 0, 8, 20 or 40 samples after the bank frame of a window's first sample is complete, so that some windows start with no input arriving and the others with the front end full.
    * - ``top_agc``
      - regress
      - 1.6
@@ -212,6 +222,13 @@ The reference model takes the commits of ``top_enable`` and ``top_disable`` in i
 ``run_with_changes`` places the geometry change by the input sample that makes each window's first sample, which is exact only with the grid phase at 0, so these cases run with the timing loop off. Every carrier's records are checked as in the other tests, so a window after an enable that does not sit where the model puts it fails on its timestamp, its timestamp step or its frame and slot. ``SUPPRESS_COUNT`` must read 0 at the end.
 
 The stall flag of each record is computed by the generator from the input stall rule of the interface document: the first word of a carrier after a gap is its first resampler output whose newest input lies in the bank frame of the first sample after the gap, and a window that holds that word at a sample other than its first is flagged. Every test compares flag 6 with this, so a record flagged without a stall fails. In ``top_stall`` the testbench checks, 2,400 cycles into each gap of 2,200 cycles or more, that ``STATUS.STALLED``, ``IRQ_STATUS.STALL`` and ``irq`` are set and that ``STALL_COUNT`` has grown by one, and 4,000 cycles after the input resumes that ``STALLED`` has fallen. The 800-cycle gap must leave ``STALL_COUNT`` unchanged. At the end the input has stopped, so ``STALL_COUNT`` must read one more than the stalls made and ``STALLED`` must read 1.
+
+Full-rate input
+---------------
+
+In ``top_shortwindow`` and ``top_fastinput`` the source offers every sample at once and ``tready`` alone paces the input, which is the front end's full rate (interface document, Antenna inputs). The records are checked as in the other cases. The timestamp must name the first window sample whatever the rate of earlier input, so its tolerances against the model and on the step from the carrier's last record are those of the specification, and a record in step is held to the model's bank frame as in every case.
+
+In ``top_shortwindow`` the window of slot s + 1 closes, and its estimates are made, before the strobe that applies the estimates of slot s. The loops must still take every estimate at its own strobe (carrier recovery document, Estimate timing), so ``LATE_COUNT`` must read 0, every ``nco_freq`` must be the word rebuilt from the block's own estimates with the acquisition gear of ``SET_CTRL``, and ``NCO_NOW`` must be that word at the end. The generator refuses the case if a window closes after the strobe that ends its slot, if a carrier misses a slot, or if the model's bursts do not steer the loops.
 
 Figures
 -------
@@ -268,6 +285,12 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
    * - ``top_gate``
      - pass
      - 33 records, 3,079 checks, flags, NCO words and burst positions as the model's, two marginal no-burst decisions on weak bursts taken the other way
+   * - ``top_shortwindow``
+     - fail (known issues)
+     - 21 records, 52 errors in 2,777 checks. Every ``nco_freq`` and ``NCO_NOW`` is ``SET_NCO`` (the first difference is carrier 8, frame 640, slot 2, 0x00000000 where the rebuilt word is 0x00183064), the timing stays at the bursts' offsets, and ``LATE_COUNT`` reads 38. The in-step timestamps are 37 to 39 samples past the model's bank frame. 505,372 cycles in the four-state simulator, 22 s of processor time with the generator.
+   * - ``top_fastinput``
+     - fail (known issues)
+     - 45 records, all field by field and equal to the model's but for the timestamps, 47 errors in 3,939 checks. The timestamps are 33 to 65 samples past the model's bank frame, and a window that starts just before a gap gets 1 to 21, so the step from the carrier's last record is off by up to 64 (carrier 30, slot 0 to 1, 7,456 where 7,392 is right). 399,089 cycles in the four-state simulator, 27 s of processor time with the generator.
 
 The machine ran at a load of about 21 on its 8 cores, and the tests took 8 to 20 minutes each, two at a time. ``top_agc`` passed the 900 s limit of the test script once under that load, so the runs after it were made with ``TEST_TIMEOUT`` 2700. The build takes 5 to 8 minutes with two jobs under the same load.
 
