@@ -226,7 +226,7 @@ The stall flag of each record is computed by the generator from the input stall 
 Full-rate input
 ---------------
 
-In ``top_shortwindow`` and ``top_fastinput`` the source offers every sample at once and ``tready`` alone paces the input, which is the front end's full rate (interface document, Antenna inputs). The records are checked as in the other cases. The timestamp must name the first window sample whatever the rate of earlier input, so its tolerances against the model and on the step from the carrier's last record are those of the specification, and a record in step is held to the model's bank frame as in every case.
+In ``top_shortwindow`` and ``top_fastinput`` the source offers every sample at once and ``tready`` alone paces the input, which is the front end's full rate (interface document, Antenna inputs). The records are checked as in the other cases, except that a record in step must carry the model's timestamp exactly, and its step from the carrier's last record must equal the model's when that record was in step too. The timestamp names the last joined sample of the bank frame of the window's first sample, so it must not depend on the input rate, on the gaps or on the front end's backlog. The other cases allow a record in step 0 to 24 samples past the model's and 8 samples on the step, and every case allows a record out of step the specification's ±96 and ±40.
 
 In ``top_shortwindow`` the window of slot s + 1 closes, and its estimates are made, before the strobe that applies the estimates of slot s. The loops must still take every estimate at its own strobe (carrier recovery document, Estimate timing), so ``LATE_COUNT`` must read 0, every ``nco_freq`` must be the word rebuilt from the block's own estimates with the acquisition gear of ``SET_CTRL``, and ``NCO_NOW`` must be that word at the end. The generator refuses the case if a window closes after the strobe that ends its slot, if a carrier misses a slot, or if the model's bursts do not steer the loops.
 
@@ -287,10 +287,10 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
      - 33 records, 3,079 checks, flags, NCO words and burst positions as the model's, two marginal no-burst decisions on weak bursts taken the other way
    * - ``top_shortwindow``
      - fail (known issues)
-     - 21 records, 52 errors in 2,777 checks. Every ``nco_freq`` and ``NCO_NOW`` is ``SET_NCO`` (the first difference is carrier 8, frame 640, slot 2, 0x00000000 where the rebuilt word is 0x00183064), the timing stays at the bursts' offsets, and ``LATE_COUNT`` reads 38. The in-step timestamps are 37 to 39 samples past the model's bank frame. 505,372 cycles in the four-state simulator, 22 s of processor time with the generator.
+     - 21 records, 52 errors in 2,777 checks. Every ``nco_freq`` and ``NCO_NOW`` is ``SET_NCO`` (the first difference is carrier 8, frame 640, slot 2, 0x00000000 where the rebuilt word is 0x00183064), the timing stays at the bursts' offsets, and ``LATE_COUNT`` reads 38. The in-step timestamps are 37 to 39 samples past the model's. 505,372 cycles in the four-state simulator, 24 s of processor time with the generator.
    * - ``top_fastinput``
      - fail (known issues)
-     - 45 records, all field by field and equal to the model's but for the timestamps, 47 errors in 3,939 checks. The timestamps are 33 to 65 samples past the model's bank frame, and a window that starts just before a gap gets 1 to 21, so the step from the carrier's last record is off by up to 64 (carrier 30, slot 0 to 1, 7,456 where 7,392 is right). 399,089 cycles in the four-state simulator, 27 s of processor time with the generator.
+     - 45 records, all field by field and equal to the model's but for the timestamps, 58 errors in 3,939 checks. The timestamps are 33 to 65 samples past the model's bank frame, and a window that starts just before a gap gets 1 to 21, so the step from the carrier's last record is off by up to 64 (carrier 30, slot 0 to 1, 7,456 where 7,392 is right). 399,089 cycles in the four-state simulator, 22 s of processor time with the generator.
 
 The machine ran at a load of about 21 on its 8 cores, and the tests took 8 to 20 minutes each, two at a time. ``top_agc`` passed the 900 s limit of the test script once under that load, so the runs after it were made with ``TEST_TIMEOUT`` 2700. The build takes 5 to 8 minutes with two jobs under the same load.
 

@@ -658,7 +658,7 @@ def case_shortwindow():
 
     case_offsets = {number: offset for number, _, offset, _, _, _ in layout}
     return M.Case("shortwindow", 1502, table_of(plans), [M.Segment(1.4)], ebn0=30.0, glob=glob,
-                  cadence=FULL_RATE, intent=[closes_early, steered])
+                  cadence=FULL_RATE, timestamp_exact=True, intent=[closes_early, steered])
 
 
 # Gaps of tvalid low at the full rate, in cycles. Each starts a few samples after the
@@ -696,7 +696,7 @@ def case_fastinput():
             f"{len(carriers)} carriers, at least {per} records each, {len(spans)} windows span a gap"
 
     return M.Case("fastinput", 1602, table_of(plans), [M.Segment(0.85)], ebn0=25.0, cadence=FULL_RATE,
-                  actions=actions, intent=[covered])
+                  timestamp_exact=True, actions=actions, intent=[covered])
 
 
 CASES = {

@@ -281,6 +281,7 @@ module tb_mon1;
         "zero_errors": got = $fscanf(fd, "%d", zero_errors);
         "drop_free": got = $fscanf(fd, "%d", drop_free);
         "rates": got = $fscanf(fd, "%d", rates);
+        "timestamp_exact": got = $fscanf(fd, "%d", timestamp_exact);
         "tables": got = $fscanf(fd, "%d", num_tables);
         "segments": got = $fscanf(fd, "%d", num_segments);
         "segment": begin

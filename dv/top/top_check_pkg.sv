@@ -80,6 +80,7 @@ package top_check_pkg;
   bit dump = 1'b0;  // print every record
   bit zero_errors = 1'b1;  // a burst the model decodes perfectly must be perfect
   bit rates = 1'b0;  // count timing and modulation against the truth
+  bit timestamp_exact = 1'b0;  // in step, the timestamp and its step are the model's
   int timing_shift = 2;
   int ramp_max = 4;
   int guard_point = 616;
@@ -668,7 +669,12 @@ package top_check_pkg;
     // In step, the window's first sample comes from the model's bank frame, and the
     // block counts the samples taken during its pipeline from that frame's last sample.
     timestamp = field_l(bytes, 20, 8);
-    if (exact) begin
+    if (exact && timestamp_exact) begin
+      diff = timestamp - exp.timestamp;
+      if (abs_of(diff) > worst_timestamp) worst_timestamp = abs_of(diff);
+      check(diff == 0, $sformatf(
+            "%s: timestamp %0d, model %0d", where, timestamp, exp.timestamp));
+    end else if (exact) begin
       diff = timestamp - exp.timestamp;
       if (abs_of(diff) > worst_timestamp) worst_timestamp = abs_of(diff);
       check(diff >= 0 && diff <= TimestampLatency, $sformatf(
@@ -683,7 +689,8 @@ package top_check_pkg;
     end
     if (cs.last_g >= 0) begin
       diff = (timestamp - cs.last_timestamp) - (exp.timestamp - cs.last_model_timestamp);
-      check(abs_of(diff) <= ((exact && cs.last_exact) ? TimestampStepExact : TimestampStepTol),
+      check(abs_of(diff) <= (!(exact && cs.last_exact) ? TimestampStepTol :
+                             timestamp_exact ? 0 : TimestampStepExact),
             $sformatf(
             "%s: timestamp step from the carrier's last record differs from the model's by %0d",
             where,

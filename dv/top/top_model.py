@@ -262,6 +262,7 @@ class Case:
     zero_errors: bool = True  # a burst the model decodes perfectly must be perfect
     drop_free: bool = True
     rates: bool = False
+    timestamp_exact: bool = False  # a record in step has the model's timestamp and step
     intent: list = field(default_factory=list)  # checks on the model run: f(segment, result, counts)
     # Register writes and input gaps placed from the model run: f(segment, result, fed)
     # gives (sample, kind, first, second) tuples for the testbench.
@@ -644,6 +645,7 @@ def generate(case, outdir, with_windows=False):
             f"zero_errors {int(case.zero_errors)}",
             f"drop_free {int(case.drop_free)}",
             f"rates {int(case.rates)}",
+            f"timestamp_exact {int(case.timestamp_exact)}",
             f"tables {len(tables)}",
             f"expect suppress {case.expect_suppress}",
             f"expect stall_checks {int(case.stall_checks)}",
