@@ -51,6 +51,25 @@ def make_burst(rng, tables, modulation=GMSK, tsc=0):
     return Burst(modulation, tsc, points, np.asarray(bits, dtype=int))
 
 
+def random_burst(rng, tables, modulation=GMSK):
+    """Random symbols over the whole burst, with no midamble and no TSC (-1)."""
+    length = tables.burst_length
+    if modulation == GMSK:
+        points = 4 * rng.integers(0, 2, size=length)
+    else:
+        points = rng.integers(0, 8, size=length)
+    return Burst(modulation, -1, points.astype(int), np.zeros(0, dtype=int))
+
+
+def interferer_burst(rng, tables, spec, modulation, tsc):
+    """An interferer's burst: a normal burst on another TSC, or random symbols
+    throughout when spec["symbols"] is "random"."""
+    mod_i = spec.get("modulation", modulation)
+    if spec.get("symbols") == "random":
+        return random_burst(rng, tables, mod_i)
+    return make_burst(rng, tables, mod_i, spec.get("tsc", (tsc + 1) % P.NUM_TSC))
+
+
 # MULTIPATH PROFILES
 @dataclass
 class Profile:
@@ -274,8 +293,8 @@ def make_case(
 ):
     """One window with the desired burst, optional interferers and AWGN.
 
-    interferers: dicts with keys cir_db, angle, tsc, modulation, timing, profile,
-    fading, freq_hz. Eb/N0 is per antenna for the desired signal. noise is
+    interferers: dicts with keys cir_db, angle, tsc, modulation, symbols, timing,
+    profile, fading, freq_hz. Eb/N0 is per antenna for the desired signal. noise is
     "bank" (band-limited like the front end) or "white" (white at 2 samples per
     symbol, as in the combiner's two-wave case).
     """
@@ -285,8 +304,7 @@ def make_case(
     desired = Emitter(burst, paths, 0.0, timing, freq_hz, phase)
     emitters = [] if empty else [desired]
     for spec in interferers:
-        mod_i = spec.get("modulation", modulation)
-        b_i = make_burst(rng, tables, mod_i, spec.get("tsc", (tsc + 1) % P.NUM_TSC))
+        b_i = interferer_burst(rng, tables, spec, modulation, tsc)
         p_i = draw_paths(PROFILES[spec.get("profile", "single")], rng, spec.get("fading", "static"), spec.get("angle", -40.0))
         emitters.append(
             Emitter(
@@ -390,7 +408,7 @@ def wideband_streams(
                 paths = draw_paths(PROFILES[sp.profile], rng, sp.fading, sp.angle)
                 ems = [] if sp.empty else [Emitter(burst, paths, 0.0, sp.timing, 0.0, rng.uniform(0, 2 * math.pi))]
                 for spec in sp.interferers:
-                    b_i = make_burst(rng, tables, spec.get("modulation", sp.modulation), spec.get("tsc", (sp.tsc + 1) % 8))
+                    b_i = interferer_burst(rng, tables, spec, sp.modulation, sp.tsc)
                     p_i = draw_paths(PROFILES[spec.get("profile", "single")], rng, spec.get("fading", "static"), spec.get("angle", -40.0))
                     ems.append(Emitter(b_i, p_i, -spec.get("cir_db", 0.0), spec.get("timing", 0.0), spec.get("freq_hz", 0.0), rng.uniform(0, 2 * math.pi)))
                 truths.append(BurstTruth(c, f, s, sp, burst, ems, t0))
