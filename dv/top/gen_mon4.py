@@ -81,6 +81,9 @@ class Mon4Case:
     commits: dict = None  # carrier -> (frame, enable) commits after the start
     geometry: object = None  # top_model.Geometry
     expect_suppress: int = 0  # SUPPRESS_COUNT at the end of a drained segment
+    tables: object = None  # table bank loaded before the run, the default Tables() when None
+    ambiguous_ppm: int = -1  # most ambiguous flags per million bursts, -1 unchecked
+    error_ppm: int = -1  # most bit errors per million bits on correctly detected bursts, -1 unchecked
 
 
 def spec(number, bin_index, offset, slots, ring, freq_hz=0.0, nco_hz=0.0, frame_number=0, mask=0xFF, kp=2, ki=5):
@@ -357,6 +360,124 @@ def case_interferer():
                     intent=[decoded])
 
 
+# TWO-WAVE CASE
+# Desired burst from 0 degrees and a burst of random symbols from -40 degrees on the
+# same bin and time. A carrier at C/I -6 dB has its desired burst 4 dB below that of
+# a carrier at 0 dB, so both carry the same total power.
+TWO_WAVE_ANGLE = -40.0
+TWO_WAVE_LOWER = {0.0: 0.0, -6.0: -4.0}
+
+# The combiner target leaves about 26 dB of SINR on this case, where neither
+# modulation makes an error in practice. 1,000 per million is the 8PSK bit-error
+# rate at about 15 dB, so the limit leaves 10 dB for the estimation losses and
+# still stops a combiner that passes the interferer (a fifth of the bits wrong).
+TWO_WAVE_ERROR_PPM = 1000
+
+
+def two_wave_slots(rng, frames, level, cir_db, spread=1.0):
+    """Every (frame, slot) busy, the interferer of the same modulation, delays within
+    +-spread symbols of the slot start."""
+    slots = {}
+    inter = {"cir_db": cir_db, "angle": TWO_WAVE_ANGLE, "timing": 0.0, "symbols": "random"}
+    for f in range(frames):
+        for s in range(P.SLOTS_PER_FRAME):
+            mod = GMSK if rng.integers(2) == 0 else PSK8
+            slots[(f, s)] = stimulus.SlotPlan(
+                mod, int(rng.integers(P.NUM_TSC)), level + TWO_WAVE_LOWER[cir_db], "single", "static", angle=0.0,
+                timing=float(rng.uniform(-spread, spread)), interferers=(dict(inter, modulation=mod),))
+    return slots
+
+
+def case_two_wave(name, seed, numbers, cirs, total_db, glob, frames=1.1):
+    """The two-wave case on the given carriers at Es/N0 20 dB for the weakest desired
+    burst. total_db is each carrier's power at the input, wanted and interferer."""
+    rng = np.random.default_rng(seed)
+    bins = sparse_bins(rng, len(numbers))
+    level = total_db - 10.0 * np.log10(2.0)
+    plans = []
+    for k, number in enumerate(numbers):
+        slots = two_wave_slots(rng, int(np.ceil(frames)) + 1, level, cirs[k])
+        plans.append((number, spec(number, bins[k], 140 + 150 * k, slots, ring=k % 4, frame_number=90 * number)))
+    rings = [Ring(0x0000_0000_6000_0000 + (r << 20), 4) for r in range(4)]
+    weakest = level + min(TWO_WAVE_LOWER[c] for c in cirs)
+
+    # The level that the case is for, measured where the AGC measures it
+    def at_level(k, res, counts, c):
+        powers = [job.result.record.power / 64.0 + job.desc.gain * P.GAIN_STEP_DB for job in res.jobs
+                  if not job.result.record.no_burst]
+        median = float(np.median(powers))
+        if glob.agc_enable:
+            target = -glob.agc_target_code * P.GAIN_STEP_DB
+            ok = abs(median - target) <= 2.0
+        else:
+            ok = median >= -6.0
+        return ok, f"median window power {median:.1f} dBFS on the 12-bit scale"
+
+    case = Mon4Case(name, seed + 1, table_of(plans), [M.Segment(frames)], rings, ebn0=20.0, level=weakest,
+                    glob=glob, error_ppm=TWO_WAVE_ERROR_PPM, intent=[at_level])
+    return case
+
+
+def case_two_wave_agc():
+    """Interferer at C/I 0 and -6 dB with the AGC at its reset target. The carriers
+    arrive at the target at gain 0, so the AGC holds them there. Three carriers at
+    that level clip a few hundred of the 16-bit input samples."""
+    return case_two_wave("two_wave_agc", 2201, (4, 11, 30), (0.0, -6.0, -6.0), -11.5, P.GlobalConfig())
+
+
+def case_two_wave_fixed():
+    """AGC off with a fixed gain of 13 dB, which puts the windows within 6 dB of full
+    scale. The wanted burst at C/I 0 dB is 2,771 at the 16-bit input."""
+    glob = P.GlobalConfig(agc_enable=False, agc_fixed_gain=26)
+    total = 20.0 * np.log10(2771.0 / 32768.0) + 10.0 * np.log10(2.0)
+    return case_two_wave("two_wave_fixed", 2301, (3, 8, 13, 18, 23, 28), (0.0, 0.0, -6.0, 0.0, 0.0, -6.0), total,
+                         glob)
+
+
+# DETECTION TARGET
+# The sync unit's limit on ambiguity flags, 0.5 % of the bursts
+AMBIGUOUS_PPM = 5000
+DETECT_CARRIERS = 32
+DETECT_FRAMES = 1.1
+
+
+def case_detect(name, seed, tables=None):
+    """The detection-target scene: single path from 0 degrees, Eb/N0 3 dB for both
+    modulations, delay within +-8 symbols, every carrier at its own offset within
+    +-1 kHz with the loops off, every slot busy."""
+    rng = np.random.default_rng(seed)
+    bins = sparse_bins(rng, DETECT_CARRIERS)
+    plans = []
+    for c in range(DETECT_CARRIERS):
+        slots = {}
+        for f in range(int(np.ceil(DETECT_FRAMES)) + 1):
+            for s in range(P.SLOTS_PER_FRAME):
+                mod = GMSK if rng.integers(2) == 0 else PSK8
+                level = -30.0 + (10.0 * np.log10(3.0) if mod == PSK8 else 0.0)
+                slots[(f, s)] = stimulus.SlotPlan(mod, int(rng.integers(P.NUM_TSC)), level, "single", "static",
+                                                  angle=0.0, timing=float(rng.uniform(-8.0, 8.0)))
+        plans.append((c, spec(c, bins[c], 128 + RATES_STAGGER * c, slots, ring=c % 4,
+                              freq_hz=float(rng.uniform(-1000.0, 1000.0)), frame_number=3 * c, kp=0, ki=0)))
+    rings = [Ring(0x0000_0000_5000_0000 + (r << 20), 5) for r in range(4)]
+
+    def loops_still(k, res, counts, c):
+        worst = max(abs(job.desc.grid_phase) for job in res.jobs)
+        return worst < 0.5, f"grid phase moved by {worst:.1f}/256 sample"
+
+    glob = P.GlobalConfig(timing_gain_shift=15)
+    return Mon4Case(name, seed + 1, table_of(plans), [M.Segment(DETECT_FRAMES)], rings, ebn0=3.0, glob=glob,
+                    zero_errors=False, tables=tables, ambiguous_ppm=AMBIGUOUS_PPM, intent=[loops_still])
+
+
+def random_tables(seed):
+    """Eight midambles drawn at random, with the pseudo-inverses that Tables computes."""
+    rng = np.random.default_rng(seed)
+    while True:
+        midambles = 1 - 2 * rng.integers(0, 2, size=(P.NUM_TSC, P.MIDAMBLE_LEN))
+        if len({tuple(m) for m in midambles}) == P.NUM_TSC:
+            return Tables(midambles=midambles)
+
+
 # Gaps in cycles: one antenna held in the middle of windows, then two antennas held
 # until the first word after the gap closes a window.
 MID_GAP = 5000
@@ -587,6 +708,10 @@ CASES = {
     "rates": case_rates,
     "disable": case_disable,
     "window": case_window,
+    "two_wave_agc": case_two_wave_agc,
+    "two_wave_fixed": case_two_wave_fixed,
+    "detect": lambda: case_detect("detect", 2401),
+    "detect_random": lambda: case_detect("detect_random", 2501, random_tables(2511)),
 }
 
 
@@ -602,7 +727,7 @@ def record_bytes(job, noise):
 def generate(case, outdir, with_records=False, with_windows=False):
     os.makedirs(outdir, exist_ok=True)
     rng = np.random.default_rng(case.seed)
-    tables = Tables()
+    tables = case.tables or Tables()
     cfg = P.ReceiverConfig(antennas=ANTENNAS, combiner="rls", glob=case.glob, integer_back_end=True)
     codes = channelizer.prototype_codes(channelizer.design_prototype())
 
@@ -633,6 +758,10 @@ def generate(case, outdir, with_records=False, with_windows=False):
             f"expect stall_checks {int(case.stall_checks)}",
             f"expect suppress {case.expect_suppress}",
             f"segments {len(case.segments)}"]
+    if case.ambiguous_ppm >= 0:
+        plan.append(f"expect ambiguous_ppm {case.ambiguous_ppm}")
+    if case.error_ppm >= 0:
+        plan.append(f"expect error_ppm {case.error_ppm}")
     if case.preload:
         assert len(case.preload) == ANTENNAS and case.preload[0] == 0 and max(case.preload) <= 32
         plan.append("preload " + " ".join(str(n) for n in case.preload))

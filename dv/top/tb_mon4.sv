@@ -408,6 +408,8 @@ module tb_mon4;
           case (text)
             "stall_checks": stall_checks = value != 0;
             "suppress": expect_suppress = int'(value);
+            "ambiguous_ppm": ambiguous_ppm = int'(value);
+            "error_ppm": error_ppm = int'(value);
             default: check(1'b0, $sformatf("plan: unknown expectation %s", text));
           endcase
         end

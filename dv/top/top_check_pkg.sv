@@ -80,6 +80,8 @@ package top_check_pkg;
   bit dump = 1'b0;  // print every record
   bit zero_errors = 1'b1;  // a burst the model decodes perfectly must be perfect
   bit rates = 1'b0;  // count timing and modulation against the truth
+  int ambiguous_ppm = -1;  // most ambiguous flags per million bursts sent, -1 unchecked
+  int error_ppm = -1;  // most bit errors per million bits of bursts detected as sent, -1 unchecked
   int timing_shift = 2;
   int ramp_max = 4;
   int guard_point = 616;
@@ -336,6 +338,11 @@ package top_check_pkg;
   int rates_dut_mod = 0;
   int rates_dut_tsc = 0;
   int rates_dut_timing = 0;
+  int bursts_sent = 0;  // records of a slot that held a burst
+  int bursts_ambiguous = 0;
+  int bursts_detected = 0;  // with the sent TSC and modulation, not flagged no burst
+  longint detected_bits = 0;
+  longint detected_errors = 0;
 
   // FIELDS
   function automatic int field_u(input logic [7:0] bytes[], input int at, input int size);
@@ -730,6 +737,12 @@ package top_check_pkg;
       end
     end
 
+    // SHARES AGAINST THE SENT BURSTS
+    if (exp.truth) begin
+      bursts_sent++;
+      if ((flags >> FlagAmbiguous) & 1) bursts_ambiguous++;
+    end
+
     // DETECTION
     detection_same = tsc == exp.tsc && modulation == exp.modulation;
     burst_same = ((flags >> FlagNoBurst) & 1) == ((exp.flags >> FlagNoBurst) & 1);
@@ -841,6 +854,12 @@ package top_check_pkg;
           model_signs++;
       end
     end
+    if (exp.truth && exp.truth_bits.len() == soft_bits && tsc == exp.truth_tsc &&
+        modulation == exp.truth_modulation) begin
+      bursts_detected++;
+      detected_bits += soft_bits;
+      detected_errors += dut_errors;
+    end
     if (exp.truth && exp.truth_bits.len() == soft_bits) begin
       bits_compared += soft_bits;
       dut_bit_errors += dut_errors;
@@ -935,6 +954,25 @@ package top_check_pkg;
       $display("TARGET timing and modulation on %0.1f%% of bursts: %s", RatesTarget * 100.0,
                rate >= RatesTarget ? "met" : "missed");
       check(rates_bursts > 0 && rate >= RatesTarget, "detection target missed");
+    end
+    // Ambiguity flags against the sync unit's limit. The count may not pass the
+    // share of the bursts that the limit allows, rounded down.
+    if (ambiguous_ppm >= 0) begin
+      $display("FIGURE ambiguous flags %0d on %0d bursts, %0d allowed", bursts_ambiguous,
+               bursts_sent, longint'(bursts_sent) * ambiguous_ppm / 1_000_000);
+      check(bursts_sent > 0 && longint'(bursts_ambiguous) * 1_000_000 <= longint'(bursts_sent) *
+            ambiguous_ppm, $sformatf(
+            "%0d of %0d bursts flagged ambiguous, the limit is %0d per million", bursts_ambiguous,
+            bursts_sent, ambiguous_ppm));
+    end
+    // Bit errors against the combiner target, on the bursts that sync found as sent
+    if (error_ppm >= 0) begin
+      $display("FIGURE bursts detected as sent %0d of %0d, block errors %0d in their %0d bits, %0d allowed",
+               bursts_detected, bursts_sent, detected_errors, detected_bits,
+               detected_bits * error_ppm / 1_000_000);
+      check(detected_bits > 0 && detected_errors * 1_000_000 <= detected_bits * error_ppm,
+            $sformatf("block has %0d bit errors in %0d bits of bursts detected as sent, limit %0d per million",
+                      detected_errors, detected_bits, error_ppm));
     end
     // The block's decisions are the signs of its soft bytes, and a 0 is an error, so
     // the model is scored by the same rule on its own soft values.
