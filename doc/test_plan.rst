@@ -138,6 +138,16 @@ The decisions that a commit waits for come once a frame, and the first one after
      - 
      - ``mon4_aligned``
      - 
+   * - co-channel interferer at C/I 0 and −6 dB, AGC at its target and off at a fixed gain
+     - one antenna, no combiner
+     - 
+     - ``mon4_two_wave_agc``, ``mon4_two_wave_fixed``
+     - 
+   * - ambiguity flags on the detection target, default and random midamble sets
+     - 
+     - 
+     - ``mon4_detect``, ``mon4_detect_random``
+     - 
    * - run from unknown state
      - ``top_directed_4state`` and every MON1 case but ``top_directed``, in the four-state simulator
      - ``top_agc``, ``top_enable``, ``top_geometry``
@@ -157,7 +167,7 @@ Measured targets
    * - timing within half a sample of the true delay, with modulation and TSC right and the burst not flagged no-burst, on at least 99.5 % of bursts at Eb/N0 3 dB, with at most 1 % of empty windows reported as bursts. The requirements give no channel, so the target is judged on the static single path (delay within ±8 symbols, carrier offset up to ±1 kHz, every TSC, both modulations, one and four antennas). Multipath and co-channel figures are measured and reported beside it, and their tests keep the 99.5 % limits.
      - ``sync_rate_single_*`` in CI and ``make sync-rates`` (sync and channel estimator together, RTL and model), ``make top-rates`` and ``make top-rates-mon4`` (top level), ``sync_rate_multi_*`` and ``sync_cochannel_*`` beside it
    * - equal-power co-channel burst with the same midamble 8 symbols or more away flagged ambiguous on 99.5 % of bursts at Eb/N0 10 dB, bursts of the detection target flagged on at most 0.5 %
-     - ``sync_cochannel_*``
+     - ``sync_cochannel_*``, and ``mon4_detect`` and ``mon4_detect_random`` at the top level (at most 0.5 % of about 244 bursts, one flag)
    * - equalizer at most 3,000 cycles per 8PSK burst, for layouts whose longer half has at most 96 data symbols
      - ``equalizer_8psk``, ``equalizer_lopsided``
    * - every back-end stage at most 4,000 cycles per burst, and the combiner's first job into an empty stage at most 4,500
@@ -165,7 +175,7 @@ Measured targets
    * - all 280 timeslots sustained with no dropped burst
      - ``scheduler_aligned`` (scheduler alone), ``top_aligned`` and ``mon4_aligned``
    * - raw BER within 0.3 dB of the double-precision model, combiner SINR within 0.5 dB of Wiener
-     - not yet measured at the RTL level, see the known issues
+     - not yet measured at the RTL level, see the known issues. ``mon4_two_wave_agc`` and ``mon4_two_wave_fixed`` hold the two-wave case at the top level to at most 1,000 bit errors per million on correctly detected bursts, which the target's SINR of about 26 dB meets with a wide margin
 
 Formal proofs
 -------------

@@ -317,7 +317,7 @@ Tests
 
 ``mon4_directed`` runs in Verilator, which counts coverage. Every other case runs in the four-state simulator from a random two-state start of the design, as the MON1 cases do, and in Verilator where that simulator is missing. ``mon4_directed_4state`` and ``mon4_directed_xstart`` run the directed case in the four-state simulator from a random two-state start and with every register at x, as their MON1 counterparts do. ``mon4_ber`` runs in Verilator. ``mon4_aligned`` and ``mon4_ber`` are in ``make regress``, and the other cases are in ``make test``.
 
-The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned`` were measured with the earlier set-up, which fed zeros until the first frame decisions took the set-up commits. The cases added since then have no result recorded here.
+The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned`` were measured with the earlier set-up, which fed zeros until the first frame decisions took the set-up commits. Of the cases added since then, only the two-wave and detection cases have results here, measured on the present design with the present set-up.
 
 .. list-table:: MON4 cases
    :header-rows: 1
@@ -389,10 +389,56 @@ The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned
      - the scene of ``make ber-top`` with the offset in the NCO and the loop held
      - record checks and the paired bit-error test (`Test in make regress`_)
      - pass on the present scene
+   * - ``mon4_two_wave_agc``
+     - test
+     - 1.1
+     - three carriers, each slot a wanted burst from 0° and a burst of random symbols from −40° (`Two-wave cases`_), C/I 0 dB on one carrier and −6 dB on two, ``AGC`` at reset with every window at its target of −12 dBFS at gain 0
+     - record checks, bit-error limit, at most 1,000 bit errors per million on the bursts detected as sent
+     - fails, 362 errors in the 3,016 bits of the 12 bursts detected as sent (limit 3), model 0
+   * - ``mon4_two_wave_fixed``
+     - test
+     - 1.1
+     - six carriers with the same slots, C/I 0 dB on four and −6 dB on two, the wanted burst at C/I 0 dB 2,771 at the 16-bit input, ``AGC`` off with fixed gain code 26, windows at −5.4 dBFS
+     - as ``mon4_two_wave_agc``
+     - fails, 1,617 errors in the 8,236 bits of the 37 bursts detected as sent (limit 8), model 0
+   * - ``mon4_detect``
+     - test
+     - 1.1
+     - the detection-target scene on 32 carriers, every slot busy, the default midamble set (`Ambiguity on the detection target`_)
+     - record checks, at most 0.5 % of the bursts flagged ambiguous
+     - fails, 5 of 244 bursts flagged (1 allowed), as the model's sync, every record field by field as the model's
+   * - ``mon4_detect_random``
+     - test
+     - 1.1
+     - as ``mon4_detect``, with a set of eight midambles drawn at random by the generator and their pseudo-inverses
+     - as ``mon4_detect``
+     - fails, 4 of 244 bursts flagged (1 allowed), as the model's sync, every record field by field as the model's
 
 In ``mon4_interferer`` the block makes 1.21 times the model's errors. The comparison of loaded bursts below was made with an earlier model, when the counts were 53 and 45. ``make mon4-front`` runs the case with the back-end tap and compares every loaded burst with the model's window: 13 of 15 are equal within the derotator's rounding, one has a gain one code apart and one took the other side of a marginal TSC decision. The channel estimates agree to −55 dB. The excess sits on one 8PSK burst (carrier 34, frame 1360, slot 0), where the decision-directed combiner has a decision with no slicer margin. The model's combiner on the block's loaded burst and channel codes makes 12 errors there, the block 10 and the model on its own input 3. ``make top-front-random`` does the same for MON1: the sync decision and mid_start agree on 268 of 271 bursts, and by the equalizer's decisions the block makes 4,316 errors against the model's 4,287 on the same 266 bursts. The loaded samples there differ by up to 1.5 LSB on a part of each burst (median −44 dB), where the NCO word switches at a different bank frame.
 
 The descriptor sequence number continues across a soft reset, and dropped records are counted in ``RECORD_COUNT``.
+
+Two-wave cases
+--------------
+
+``mon4_two_wave_agc`` and ``mon4_two_wave_fixed`` put the two-wave case of the combiner target at the top level. Every slot holds a normal burst of random modulation and TSC on a single static path from 0°, the same on all four antennas, with a delay uniform within ±1 symbol of the slot start. On the same bin and at the same time a second emitter sends random symbols of the same modulation over the whole burst, with no midamble, from −40°, so antenna a is turned by exp(−jπ·a·sin 40°). A carrier at C/I −6 dB has its wanted burst 4 dB below that of a carrier at 0 dB, so every carrier carries the same total power. White noise is set to Es/N0 20 dB for the weaker wanted burst. The generator refuses the AGC case when the median window power is more than 2 dB from the AGC target, and the fixed-gain case when it is more than 6 dB below full scale.
+
+At the AGC target three carriers are the most that the 16-bit input carries at gain 0, and they still clip 408 input samples. The model sees the same clipped input. We place the carriers at the target at gain 0 because the AGC steps at most 6 dB a frame and a case of about one frame could not wait for it.
+
+The records are held to the model as in every MON4 case. The model runs sync and the channel estimator in the units' integer arithmetic and the combiner in double precision, with the covariance unrounded. Both cases also run with the zero-error rule, since Es/N0 is 20 dB and no carrier has a neighbour.
+
+The bit-error limit F m + 3 √(F m) is loose here, because the sync method takes the wrong TSC or modulation on about half of the C/I −6 dB bursts (11 of 16 and 8 of 15 in the two cases, and 1 of the 38 bursts at 0 dB), and those bursts lose half their bits in model and block alike. We therefore also hold the block to the requirement directly. On the bursts that the block detected with the sent TSC and modulation, its soft bits may have at most 1,000 errors per million. The combiner target leaves about 26 dB of SINR on this case, where neither modulation makes an error in practice, and 1e-3 is the 8PSK bit-error rate at about 15 dB. The limit therefore leaves 10 dB for the losses of the 7-tap estimate and of the combiner's training, and still stops a combiner that passes the interferer. The model makes no error on these bursts in either case.
+
+Ambiguity on the detection target
+---------------------------------
+
+``mon4_detect`` and ``mon4_detect_random`` run the scene of the sync unit's target on 32 carriers on odd bins with empty bins between them, every slot busy, for 1.1 frames. Every burst is a single static path from 0°, with random modulation and TSC and a delay uniform within ±8 symbols. Eb/N0 is 3 dB per antenna for both modulations, so 8PSK slots are 4.77 dB louder. Each carrier has its own offset uniform within ±1 kHz with ``SET_NCO`` 0 and both loop shifts 0, and the timing loop is off (shift 15), as in the rates case. ``mon4_detect`` loads the default midamble set. ``mon4_detect_random`` loads eight sequences that the generator draws at random from its own seed, with the pseudo-inverses that the model computes for ``NUM_TAPS`` 7.
+
+Every record is checked against the model, and the run fails when the count of bursts flagged ambiguous passes 0.5 % of the bursts, rounded down. With about 244 bursts a run may have one flag. This is a check at the limit's expected count, not a measurement of the share. A decision rule that flags a share p of these bursts passes with a probability of 0.99 at p = 0.05 %, 0.91 at 0.2 %, 0.66 at 0.5 % and 0.04 at 2 %. A rule that is to pass on any seed must therefore stay well below the limit. A share with confidence bounds needs the thousands of bursts of ``make top-rates-mon4``.
+
+In ``mon4_detect`` the five flagged bursts (four GMSK, one 8PSK) all have the sent TSC, modulation and timing, and so do the four of ``mon4_detect_random`` (one GMSK, three 8PSK, all on its TSC 7). The block takes the same decisions as the model's sync, which follows the unit's own integer rules.
+
+Each of the four cases takes one to two and a half processor minutes in ``make test``, generation included: 68 s (``mon4_two_wave_agc``), 72 s (``mon4_two_wave_fixed``), 135 s (``mon4_detect``) and 126 s (``mon4_detect_random``), about 2 million cycles each in the four-state simulator. Generating the 32 carriers takes about half of the detection cases' time.
 
 In ``mon4_aligned`` the windows of nine carriers on one ring close in the same bank frame, and the interface document orders their records by carrier number. The timing loop is off so that every carrier's grid phase stays at 0 and its windows close in the same bank frame as the model's, and the generator refuses the case if a grid phase moves. The simulation of 3.5 million cycles took 1,967 s, of which 877 s were CPU time, on a machine at a load of about 28 on 8 cores, and generating the case took about 4 minutes of CPU time (``make test-mon4_aligned``, with the earlier set-up). The case runs 2.1 frames, the least that holds a record for every slot of two whole frames, so it is in ``make regress``. ``mon4_aligned_frame`` runs the same scene for 1.1 frames in ``make test``, the least that holds every slot of one frame.
 
