@@ -148,7 +148,7 @@ The four-state column of ``top_directed`` is ``top_directed_4state``. In ``make 
 Regression runs
 ~~~~~~~~~~~~~~~
 
-``make regress`` runs the top-level tests that simulate more than about one TDMA frame after their set-up. They keep every check they had in ``make test``, and each feature they reach is also reached by a shorter test of ``make test``, as the test plan's table of top-level features shows. The runs are ``top_agc``, ``top_enable``, ``top_geometry``, ``mon4_aligned`` and ``mon4_ber``. The last whole ``make regress``, on commit f3db314, passed all five.
+``make regress`` runs the top-level tests that simulate more than about one TDMA frame after their set-up. They keep every check they had in ``make test``, and each feature they reach is also reached by a shorter test of ``make test``, as the test plan's table of top-level features shows. The runs are ``top_agc``, ``top_enable``, ``top_geometry``, ``mon4_aligned``, ``mon4_detect_long``, ``mon4_detect_random_long`` and ``mon4_ber``. The last whole ``make regress``, on commit f3db314, passed the five of them that existed then.
 
 - A Verilator test registers itself for ``make regress`` with ``vl_test_regress``, which takes the arguments of ``vl_test``. The MON1 runs are named in ``TOP_REGRESS_TESTS`` and run in the four-state simulator like the other MON1 cases. ``make test-<test>`` still runs such a test alone, and ``make list`` names it under the regression tests.
 - The results are counted as in ``make test``, and the known failures apply.

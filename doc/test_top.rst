@@ -315,7 +315,7 @@ The source's checker requires ``tready`` low on an antenna that is 32 samples ah
 Tests
 -----
 
-``mon4_directed`` runs in Verilator, which counts coverage. Every other case runs in the four-state simulator from a random two-state start of the design, as the MON1 cases do, and in Verilator where that simulator is missing. ``mon4_directed_4state`` and ``mon4_directed_xstart`` run the directed case in the four-state simulator from a random two-state start and with every register at x, as their MON1 counterparts do. ``mon4_ber`` runs in Verilator. ``mon4_aligned`` and ``mon4_ber`` are in ``make regress``, and the other cases are in ``make test``.
+``mon4_directed`` runs in Verilator, which counts coverage. Every other case runs in the four-state simulator from a random two-state start of the design, as the MON1 cases do, and in Verilator where that simulator is missing. ``mon4_directed_4state`` and ``mon4_directed_xstart`` run the directed case in the four-state simulator from a random two-state start and with every register at x, as their MON1 counterparts do. ``mon4_ber`` runs in Verilator. ``mon4_aligned``, ``mon4_detect_long``, ``mon4_detect_random_long`` and ``mon4_ber`` are in ``make regress``, and the other cases are in ``make test``.
 
 The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned`` were measured with the earlier set-up, which fed zeros until the first frame decisions took the set-up commits. Of the cases added since then, only the two-wave and detection cases have results here, measured on the present design with the present set-up.
 
@@ -413,6 +413,18 @@ The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned
      - as ``mon4_detect``, with a set of eight midambles drawn at random by the generator and their pseudo-inverses
      - as ``mon4_detect``
      - fails, 4 of 244 bursts flagged (1 allowed), as the model's sync, every record field by field as the model's
+   * - ``mon4_detect_long``
+     - regress
+     - 4.1
+     - the scene of ``mon4_detect`` on another seed
+     - as ``mon4_detect``
+     - fails, 12 of 1,012 bursts flagged (5 allowed), 9 of 499 GMSK and 3 of 513 8PSK
+   * - ``mon4_detect_random_long``
+     - regress
+     - 4.1
+     - the scene of ``mon4_detect_random`` on another seed, with the same drawn midambles
+     - as ``mon4_detect``
+     - fails, 18 of 1,012 bursts flagged (5 allowed), all on the set's TSC 7
 
 In ``mon4_interferer`` the block makes 1.21 times the model's errors. The comparison of loaded bursts below was made with an earlier model, when the counts were 53 and 45. ``make mon4-front`` runs the case with the back-end tap and compares every loaded burst with the model's window: 13 of 15 are equal within the derotator's rounding, one has a gain one code apart and one took the other side of a marginal TSC decision. The channel estimates agree to −55 dB. The excess sits on one 8PSK burst (carrier 34, frame 1360, slot 0), where the decision-directed combiner has a decision with no slicer margin. The model's combiner on the block's loaded burst and channel codes makes 12 errors there, the block 10 and the model on its own input 3. ``make top-front-random`` does the same for MON1: the sync decision and mid_start agree on 268 of 271 bursts, and by the equalizer's decisions the block makes 4,316 errors against the model's 4,287 on the same 266 bursts. The loaded samples there differ by up to 1.5 LSB on a part of each burst (median −44 dB), where the NCO word switches at a different bank frame.
 
@@ -438,7 +450,9 @@ Every record is checked against the model, and the run fails when the count of b
 
 In ``mon4_detect`` the five flagged bursts (four GMSK, one 8PSK) all have the sent TSC, modulation and timing, and so do the four of ``mon4_detect_random`` (one GMSK, three 8PSK, all on its TSC 7). The block takes the same decisions as the model's sync, which follows the unit's own integer rules.
 
-Each of the four cases takes one to two and a half processor minutes in ``make test``, generation included: 68 s (``mon4_two_wave_agc``), 72 s (``mon4_two_wave_fixed``), 135 s (``mon4_detect``) and 126 s (``mon4_detect_random``), about 2 million cycles each in the four-state simulator. Generating the 32 carriers takes about half of the detection cases' time.
+``mon4_detect_long`` and ``mon4_detect_random_long`` run the same scenes for 4.1 frames (1,012 bursts each) in ``make regress``, with the same rule, so five flags are allowed. A rule at 0.2 % passes there with a probability of 0.98, at 0.5 % with 0.60 and at 1 % with 0.06. Their counts also give the share with one-sided Clopper-Pearson bounds at 95 %: 1.19 % (0.69 % to 1.91 %) for the default set and 1.78 % (1.15 % to 2.63 %) for the drawn set, so both miss the limit at that confidence. Each took about 7 processor minutes (435 s and 390 s, 7 million cycles) and 9 to 10 minutes of wall time with two runs side by side.
+
+Each of the four cases of ``make test`` takes one to two and a half processor minutes in ``make test``, generation included: 68 s (``mon4_two_wave_agc``), 72 s (``mon4_two_wave_fixed``), 135 s (``mon4_detect``) and 126 s (``mon4_detect_random``), about 2 million cycles each in the four-state simulator. Generating the 32 carriers takes about half of the detection cases' time.
 
 In ``mon4_aligned`` the windows of nine carriers on one ring close in the same bank frame, and the interface document orders their records by carrier number. The timing loop is off so that every carrier's grid phase stays at 0 and its windows close in the same bank frame as the model's, and the generator refuses the case if a grid phase moves. The simulation of 3.5 million cycles took 1,967 s, of which 877 s were CPU time, on a machine at a load of about 28 on 8 cores, and generating the case took about 4 minutes of CPU time (``make test-mon4_aligned``, with the earlier set-up). The case runs 2.1 frames, the least that holds a record for every slot of two whole frames, so it is in ``make regress``. ``mon4_aligned_frame`` runs the same scene for 1.1 frames in ``make test``, the least that holds every slot of one frame.
 

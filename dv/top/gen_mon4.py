@@ -439,9 +439,10 @@ def case_two_wave_fixed():
 AMBIGUOUS_PPM = 5000
 DETECT_CARRIERS = 32
 DETECT_FRAMES = 1.1
+DETECT_LONG_FRAMES = 4.1
 
 
-def case_detect(name, seed, tables=None):
+def case_detect(name, seed, tables=None, frames=DETECT_FRAMES):
     """The detection-target scene: single path from 0 degrees, Eb/N0 3 dB for both
     modulations, delay within +-8 symbols, every carrier at its own offset within
     +-1 kHz with the loops off, every slot busy."""
@@ -450,7 +451,7 @@ def case_detect(name, seed, tables=None):
     plans = []
     for c in range(DETECT_CARRIERS):
         slots = {}
-        for f in range(int(np.ceil(DETECT_FRAMES)) + 1):
+        for f in range(int(np.ceil(frames)) + 1):
             for s in range(P.SLOTS_PER_FRAME):
                 mod = GMSK if rng.integers(2) == 0 else PSK8
                 level = -30.0 + (10.0 * np.log10(3.0) if mod == PSK8 else 0.0)
@@ -465,7 +466,7 @@ def case_detect(name, seed, tables=None):
         return worst < 0.5, f"grid phase moved by {worst:.1f}/256 sample"
 
     glob = P.GlobalConfig(timing_gain_shift=15)
-    return Mon4Case(name, seed + 1, table_of(plans), [M.Segment(DETECT_FRAMES)], rings, ebn0=3.0, glob=glob,
+    return Mon4Case(name, seed + 1, table_of(plans), [M.Segment(frames)], rings, ebn0=3.0, glob=glob,
                     zero_errors=False, tables=tables, ambiguous_ppm=AMBIGUOUS_PPM, intent=[loops_still])
 
 
@@ -712,6 +713,8 @@ CASES = {
     "two_wave_fixed": case_two_wave_fixed,
     "detect": lambda: case_detect("detect", 2401),
     "detect_random": lambda: case_detect("detect_random", 2501, random_tables(2511)),
+    "detect_long": lambda: case_detect("detect_long", 2601, frames=DETECT_LONG_FRAMES),
+    "detect_random_long": lambda: case_detect("detect_random_long", 2701, random_tables(2511), DETECT_LONG_FRAMES),
 }
 
 

@@ -6,17 +6,19 @@ MON4_RATES_TIMEOUT ?= 9000
 
 # Tests in make test run at most about one frame after their set-up. The runs over
 # a frame go to make regress, each beside a shorter test of the same feature:
-# mon4_aligned (two frames of every slot) beside mon4_aligned_frame (one frame).
+# mon4_aligned (two frames of every slot) beside mon4_aligned_frame (one frame), and
+# mon4_detect_long and mon4_detect_random_long (4.1 frames) beside mon4_detect and
+# mon4_detect_random.
 MON4_TESTS := directed rings reset interferer stall skew skew_reset aligned_frame disable window \
   two_wave_agc two_wave_fixed detect detect_random
-MON4_REGRESS := aligned
+MON4_REGRESS := aligned detect_long detect_random_long
 MON4_REGRESS_TIMEOUT ?= 3600
 
 # mon4-gen-NAME writes the case into build/tests/mon4_NAME. The case is NAME when
 # gen_mon4.py has it, else NAME up to its first underscore, so mon4_directed_4state
 # gets the directed case.
 MON4_CASES := directed rings reset interferer aligned aligned_frame stall skew skew_reset rates disable window \
-  two_wave_agc two_wave_fixed detect detect_random
+  two_wave_agc two_wave_fixed detect detect_random detect_long detect_random_long
 mon4_case = $(if $(filter $(1),$(MON4_CASES)),$(1),$(firstword $(subst _, ,$(1))))
 
 mon4-gen-%:
