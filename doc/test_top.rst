@@ -398,7 +398,7 @@ The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned
    * - ``mon4_two_wave_fixed``
      - test
      - 1.1
-     - six carriers with the same slots, C/I 0 dB on four and −6 dB on two, the wanted burst at C/I 0 dB 2,771 at the 16-bit input, ``AGC`` off with fixed gain code 26, windows at −5.4 dBFS
+     - six carriers with the same slots, C/I 0 dB on four and −6 dB on two, the wanted burst at C/I 0 dB 2,771 at the 16-bit input, ``AGC`` off with fixed gain code 26, windows at −5.9 to −5.3 dBFS
      - as ``mon4_two_wave_agc``
      - fails, 1,617 errors in the 8,236 bits of the 37 bursts detected as sent (limit 8), model 0
    * - ``mon4_detect``
@@ -437,7 +437,7 @@ Two-wave cases
 
 At the AGC target three carriers are the most that the 16-bit input carries at gain 0, and they still clip 408 input samples. The model sees the same clipped input. We place the carriers at the target at gain 0 because the AGC steps at most 6 dB a frame and a case of about one frame could not wait for it.
 
-The records are held to the model as in every MON4 case. The model runs sync and the channel estimator in the units' integer arithmetic and the combiner in double precision, with the covariance unrounded. Both cases also run with the zero-error rule, since Es/N0 is 20 dB and no carrier has a neighbour.
+The records are held to the model as in every MON4 case. The model runs sync and the channel estimator in the units' integer arithmetic and the combiner in double precision on a covariance that is never saturated. Both cases also run with the zero-error rule, since Es/N0 is 20 dB and no carrier has a neighbour.
 
 The bit-error limit F m + 3 √(F m) is loose here, because the sync method takes the wrong TSC or modulation on about half of the C/I −6 dB bursts (11 of 16 and 8 of 15 in the two cases, and 1 of the 38 bursts at 0 dB), and those bursts lose half their bits in model and block alike. We therefore also hold the block to the requirement directly. On the bursts that the block detected with the sent TSC and modulation, its soft bits may have at most 1,000 errors per million. The combiner target leaves about 26 dB of SINR on this case, where neither modulation makes an error in practice, and 1e-3 is the 8PSK bit-error rate at about 15 dB. The limit therefore leaves 10 dB for the losses of the 7-tap estimate and of the combiner's training, and still stops a combiner that passes the interferer. The model makes no error on these bursts in either case.
 
@@ -446,13 +446,13 @@ Ambiguity on the detection target
 
 ``mon4_detect`` and ``mon4_detect_random`` run the scene of the sync unit's target on 32 carriers on odd bins with empty bins between them, every slot busy, for 1.1 frames. Every burst is a single static path from 0°, with random modulation and TSC and a delay uniform within ±8 symbols. Eb/N0 is 3 dB per antenna for both modulations, so 8PSK slots are 4.77 dB louder. Each carrier has its own offset uniform within ±1 kHz with ``SET_NCO`` 0 and both loop shifts 0, and the timing loop is off (shift 15), as in the rates case. ``mon4_detect`` loads the default midamble set. ``mon4_detect_random`` loads eight sequences that the generator draws at random from its own seed, with the pseudo-inverses that the model computes for ``NUM_TAPS`` 7.
 
-Every record is checked against the model, and the run fails when the count of bursts flagged ambiguous passes 0.5 % of the bursts, rounded down. With about 244 bursts a run may have one flag. This is a check at the limit's expected count, not a measurement of the share. A decision rule that flags a share p of these bursts passes with a probability of 0.99 at p = 0.05 %, 0.91 at 0.2 %, 0.66 at 0.5 % and 0.04 at 2 %. A rule that is to pass on any seed must therefore stay well below the limit. A share with confidence bounds needs the thousands of bursts of ``make top-rates-mon4``.
+Every record is checked against the model, and the run fails when the count of bursts flagged ambiguous passes 0.5 % of the bursts, rounded down. With about 244 bursts a run may have one flag. This is a check at the limit's expected count, not a measurement of the share. A decision rule that flags a share p of these bursts passes with a probability of 0.99 at p = 0.05 %, 0.91 at 0.2 %, 0.66 at 0.5 % and 0.04 at 2 %. A rule that is to pass on any seed must therefore stay well below the limit. A share with confidence bounds needs the longer runs below.
 
 In ``mon4_detect`` the five flagged bursts (four GMSK, one 8PSK) all have the sent TSC, modulation and timing, and so do the four of ``mon4_detect_random`` (one GMSK, three 8PSK, all on its TSC 7). The block takes the same decisions as the model's sync, which follows the unit's own integer rules.
 
 ``mon4_detect_long`` and ``mon4_detect_random_long`` run the same scenes for 4.1 frames (1,012 bursts each) in ``make regress``, with the same rule, so five flags are allowed. A rule at 0.2 % passes there with a probability of 0.98, at 0.5 % with 0.60 and at 1 % with 0.06. Their counts also give the share with one-sided Clopper-Pearson bounds at 95 %: 1.19 % (0.69 % to 1.91 %) for the default set and 1.78 % (1.15 % to 2.63 %) for the drawn set, so both miss the limit at that confidence. Each took about 7 processor minutes (435 s and 390 s, 7 million cycles) and 9 to 10 minutes of wall time with two runs side by side.
 
-Each of the four cases of ``make test`` takes one to two and a half processor minutes in ``make test``, generation included: 68 s (``mon4_two_wave_agc``), 72 s (``mon4_two_wave_fixed``), 135 s (``mon4_detect``) and 126 s (``mon4_detect_random``), about 2 million cycles each in the four-state simulator. Generating the 32 carriers takes about half of the detection cases' time.
+Each of the four cases of ``make test`` takes one to two and a half processor minutes, generation included: 68 s (``mon4_two_wave_agc``), 72 s (``mon4_two_wave_fixed``), 135 s (``mon4_detect``) and 126 s (``mon4_detect_random``), about 2 million cycles each in the four-state simulator. Generating the 32 carriers takes about half of the detection cases' time.
 
 In ``mon4_aligned`` the windows of nine carriers on one ring close in the same bank frame, and the interface document orders their records by carrier number. The timing loop is off so that every carrier's grid phase stays at 0 and its windows close in the same bank frame as the model's, and the generator refuses the case if a grid phase moves. The simulation of 3.5 million cycles took 1,967 s, of which 877 s were CPU time, on a machine at a load of about 28 on 8 cores, and generating the case took about 4 minutes of CPU time (``make test-mon4_aligned``, with the earlier set-up). The case runs 2.1 frames, the least that holds a record for every slot of two whole frames, so it is in ``make regress``. ``mon4_aligned_frame`` runs the same scene for 1.1 frames in ``make test``, the least that holds every slot of one frame.
 
