@@ -131,7 +131,7 @@ def mode_exact(setup, count):
     rng = setup.rng
     cat = setup.category("exact", KIND_NONE, 0)
     setup.num_taps = [int(rng.integers(1, 8)), 0]  # bank 1 uses 0, which acts as 7
-    setup.ratios = (int(rng.integers(16, 64)), int(rng.integers(96, 250)))
+    setup.ratios = (int(rng.integers(16, 64)), int(rng.integers(8, 256)))
     profiles = list(sig.PROFILES)
     for k in range(count):
         kind = k % 10
@@ -150,6 +150,19 @@ def mode_exact(setup, count):
             case.nominal = nominal
             case.window_i = np.zeros((setup.antennas, sig.BUFFER_LEN), dtype=np.int64)
             case.window_q = np.zeros((setup.antennas, sig.BUFFER_LEN), dtype=np.int64)
+        elif kind == 3:
+            # Same-midamble pair, so that the ambiguity limit is met and missed at random ratios
+            case = Case(cat)
+            case.bank = bank
+            case.nominal = nominal
+            case.modulation = int(rng.integers(2))
+            case.tsc = int(rng.integers(8))
+            case.half = int(rng.integers(2))
+            delay = rng.uniform(12.0, 32.0)
+            first = rng.uniform(-16.0, 16.0 - delay)
+            burst_window(setup, case, [(case.modulation, case.tsc, "single", first, 0.0),
+                                       (case.modulation, case.tsc, "single", first + delay, rng.uniform(-6.0, 0.0))],
+                         rng.uniform(3, 30))
         else:
             profile = profiles[int(rng.integers(len(profiles)))]
             case = random_burst_case(setup, cat, rng.uniform(-2, 30), profile, bank=bank, nominal=nominal)
@@ -234,6 +247,17 @@ def mode_cochannel(setup, count):
     cat = setup.category(f"single and multipath bursts {RATE_EBN0:g} dB, not ambiguous", KIND_UNFLAGGED, 995)
     for k in range(count - count // 2):
         setup.cases.append(random_burst_case(setup, cat, RATE_EBN0, profiles[k % len(profiles)]))
+
+
+def mode_target(setup, count, set_seed):
+    """Bursts of the detection target with the project's midambles in bank 0 and a set drawn
+    at random in bank 1, neither of which may be flagged ambiguous on more than 0.5 %."""
+    setup.mids = [sig.project_midambles(), sig.random_midambles(set_seed)]
+    setup.words = [[sig.midamble_word(m) for m in bank] for bank in setup.mids]
+    for bank, name in enumerate(("project", "random")):
+        cat = setup.category(f"target {RATE_EBN0:g} dB, {name} midambles, not ambiguous", KIND_UNFLAGGED, 995)
+        for _ in range(count // 2):
+            setup.cases.append(random_burst_case(setup, cat, RATE_EBN0, "single", bank=bank))
 
 
 def mode_flow(setup, count):
@@ -333,12 +357,13 @@ def write_case(setup, casedir, events):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=("exact", "rate", "corner", "cochannel", "flow", "reset"))
+    parser.add_argument("mode", choices=("exact", "rate", "corner", "cochannel", "target", "flow", "reset"))
     parser.add_argument("casedir")
     parser.add_argument("--antennas", type=int, default=4)
     parser.add_argument("--count", type=int, default=200)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--ambiguity-ratio", type=int, default=RESET_RATIOS[1])
+    parser.add_argument("--set-seed", type=int, default=3, help="random midamble set of the target mode")
     parser.add_argument("--empty", type=int, default=0, help="empty windows of the rate mode")
     parser.add_argument("--profiles", default="single", help="comma-separated profiles of the rate mode, or edges")
     args = parser.parse_args()
@@ -354,6 +379,8 @@ def main():
         mode_corner(setup, args.count)
     elif args.mode == "cochannel":
         mode_cochannel(setup, args.count)
+    elif args.mode == "target":
+        mode_target(setup, args.count, args.set_seed)
     else:
         mode_flow(setup, args.count)
         if args.mode == "reset":

@@ -6,6 +6,7 @@ import numpy as np
 
 # BURST AND WINDOW
 BURST_SYMBOLS = 148
+NUM_SEARCH_SYMBOLS = 23  # lags 0 to 45, in symbols
 TRAINING_START = 61
 MIDAMBLE_LEN = 26
 WINDOW_LEN = 376
@@ -124,6 +125,54 @@ def search_midambles(seed, count=8, draws=200000):
 
 def midamble_word(symbols):
     return sum(1 << k for k, s in enumerate(symbols) if s < 0)
+
+
+def word_symbols(word):
+    return np.array([1 - 2 * ((word >> k) & 1) for k in range(MIDAMBLE_LEN)], dtype=int)
+
+
+# The project's own eight midambles, as software loads them by default
+PROJECT_WORDS = (0x33EB73E, 0x1123D12, 0x3944F94, 0x05C245C, 0x1608D60, 0x3ECA3EC, 0x2E25EE2, 0x262FA62)
+FAR_LAGS = 14  # lags from the peak where the far excess starts
+FAR_RESPONSE_MAX = 0.20  # the ambiguity limit's set property, of the peak lag energy
+
+
+def project_midambles():
+    return np.array([word_symbols(w) for w in PROJECT_WORDS])
+
+
+def far_response(code, offsets=16):
+    """Largest lag energy 7 symbols or more from the peak, against the peak, for a noise-free
+    burst that carries the midamble alone, through the pulse and the receive filter, at
+    timing offsets over one sample."""
+    code = np.asarray(code, dtype=float)
+    margin = 2 * NUM_SEARCH_SYMBOLS
+    samples = np.arange(-2 * margin, 2 * (MIDAMBLE_LEN + margin))
+    lags = np.arange(-2 * margin, 2 * margin + 1)
+    taken = lags[:, None] - samples[0] + 2 * np.arange(MIDAMBLE_LEN)[None, :]
+    worst = 0.0
+    for k in range(offsets):
+        delay = 0.5 * k / offsets
+        shape = filtered_pulse(samples[:, None] / 2.0 - np.arange(MIDAMBLE_LEN)[None, :] - delay)
+        energy = ((shape @ code)[taken] @ code) ** 2
+        peak = int(np.argmax(energy))
+        far = np.abs(lags - lags[peak]) >= FAR_LAGS
+        worst = max(worst, float(energy[far].max() / energy[peak]))
+    return worst
+
+
+def random_midambles(seed, count=8):
+    """Uniformly random sequences, kept where the far response meets the sync unit's set
+    property and no two are equal or opposite."""
+    rng = np.random.default_rng(seed)
+    chosen = []
+    while len(chosen) < count:
+        code = 1 - 2 * rng.integers(0, 2, MIDAMBLE_LEN)
+        if far_response(code) > FAR_RESPONSE_MAX:
+            continue
+        if all(abs(int(np.dot(code, c))) < MIDAMBLE_LEN for c in chosen):
+            chosen.append(code)
+    return np.array(chosen, dtype=int)
 
 
 # CHANNEL PROFILES

@@ -27,6 +27,10 @@ $(eval $(call sync_case,corner_a4,corner,4,400))
 $(eval $(call sync_case,corner_a1,corner,1,400))
 $(eval $(call sync_case,cochannel_a4,cochannel,4,1600))
 $(eval $(call sync_case,cochannel_a1,cochannel,1,1600))
+$(eval $(call sync_case,ratio_zero_a4,corner,4,200,--ambiguity-ratio 0))
+$(eval $(call sync_case,ratio_full_a1,corner,1,200,--ambiguity-ratio 255))
+$(eval $(call sync_case,target_a4,target,4,6000))
+$(eval $(call sync_case,target_a1,target,1,6000))
 $(eval $(call sync_case,reset_a4,reset,4,150))
 $(eval $(call sync_case,reset_a1,reset,1,150))
 $(eval $(call sync_case,cycles_a4,flow,4,60))
@@ -63,6 +67,10 @@ $(eval $(call vl_test,sync_corner_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=80 +
 $(eval $(call vl_test,sync_corner_a1,tb_sync,$(SYNC_A1),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-corner_a1))
 $(eval $(call vl_test,sync_cochannel_a4,tb_sync,$(SYNC_EST),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-cochannel_a4))
 $(eval $(call vl_test,sync_cochannel_a1,tb_sync,$(SYNC_EST_A1),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-cochannel_a1))
+$(eval $(call vl_test,sync_ratio_zero_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-ratio_zero_a4))
+$(eval $(call vl_test,sync_ratio_full_a1,tb_sync,$(SYNC_A1),+bmem_ready_pct=80 +out_ready_pct=80,sync-gen-ratio_full_a1))
+$(eval $(call vl_test,sync_target_a4,tb_sync,$(SYNC_EST),$(SYNC_RATE_ARGS),sync-gen-target_a4))
+$(eval $(call vl_test,sync_target_a1,tb_sync,$(SYNC_EST_A1),$(SYNC_RATE_ARGS),sync-gen-target_a1))
 $(eval $(call vl_test,sync_reset_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=50 +out_ready_pct=40,sync-gen-reset_a4))
 $(eval $(call vl_test,sync_reset_a1,tb_sync,$(SYNC_A1),+bmem_ready_pct=50 +out_ready_pct=40 +bmem_latency=2,sync-gen-reset_a1))
 $(eval $(call vl_test,sync_cycles_a4,tb_sync,$(SYNC_FLISTS),+bmem_ready_pct=25 +out_ready_pct=100 +job_gap_max=0 +bmem_latency=8,sync-gen-cycles_a4))
@@ -101,3 +109,11 @@ sync-timing-study:
 	  --empty $(SYNC_STUDY_COUNT) --pulse-count 1500
 	@cd $(ROOT)/dv/unit/sync && for p in urban6 cochannel; do \
 	  $(PYTHON) timing_study.py --antennas 1,4 --count 1000 --empty 0 --profile $$p --seed 13; done
+
+# Ambiguity rules on the detection target and the co-channel pairs, on the model only.
+SYNC_AMBIGUITY_COUNT ?= 4000
+SYNC_AMBIGUITY_ARGS ?=
+.PHONY: sync-ambiguity-study
+sync-ambiguity-study:
+	@cd $(ROOT)/dv/unit/sync && $(PYTHON) ambiguity_study.py --antennas 4,1 --count $(SYNC_AMBIGUITY_COUNT) \
+	  $(SYNC_AMBIGUITY_ARGS)
