@@ -263,7 +263,7 @@ Global registers
    * - 0x04C
      - ``SYNC``
      - RW
-     - [7:0] no-burst ratio ρ (reset 11). A job has no burst when 256 (MON1) or 512 (MON4) times its best excess window M* is at most ρ times its region energy E_R, or else when both 2^A · M* ≤ ρ · E_R and Q · M* ≤ ρ · N_tot hold, with N_tot the residual noise of the channel estimate and A, Q as the channel estimator's section Presence decision gives them per build, [15:8] ambiguity ratio Q0.8 of the far excess against the best excess window (reset 112), [23:16] loop quality, minimum SNR in 0.25 dB (reset 24)
+     - [7:0] no-burst ratio ρ (reset 11). A job has no burst when 256 (MON1) or 512 (MON4) times its best excess window M* is at most ρ times its region energy E_R, or else when both 2^A · M* ≤ ρ · E_R and Q · M* ≤ ρ · N_tot hold, with N_tot the residual noise of the channel estimate and A, Q as the channel estimator's section Presence decision gives them per build, [15:8] ambiguity ratio ρ (reset 112). A job that is not no-burst is ambiguous when 512 times its far excess, taken over the noise floor and 3/16 of its peak lag energy, is at least ρ · M*, so ρ spans 0 to 255/512 of M* in steps of 1/512 and 0 flags every such job, [23:16] loop quality, minimum SNR in 0.25 dB (reset 24)
    * - 0x050
      - ``TIMING_LOOP``
      - RW

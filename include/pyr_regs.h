@@ -59,7 +59,7 @@
 
 #define PYR_SYNC                 0x004Cu
 #define PYR_SYNC_NOBURST(x)      ((uint32_t)(x) & 0xFFu)          /* reset 11 */
-#define PYR_SYNC_AMBIGUITY(x)    (((uint32_t)(x) & 0xFFu) << 8)   /* Q0.8, reset 112 */
+#define PYR_SYNC_AMBIGUITY(x)    (((uint32_t)(x) & 0xFFu) << 8)   /* far excess / M*, 1/512, reset 112 */
 #define PYR_SYNC_LOOP_QUALITY(x) (((uint32_t)(x) & 0xFFu) << 16)  /* 0.25 dB */
 
 #define PYR_TIMING_LOOP          0x0050u

@@ -368,7 +368,7 @@ def loose_bits(res, cfg, window_clips):
         bits |= LOOSE_NOBURST
     if best > 0.0:
         ratio = s.far_excess / best
-        edge = cfg.glob.ambiguity_ratio / 256.0
+        edge = cfg.glob.ambiguity_ratio / float(1 << fixed.sync_unit.AMBIGUITY_SHIFT)
         if edge / THRESHOLD_MARGIN < ratio < edge * THRESHOLD_MARGIN:
             bits |= LOOSE_AMBIGUOUS
     if res.chan is not None and abs(res.chan.snr_db - cfg.glob.loop_quality / 4.0) < QUALITY_MARGIN_DB:

@@ -117,7 +117,7 @@ package pyr_pkg;
     logic [15:0]           forget_lambda;  // Q0.16, 1.0 written as 0
     logic [7:0]            soft_scale;  // K of the soft-bit scaling
     logic [7:0]            loop_quality;  // minimum SNR for loop updates, 1/4 dB
-    logic [7:0]            ambiguity_ratio;  // Q0.8 of the best window energy
+    logic [7:0]            ambiguity_ratio;  // far excess against the best window, in 1/512
     logic [7:0]            noburst_ratio;  // Q0.8 of the region energy
     logic [3:0]            timing_gain_shift;
     logic [7:0]            timing_ramp_max;  // 1/256 sample per resampled sample

@@ -37,6 +37,7 @@ module pyr_sync_decide
   localparam int unsigned NoBurstShift = (NumAnt == 1) ? 8 : 9;
   localparam int unsigned NoBurstW = WinEnergyW + 9;  // 47, holds either shift
   localparam int unsigned AmbigW = FarEnergyW + RatioW;  // 48
+  localparam int unsigned FarFloorW = LagEnergyW + 1;
 
   localparam logic signed [FracW-1:0] FracZero = '0;
   localparam logic signed [TimeW-1:0] TimeZero = '0;
@@ -66,6 +67,13 @@ module pyr_sync_decide
     logic [LagEnergyW:0] diff;
     diff = {1'b0, energy} - {1'b0, floor};
     return diff[LagEnergyW] ? '0 : diff[LagEnergyW-1:0];
+  endfunction
+
+  function automatic lag_energy_t far_excess(input lag_energy_t energy,
+                                             input logic [FarFloorW-1:0] floor);
+    logic [FarFloorW:0] diff;
+    diff = {2'b0, energy} - {1'b0, floor};
+    return diff[FarFloorW] ? '0 : diff[LagEnergyW-1:0];
   endfunction
 
   // JOB PARAMETERS
@@ -283,6 +291,7 @@ module pyr_sync_decide
   lag_energy_t            peak_right_q;
   logic        [LagW-1:0] peak_lag_q;
   logic                   need_right_q;
+  lag_energy_t            peak_share_q;
 
   assign scanning = (state_q == DC_SCAN) || (state_q == DC_FAR);
   assign scan_step = scanning && (scan_lag_q <= LagLast);
@@ -312,6 +321,7 @@ module pyr_sync_decide
       prev_q <= scan_energy;
       if (scan_inside && ((scan_lag_q == best_start_q) || (scan_energy > peak_q))) begin
         peak_q       <= scan_energy;
+        peak_share_q <= (scan_energy >> 3) + (scan_energy >> 4);
         peak_lag_q   <= scan_lag_q;
         peak_left_q  <= prev_q;
         need_right_q <= 1'b1;
@@ -324,14 +334,23 @@ module pyr_sync_decide
 
   // FAR EXCESS
   // Far lags start 7 symbols from the peak whatever the window, so that a channel of the
-  // longest delay spread never counts against its own burst.
+  // longest delay spread never counts against its own burst. Their floor holds 3/16 of the
+  // peak on top of the noise floor, because a single path puts its own sidelobes on every
+  // antenna alike.
   localparam logic [LagW:0] FarLags = (LagW + 1)'(MaxSpan);
 
   logic                         far_lag;
   logic                         far_valid_q;
+  logic        [ FarFloorW-1:0] far_floor_q;
   lag_energy_t                  far_term_q;
   logic        [FarEnergyW-1:0] far_sum_q;
   logic                         far_done;
+
+  always_ff @(posedge clk) begin
+    if (scan_restart) begin
+      far_floor_q <= FarFloorW'(floor_q) + FarFloorW'(peak_share_q);
+    end
+  end
 
   assign far_lag = ({1'b0, scan_lag_q} >= {1'b0, peak_lag_q} + FarLags)
       || (({1'b0, scan_lag_q} + FarLags) <= {1'b0, peak_lag_q});
@@ -349,7 +368,7 @@ module pyr_sync_decide
 
   always_ff @(posedge clk) begin
     if ((state_q == DC_FAR) && scan_step) begin
-      far_term_q <= far_lag ? excess(scan_energy, floor_q) : '0;
+      far_term_q <= far_lag ? far_excess(scan_energy, far_floor_q) : '0;
     end
     if (state_q == DC_PASSES) begin
       far_sum_q <= '0;
@@ -594,7 +613,7 @@ module pyr_sync_decide
   assign mid_start = mid_nominal_q + WinAddrW'(best_start_q) + WinAddrW'(span_q)
       - WinAddrW'(LagNominal + 2);
   assign no_burst = ((NoBurstW'(best_excess_q) << NoBurstShift) <= noburst_limit_q);
-  assign ambiguous = !no_burst && ({far_sum_q, RatioW'(0)} >= ambig_limit_q);
+  assign ambiguous = !no_burst && ({far_sum_q, (RatioW + 1)'(0)} >= {1'b0, ambig_limit_q});
 
   always_ff @(posedge clk) begin
     if ((state_q == DC_WAIT_DIV) && div_out_valid) begin

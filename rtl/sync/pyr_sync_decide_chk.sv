@@ -17,6 +17,7 @@ module pyr_sync_decide_chk
     input logic         [LagEnergyW-1:0] peak_q,
     input logic         [WinEnergyW-1:0] best_excess_q,
     input logic         [LagEnergyW-1:0] floor_q,
+    input logic         [  LagEnergyW:0] far_floor_q,
     input logic signed  [     FracW-1:0] frac,
     input logic                          ratio_done
 );
@@ -37,6 +38,11 @@ module pyr_sync_decide_chk
   a_window_holds_peak :
   assert property (@(posedge clk) disable iff (!rst_n)
     decide_sync_valid |-> 39'(peak_q) <= 39'(best_excess_q) + 39'(floor_q));
+
+  // The far floor is the noise floor and 3/16 of the peak that the result reports.
+  a_far_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_sync_valid |-> far_floor_q == 35'(floor_q) + 35'(peak_q >> 3) + 35'(peak_q >> 4));
 
   // The no-burst and ambiguity limits are complete before a result is offered.
   a_result_after_ratio :
@@ -89,6 +95,7 @@ bind pyr_sync_decide pyr_sync_decide_chk u_pyr_sync_decide_chk (
     .peak_q            (peak_q),
     .best_excess_q     (best_excess_q),
     .floor_q           (floor_q),
+    .far_floor_q       (far_floor_q),
     .frac              (frac),
     .ratio_done        (ratio_done)
 );

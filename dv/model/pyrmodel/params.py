@@ -89,7 +89,7 @@ class GlobalConfig:
     win_len: int = 188  # symbols
     guard_point: int = 616  # quarter symbol of the slot
     noburst_ratio: int = 11
-    ambiguity_ratio: int = 112  # Q0.8
+    ambiguity_ratio: int = 112  # far excess against the best window, in 1/512
     loop_quality: int = 24  # minimum SNR, 0.25 dB
     timing_gain_shift: int = 2
     timing_ramp_max: int = 4  # 1/256 sample per output sample

@@ -29,7 +29,7 @@ class SyncResult:
     mid_start: int  # window sample of the first LS training sample, phase 0
     peak_energy: float  # best window of excess energy
     region_energy: float  # energy of the region's samples
-    far_excess: float  # excess energy at least a window from the peak
+    far_excess: float  # excess over the far floor, 7 symbols or more from the peak
     floor: float  # noise floor under every lag energy
     window_metric: np.ndarray  # windows of plain energy, modulation x TSC x start
     excess_metric: np.ndarray  # windows of excess energy, modulation x TSC x start
@@ -46,6 +46,7 @@ class SyncResult:
 # energies scaled by 1/16. The channel estimator makes the final decision.
 FLOOR_GAIN = {1: 69, 4: 35}
 FAR_LAGS = 14
+FAR_PEAK_SHARE = 3.0 / 16.0
 NOBURST_SHIFT = {1: 8, 4: 9}
 
 
@@ -129,9 +130,11 @@ def synchronize(window, tables, cfg):
 
     limit = cfg.glob.noburst_ratio * 16.0 / (1 << NOBURST_SHIFT[antennas]) * region
     no_burst = best <= limit
+    # Far excess over the floor and 3/16 of the peak lag, against 1/512 of the ratio
     far = np.abs(np.arange(lags) - peak) >= FAR_LAGS
-    far_excess = float(np.sum(excess[m, t, far]))
-    ambiguous = 256.0 * far_excess >= cfg.glob.ambiguity_ratio * best
+    far_floor = floor + FAR_PEAK_SHARE * e[peak]
+    far_excess = float(np.sum(np.maximum(e[far] - far_floor, 0.0)))
+    ambiguous = 512.0 * far_excess >= cfg.glob.ambiguity_ratio * best
 
     mid_start = r0 + s + 2 * (L - 1 - P.REF_OFFSET)
     return SyncResult(

@@ -14,6 +14,8 @@ NUM_TSC = 8
 ADDR_MASK = 511
 NOBURST_SHIFT = {1: 8, 4: 9}  # pre-screen: 2^shift * best excess window against ratio * region energy
 FAR_LAGS = 14  # far excess starts 7 symbols from the peak
+FAR_PEAK_SHIFTS = (3, 4)  # far floor: noise floor + (E* >> 3) + (E* >> 4), E* the peak lag energy
+AMBIGUITY_SHIFT = 9  # 2^9 A >= ratio * M*
 FLOOR_SHIFT = 10
 FLOOR_GAIN = {1: 69, 4: 35}  # noise floor per lag, E_R * gain / 2^10, by antenna count
 ROT_STEP = (4, 3)  # per sample, in pi/16: GMSK pi/2 and 8PSK 3pi/8 per symbol
@@ -170,9 +172,13 @@ def decide(job, tables, noburst_ratio, ambiguity_ratio, antennas, lag_energy=Non
     mid_start = (p0 + int(start) - LAG_NOMINAL + span - 2) & ADDR_MASK
 
     no_burst = (best_win << NOBURST_SHIFT[antennas]) <= noburst_ratio * region_energy
+
+    # Far excess over a floor raised by a share of the peak, which holds the burst's own
+    # sidelobes on every antenna alike
+    far_floor = floor + (peak >> FAR_PEAK_SHIFTS[0]) + (peak >> FAR_PEAK_SHIFTS[1])
     far = np.abs(np.arange(NUM_LAGS) - peak_lag) >= FAR_LAGS
-    other = int(np.sum(excess[rot, tsc][far]))
-    ambiguous = (not no_burst) and (256 * other >= ambiguity_ratio * best_win)
+    other = int(np.sum(np.maximum(e[far] - far_floor, 0)))
+    ambiguous = (not no_burst) and ((other << AMBIGUITY_SHIFT) >= ambiguity_ratio * best_win)
 
     return {
         "no_burst": int(no_burst),
@@ -189,4 +195,5 @@ def decide(job, tables, noburst_ratio, ambiguity_ratio, antennas, lag_energy=Non
         "peak_lag_energy": peak,
         "far_excess": other,
         "floor": floor,
+        "far_floor": far_floor,
     }
