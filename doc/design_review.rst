@@ -287,6 +287,36 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - low
      - The top-level checks accept the other side of the fit test within a factor of 1.41 (1.5 dB). The region tests keep 1.1.
      - ``top_*`` and ``mon4_*`` tests, ``make top-rates``, ``make top-rates-mon4``
+   * - SYNC-15
+     - A set loaded from outside the project whose sequences have far aperiodic sidelobes of 12 to 14 at 8 symbols: a noise-free burst already puts 0.28 to 0.34 of E* on a far lag, above the far floor's 3/16, so clean bursts are flagged far above 0.5 %.
+     - medium
+     - None in the rule. A floor that follows each loaded sequence would need a new register or a per-TSC response computed when the table is written, and a floor high enough for such a set would lose most co-channel pairs. The sync document states the set property that the limit relies on, and the known-issues list names sets outside it.
+     - No test, because the tests load only the project's own and randomly drawn sets. Listed.
+   * - SYNC-16
+     - The set property was stated on the aperiodic autocorrelation (at most 10 from 7 symbols), but the pulse and the half-symbol lags add the neighbouring sidelobes in phase, so a sequence inside that class puts 0.20 of E* on a far lag, above 3/16, before any data.
+     - medium
+     - The property is stated on the shaped response: a noise-free burst of the midamble alone, through the pulse and the receive filter, at every timing offset over one sample, puts at most 0.20 of E* on any lag 7 symbols or more from the peak. The project's set reaches 0.188. The claim rests on the measurements of sets within it, which the sync document gives.
+     - ``sync_target_a4``, ``sync_target_a1`` (the random set is drawn within the property), ``make sync-ambiguity-study``
+   * - SYNC-17
+     - The figures did not show the limit met: 14 flags in 4,000 bursts has a one-sided 95 % upper bound of 0.55 %, and GMSK alone was flagged on 0.61 % with one antenna.
+     - medium
+     - 20,000 bursts per build on the project's set in the model, with the upper bounds, and the GMSK figure given apart. The limit applies to the target's bursts of both modulations together, and the known-issues list gives the GMSK-only figure.
+     - ``make sync-ambiguity-study``, ``sync_target_a4``, ``sync_target_a1``
+   * - SYNC-18
+     - ``ambiguity_ratio`` keeps its bits but now compares against 1/512 of M* above a raised floor, and the register table and header still said Q0.8.
+     - low
+     - The interface document and the header give the comparison, the range 0 to 255/512 and the step.
+     - ``sync_exact_a4``, ``sync_exact_a1`` (random ratios, same-midamble pairs)
+   * - SYNC-19
+     - At ``ambiguity_ratio`` 0, or with M* = 0, the rule reads 0 ≥ 0, and the section did not say whether such a job is ambiguous.
+     - low
+     - Stated: at 0 every job that is not no-burst is ambiguous, and M* = 0 always makes a job no-burst, so it is never ambiguous.
+     - ``sync_ratio_zero_a4``, ``sync_ratio_full_a1``
+   * - SYNC-20
+     - The section gave no widths for T, A and the products, so a saturated slot could be built to saturate in one design and not in another.
+     - low
+     - The fixed-point table gives them: T below 2\ :sup:`29`, T_F 34 bits, A at most 38 bits in 40, both products exact in 49 bits.
+     - ``sync_exact_a4``, ``sync_exact_a1`` (saturated windows)
    * - COMB-1
      - A recursion load of 2P scales with the interferer's power, so a strong interferer swamps the nulling (model: 11 dB from Wiener with the interferer 20 dB above the desired signal at SNR 20 dB).
      - high

@@ -19,9 +19,9 @@ Failing tests
    * - ``sync_rate_multi_a1``
      - One antenna on the multipath profiles reaches, in ``make sync-rates`` (4,000 bursts each), 93.85 % on two_path, 83.40 % on urban6, 94.30 % on weak_lead and 99.03 % on late5, mostly bursts found empty by the channel estimator (242, 641, 216 and 37).
    * - ``sync_cochannel_a4``
-     - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.8 % of 800 pairs (target 99.5 %), measured after the channel estimator's presence decision.
+     - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.1 % of 800 pairs (target 99.5 %), measured after the channel estimator's presence decision. The far floor that holds clean bursts under the 0.5 % limit costs about 0.7 points against a floor of the noise alone.
    * - ``sync_cochannel_a1``
-     - The same case with one antenna is flagged in 67.0 % of 800 pairs, because the two bursts' cross term hides the weaker peak, and 16.9 % of the pairs are found empty by the channel estimator.
+     - The same case with one antenna is flagged in 56.1 % of 800 pairs, because the two bursts' cross term hides the weaker peak and the far floor holds 3/16 of the stronger one, and 21.5 % of the pairs are found empty by the channel estimator.
 
 Missed targets and weaknesses
 -----------------------------
@@ -29,6 +29,7 @@ Missed targets and weaknesses
 - **MON1 detection at the top level.** ``make top-rates`` gets 2,095 of 2,106 bursts right on carriers without a neighbour bin (99.48 %, 95 % bounds 99.14 to 99.71 %), so the 99.5 % target is missed (earlier tree, before the per-antenna input FIFOs, which change nothing for one antenna in step). The model has the same figure on the same bursts. All 11 misses are GMSK bursts at one antenna (8 timing only, 2 found empty, 1 with modulation, TSC and timing wrong). Beside an equal-power neighbour 692 of 729 are right (94.92 %). A narrower prototype of the same length (120 kHz) raised that to 98.41 % in the model but raised the clear carriers' 8PSK BER at 10 dB from 1.23 % to 1.42 %, so the reference prototype was kept. ``make top-rates-mon4`` gets 862 of 862 on clear carriers (lower bound 99.65 %) and 298 of 298 beside a neighbour.
 - **Record check of the MON4 rates run.** ``make top-rates-mon4`` fails one check of 206,990: carrier 27, frame 31, slot 0, an 8PSK burst (TSC 6) with 10 training errors where the model has 0 (tolerance 2), EVM −5.9 dB against −9.75 dB and 131 bit errors against the model's 81. SNR, C/I, noise, timing and frequency error match exactly. The loaded samples have not been compared, so the cause is not known and the release has an unexplained record mismatch. ``make top-rates`` now passes every check (143,248 over 2,835 records), the earlier gain mismatch included.
 - **Same-midamble interferer closer than 7 symbols.** It is never flagged ambiguous. It shows only in the training errors and the EVM.
+- **Ambiguity limit and the loaded midambles.** The limit of 0.5 % of the detection target's bursts flagged ambiguous is met on sets whose far response is at most 0.20 of the peak (sync document, Ambiguity rule), which the project's own set meets at 0.188. A set outside it, for example one with aperiodic sidelobes of 12 to 14 at 8 symbols, is flagged far above the limit, and no test loads one. GMSK alone is flagged on 0.45 % (MON4) and 0.51 % (MON1) of the project set's target bursts in the model, and one multipath profile on up to 0.65 % (MON4).
 - **Combiner area.** The combiner alone is 443,841 cells at 360 MHz (``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f``), 1.48 times the 300,000 cells aimed at. Narrowing the recursion's words to the error budget took it from 498,767. The next step is the reference unit's work store, behind 108-to-1 read multiplexers, to which synthesis attributes about half of the combiner's word-level gates. The breakdown and the steps left are in the synthesis notes.
 - **Combiner solver and job banks.** The combiner keeps its own DFE solver and both banks of the channel result in flops. The two solves overlap by about 1,000 cycles in every stage period, and a RAM for the banks would delay the reference of a first job, which has 16 of its 4,500 cycles to spare (combiner document, Solver and job banks).
 - **MON4 timing in the combiner's reference unit.** ``make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4`` missed the clock by 221 ps from a lane address of the reference unit through its 108-to-1 work store read and the normalizing shift. The sequencer now registers each address decoded to a one-hot select, and the same run meets the clock with 78 ps to spare, with no path of the reference unit among the 20 it lists. The cycle counts did not change (393 for the reference, at most 3,892 per job in a stream and 4,419 to 4,484 for a first job into an empty stage, ``make test-comb_ref_cycles`` and ``make test-comb_stage``). The margin rests on one run, and MON4 has not been placed and routed.

@@ -141,7 +141,7 @@ Receiver chain
 **Sync.** Each of the two rotations is removed and every lag ℓ correlates window samples ``r0 + ℓ + 2i`` (i = 0 to 25) with the ±1 midamble, with ``r0 = nominal + 2 t0 − 18``, so lag 18 is a path at the nominal position. There are 33 + 2L − 1 lags (46 for L = 7), so every one of the 33 window starts has a whole window of 2L lags. Energy is summed over antennas. The best window metric over rotation, TSC and start decides all three (ties to GMSK, the lower TSC, the earlier start). The timing is the strongest single lag in that window, refined by a three-point parabola clamped to ±0.5, less 18 and half a sample when ``half_sample`` is set. ``mid_start`` is ``r0 + start + 2(L − 1)``.
 
 - No burst: the best window energy is at most ``SYNC.noburst/4`` times the energy of the region's samples (96 per antenna from ``r0``), which is the sync unit's rule without its fixed-point scaling. At the reset ratio (32) the ratio of the two is about 22 for noise and 45 to 55 for a burst at Eb/N0 3 dB.
-- Ambiguous: a window of the same rotation and TSC at least 2L lags from the best reaches ``SYNC.ambiguity/256`` of it.
+- Ambiguous: the excess of the chosen pass over the noise floor and 3/16 of the peak lag energy, summed over the lags 7 symbols or more from the peak, reaches ``SYNC.ambiguity/512`` of the best excess window.
 
 In integer mode ``fixed.synchronize`` gives the sync unit's result bit for bit: the window is placed in a 512-sample buffer at address 0, and the unit testbench's model forms the lag energies, the decisions, ``mid_start`` and the timing code, and the integer no-burst rule replaces the one above.
 

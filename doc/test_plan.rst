@@ -157,7 +157,7 @@ Measured targets
    * - timing within half a sample of the true delay, with modulation and TSC right and the burst not flagged no-burst, on at least 99.5 % of bursts at Eb/N0 3 dB, with at most 1 % of empty windows reported as bursts. The requirements give no channel, so the target is judged on the static single path (delay within ±8 symbols, carrier offset up to ±1 kHz, every TSC, both modulations, one and four antennas). Multipath and co-channel figures are measured and reported beside it, and their tests keep the 99.5 % limits.
      - ``sync_rate_single_*`` in CI and ``make sync-rates`` (sync and channel estimator together, RTL and model), ``make top-rates`` and ``make top-rates-mon4`` (top level), ``sync_rate_multi_*`` and ``sync_cochannel_*`` beside it
    * - equal-power co-channel burst with the same midamble 8 symbols or more away flagged ambiguous on 99.5 % of bursts at Eb/N0 10 dB, bursts of the detection target flagged on at most 0.5 %
-     - ``sync_cochannel_*``
+     - ``sync_cochannel_*``, ``sync_target_*`` (the project's midambles and a set drawn at random), ``make sync-ambiguity-study`` (model)
    * - equalizer at most 3,000 cycles per 8PSK burst, for layouts whose longer half has at most 96 data symbols
      - ``equalizer_8psk``, ``equalizer_lopsided``
    * - every back-end stage at most 4,000 cycles per burst, and the combiner's first job into an empty stage at most 4,500

@@ -143,9 +143,15 @@ Fixed point
    * - window sums M, W
      - 38 bits
      - sum of X or E over a window of lags
+   * - far floor T_F
+     - 34 bits
+     - ``T + (E* >> 3) + (E* >> 4)``, below 2\ :sup:`32` because T is below 2\ :sup:`29` and E* below 2\ :sup:`33`
    * - far excess A
      - 40 bits
-     - sum of X over up to 44 lags
+     - sum of ``max(E(l) − T_F, 0)`` over up to 32 lags, at most 38 bits
+   * - ambiguity products
+     - 49 bits
+     - ``512 A`` and ``ambiguity_ratio · M*`` (at most 46 bits), exact, nothing saturates
    * - log energy Λ
      - signed 16 bits, 1/64 dB
      - ``pyr_log2db`` of ``max(E, 1)``
@@ -192,8 +198,9 @@ The window length is ``D = 2L`` lags, with L the NUM_TAPS of the job's bank and 
 - **Peak.** l* is the first lag of maximum E(r*, t*, l) for l from s* to s* + D − 1.
 - **Fit.** For 0 < l* < 45 the log energies ``Λ(l) = log_db(max(E(r*, t*, l), 1))`` are taken in 1/64 dB by the common log unit (``pyr_log2db``, 64-entry table with linear interpolation). ``a = max(Λ(l*) − Λ(l* − 1), 0)`` and ``b = max(Λ(l*) − Λ(l* + 1), 0)``. If a + b > 0, ``q = floor((256 |a − b| + (a + b)) / (2 (a + b)))`` and ``frac = q`` when a ≥ b, else ``−q``. Otherwise, and at l* = 0 or 45, frac = 0. The division is done by the sequential divider.
 - **No burst.** The job has no burst when ``2^k M* ≤ noburst_ratio · E_R``, with k = 8 when NumAnt is 1 and k = 9 when NumAnt is 4. This is a pre-screen that removes only windows that are clearly empty. A job that passes it goes to the channel estimator, which decides on M* against the residual noise of its own fit (Channel estimator, Presence decision).
-- **Far excess.** ``A = Σ X(r*, t*, l)`` over the lags with ``|l − l*| ≥ 14``. The distance is 7 symbols whatever L, so that a channel of up to 5 symbols of delay spread never reaches the far lags, even in a bank with a short window.
-- **Ambiguous.** The job is ambiguous when it is not no-burst and ``256 A ≥ ambiguity_ratio · M*``.
+- **Far floor.** ``T_F = T + (E* >> 3) + (E* >> 4)`` with ``E* = E(r*, t*, l*)``, the noise floor and 3/16 of the peak lag energy.
+- **Far excess.** ``A = Σ max(E(r*, t*, l) − T_F, 0)`` over the lags with ``|l − l*| ≥ 14``. The distance is 7 symbols whatever L, so that a channel of up to 5 symbols of delay spread never reaches the far lags, even in a bank with a short window.
+- **Ambiguous.** The job is ambiguous when it is not no-burst and ``512 A ≥ ambiguity_ratio · M*``. The ratio thus spans 0 to 255/512 of M* in steps of 1/512. At 0 every job that is not no-burst is ambiguous. M* = 0 always makes a job no-burst, so it is never ambiguous.
 
 Why these rules
 ^^^^^^^^^^^^^^^
@@ -203,7 +210,7 @@ Why these rules
 - The parabola on lag energy has a bias of up to 13/256 sample for this pulse at Eb/N0 30 dB (1,000 bursts, one antenna, worst near 3/8 and 5/8 of a sample). The parabola on log energy (Gaussian fit) has a bias of at most 3.3/256 sample over the fractional range at 30 dB and at most 1.7/256 at 3 dB. Interpolating the complex correlation of each antenna at 1/8-sample steps with 4- to 8-tap windowed-sinc filters gave a larger spread at 3 dB (GMSK standard deviation 52 to 63 against 50 in 1/256 sample), and smoothing across lags with the pulse shape gained at most 2/256.
 - The final no-burst decision is the channel estimator's (Channel estimator, Presence decision), which tests M* against the residual noise of its fit and, at a strict threshold, against the region energy. The unit's own rule is a pre-screen two octaves below the one it used when it decided alone (k = 6 and 7), so that it passes every burst of the target to the estimator (it rejected none of the 1,000 bursts of ``sync_rate_single_a1`` or of ``_a4``). Its figures as the only decision follow.
 - The no-burst rule compares the decision metric M* with the region energy. At a false-alarm rate of 0.5% with one antenna, the plain window would miss 17% of single-path bursts and the excess window with a floor of 2μ 2.2%, against 0.95% for M* with 4μ. No statistic we tried (plain window, excess windows with floors of 1μ to 4μ, excess summed over the whole pass) missed fewer than 16% of two_path or 29% of urban6 bursts with one antenna at that false-alarm rate.
-- The far excess measures what lies outside the burst's own channel around its peak. A window-based second-best statistic could not be placed beside a burst near either end of the 46 lags, and it depended on where ties placed the best window.
+- The far excess measures what lies outside the burst's own channel around its peak. A window-based second-best statistic could not be placed beside a burst near either end of the 46 lags, and it depended on where ties placed the best window. Its floor is raised by a share of the peak because on a single path the burst's own data and midamble sidelobes reach every antenna through the same channel, so with four antennas their energy still spreads like one antenna's and a floor of 2μ leaves much of it. The choice of the share is under `Ambiguity rule`_.
 
 Limits of the rules
 ^^^^^^^^^^^^^^^^^^^
@@ -229,9 +236,9 @@ Implementation
 - The floor is formed the cycle after the job starts, by a constant multiply of E_R. The correlator's first lag energy comes more than 50 cycles later.
 - The lag energies enter the decision block through one more register stage, which also forms X. The pass stream keeps two running window sums, one of X for M(r, t) and one of E for the placement start of that pass. The energy leaving a window is taken from the history of plain energies and its excess formed again, so no second history is kept.
 - At the end of each pass its M and its placement start are compared with the best so far (strictly greater wins, so ties keep the earlier rotation and TSC), and the plain energies of a better pass are kept.
-- After the last pass the kept energies are scanned twice, one lag per cycle. The first scan finds l* and its neighbours inside the placement window. The second sums A over the far lags.
+- After the last pass the kept energies are scanned twice, one lag per cycle. The first scan finds l* and its neighbours inside the placement window, and forms 3/16 of each new peak beside it. The far floor is added in the cycle between the scans. The second scan sums A over the far lags.
 - The three energies around l* go through ``pyr_log2db`` (34-bit input, 1/64 dB out, 6 cycles) on three cycles, and the fit divides with the sequential divider at 24 bits.
-- The two ratio products are formed by shift and add while the fit runs.
+- The two ratio products are formed by shift and add while the fit runs. The far excess is compared with the ambiguity product shifted left by 9, as a 49-bit compare.
 
 Timing
 ~~~~~~
@@ -325,10 +332,10 @@ Cycle counts
      - 1,683
      - 1,683
    * - longest job in any test, accepted to result
-     - 2,126
-     - 1,912
+     - 2,144
+     - 1,905
 
-The budget is 4,000 cycles per burst. Because the load overlaps the search, back-to-back jobs take one result per 1,683 cycles whatever the burst memory does, as long as the load of 96 words finishes within a search. The longest case we measured (``sync_cycles_a4``, burst memory ready 25% of cycles and a latency of 8 cycles) took 2,126 cycles from acceptance. Burst memory requests stop when the responses in flight could fill the 8-word response FIFO, so any read latency is tolerated.
+The budget is 4,000 cycles per burst. Because the load overlaps the search, back-to-back jobs take one result per 1,683 cycles whatever the burst memory does, as long as the load of 96 words finishes within a search. The longest case we measured (``sync_cycles_a4``, burst memory ready 25% of cycles and a latency of 8 cycles) took 2,144 cycles from acceptance. Burst memory requests stop when the responses in flight could fill the 8-word response FIFO, so any read latency is tolerated.
 
 Resets
 ------
@@ -355,7 +362,7 @@ The bursts of the rate and co-channel tests carry a carrier offset drawn uniform
      - derotator, every phase and modulation with full-scale corners and random samples, gaps, a clear in mid-stream
      - pass, 6,301 samples
    * - ``sync_exact_a4``, ``_a1``
-     - 300 random jobs: random L (bank 0) and L = 0 (bank 1), both banks with different layouts and midambles, random ratios, Eb/N0 −2 to 30 dB on every profile, empty, all-zero and saturated windows, random nominal position and half sample
+     - 300 random jobs: random L (bank 0) and L = 0 (bank 1), both banks with different layouts and midambles, random ratios, Eb/N0 −2 to 30 dB on every profile, empty, all-zero and saturated windows, same-midamble pairs, random nominal position and half sample
      - pass, bit-exact
    * - ``sync_rate_single_a4``, ``_a1``
      - 1,000 single-path bursts at 3 dB (target 99.5% right) and 4,000 empty windows (target 99.0% flagged no-burst), through the channel estimator
@@ -369,12 +376,18 @@ The bursts of the rate and co-channel tests carry a carrier offset drawn uniform
    * - ``sync_cochannel_a4``, ``_a1``
      - 800 equal-power co-channel pairs with the same midamble, 8 to 16 symbols apart, at 10 dB (target 99.5% ambiguous), and 800 single-path and multipath bursts at 3 dB (target 99.5% not ambiguous), reset values, through the channel estimator
      - fail, see below
+   * - ``sync_target_a4``, ``_a1``
+     - 3,000 bursts of the detection target at 3 dB with the project's midambles (bank 0) and 3,000 with a set drawn at random within the set property (bank 1), reset values, through the channel estimator (target at most 0.5% ambiguous each)
+     - pass
+   * - ``sync_ratio_zero_a4``, ``sync_ratio_full_a1``
+     - the corner jobs with ``ambiguity_ratio`` 0 and 255
+     - pass
    * - ``sync_reset_a4``, ``_a1``
      - 150 jobs with about 30 clears and hardware resets at random points, the next job offered in the first cycle after each
      - pass
    * - ``sync_cycles_a4``
      - jobs back to back, burst memory ready 25% of cycles, latency 8
-     - pass, 2,126 cycles at most
+     - pass, 2,144 cycles at most
    * - ``sync_reset_a4_4state``
      - 40 jobs with clears and hardware resets, four-state, from a random start state of the unit
      - pass
@@ -422,18 +435,23 @@ The CI runs use fixed seeds, reset values and the run sizes in the table of test
      - 99.5%
    * - equal-power co-channel pairs flagged ambiguous
      - 800
-     - 98.8%
-     - 67.0%
+     - 98.1%
+     - 56.1%
      - 99.5%
    * - equal-power co-channel pairs found empty
      - 800
-     - 0
-     - 16.9%
+     - 0.1%
+     - 21.5%
      -
    * - single-path and multipath bursts at 3 dB not flagged ambiguous
      - 800
-     - 99.7%
      - 100.0%
+     - 100.0%
+     - 99.5%
+   * - detection target not flagged ambiguous, project's and random midambles
+     - 3,000 each
+     - 99.83%, 99.93%
+     - 99.80%, 99.87%
      - 99.5%
 
 ``make sync-rates`` has not been run since the change. With one antenna the misses are GMSK bursts beyond half a sample, as the channel estimator's timing study predicts.
@@ -541,16 +559,6 @@ The tables that follow up to `No-burst and ambiguity`_ were measured before the 
      - 100.00%
      - 97.50%
      - 99.5%
-   * - single path, flagged ambiguous
-     - 20,000
-     - 0.05%
-     - 0.05%
-     - at most 0.5%
-   * - multipath, flagged ambiguous (worst profile)
-     - 4,000
-     - 0.40% (urban6)
-     - 0.25% (late5)
-     - at most 0.5%
 
 Bit-exact model runs with larger samples (timing uniform within ±8 symbols, carrier offset within ±1 kHz, reset values):
 
@@ -606,7 +614,34 @@ The detection target is met with four antennas on single path, at the edges and 
 No-burst and ambiguity
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The table gives the percentage of bursts flagged ambiguous against the relative power and the delay of a co-channel burst with the same midamble, modulation and TSC (bit-exact model, reset values). Both bursts are single-path with their own random phase and direction and lie within ±8 symbols. The first burst is at Eb/N0 10 dB and the second at the relative power given, 250 pairs per cell.
+The flag is specified for an equal-power burst at a delay of 8 symbols or more: at least 99.5% of such pairs at Eb/N0 10 dB must be flagged, and at most 0.5% of the bursts of the detection target. ``sync_cochannel_*`` measures the pairs with 800 pairs beside 800 single-path and multipath bursts at 3 dB. ``sync_target_*`` measures the target with 3,000 bursts of the project's own midambles and 3,000 of a set drawn at random within the property under `Ambiguity rule`_. All figures are after the channel estimator's presence decision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 15 20
+
+   * - case
+     - MON4
+     - MON1
+     - target
+   * - equal-power pairs 8 to 16 symbols apart, 10 dB, flagged (800)
+     - 98.1%
+     - 56.1%
+     - at least 99.5%
+   * - single-path and multipath bursts at 3 dB, flagged (800)
+     - 0.0%
+     - 0.0%
+     - at most 0.5%
+   * - detection target, project's midambles, flagged (3,000)
+     - 0.17%
+     - 0.20%
+     - at most 0.5%
+   * - detection target, random set, flagged (3,000)
+     - 0.07%
+     - 0.13%
+     - at most 0.5%
+
+The next table gives the percentage of pairs flagged ambiguous against the relative power and the delay of a co-channel burst with the same midamble, modulation and TSC (bit-exact model, reset values, the testbench's midambles, ``make sync-ambiguity-study SYNC_AMBIGUITY_ARGS="--pairs 250"``). Both bursts are single-path with their own random phase and direction and lie within ±8 symbols. The first burst is at Eb/N0 10 dB and the second at the relative power given, 250 pairs per cell.
 
 .. list-table::
    :header-rows: 1
@@ -639,84 +674,174 @@ The table gives the percentage of bursts flagged ambiguous against the relative 
      - 0.0%
      - 0.0%
    * - 7
-     - 92.4%
-     - 12.8%
-     - 0.0%
-     - 0.0%
-     - 50.8%
-     - 12.8%
+     - 95.2%
+     - 6.4%
      - 0.4%
+     - 0.0%
+     - 51.6%
+     - 7.2%
+     - 0.0%
      - 0.0%
    * - 8
-     - 99.2%
-     - 36.4%
+     - 98.8%
+     - 13.6%
      - 0.8%
      - 0.0%
-     - 72.8%
-     - 23.2%
-     - 0.4%
+     - 56.0%
+     - 14.0%
+     - 0.0%
      - 0.0%
    * - 10
-     - 99.2%
-     - 40.4%
+     - 97.2%
+     - 13.2%
      - 1.2%
-     - 0.4%
-     - 67.2%
-     - 22.0%
-     - 2.8%
+     - 0.0%
+     - 54.4%
+     - 14.0%
+     - 0.0%
      - 0.0%
    * - 12
-     - 98.8%
-     - 40.4%
-     - 3.2%
+     - 96.4%
+     - 21.2%
+     - 0.8%
      - 0.0%
-     - 67.6%
-     - 20.8%
-     - 1.2%
+     - 54.0%
+     - 18.0%
+     - 0.8%
      - 0.0%
    * - 14
-     - 97.6%
-     - 38.4%
-     - 3.2%
+     - 95.6%
+     - 20.8%
+     - 0.8%
      - 0.0%
-     - 64.4%
-     - 22.8%
-     - 4.0%
+     - 51.2%
+     - 17.6%
+     - 3.6%
      - 0.0%
    * - 16
-     - 95.6%
-     - 44.0%
-     - 1.2%
+     - 94.0%
+     - 20.0%
+     - 2.0%
      - 0.0%
-     - 59.2%
-     - 25.6%
+     - 53.6%
+     - 21.2%
      - 2.8%
-     - 0.4%
+     - 0.0%
 
-The flag is specified for an equal-power burst at a delay of 8 symbols or more: at least 99.5% of such pairs at Eb/N0 10 dB must be flagged, and at most 0.5% of the bursts of the detection target. ``sync_cochannel_*`` measures both with 800 pairs and 800 bursts.
+With one antenna 21.5% of the pairs are also found empty by the channel estimator, because each burst sees the other at 0 dB and a pair that is not flagged meets the stricter region test.
+
+Ambiguity rule
+^^^^^^^^^^^^^^
+
+On a single path the lag energy k symbols from the peak holds the burst's own midamble sidelobe, shaped by the pulse, and the data under the rest of the reference. Both reach every antenna through the same channel, so their share of E* does not fall with the number of antennas, and the sidelobes of the loaded set sit at fixed distances from the peak. The far floor therefore carries 3/16 of E* on top of the noise floor.
+
+The limit relies on one property of the loaded set. For each sequence, a noise-free burst that carries the midamble alone, through the pulse and the channelizer's default prototype (modelled by the testbench's 140 kHz receive filter), at every timing offset over one sample, must put at most 0.20 of E* on any lag 7 symbols or more from the peak. The project's own set reaches 0.188 (TSC 0, from its sidelobe of 10 at 16 symbols), and the testbench's set 0.103. ``sync_signal.far_response`` computes the figure, and the testbench draws its random set within it. The limit is a measured result for sets within the property and is not derived from it: the 3/16 leaves little room for the data under the reference at the worst offsets. A set outside it has no bound, and one whose sequences have aperiodic sidelobes of 12 to 14 at 8 symbols puts about 0.3 of E* on a far lag and is flagged far above the limit.
+
+We compared rules on the bit-exact model through the presence decision (``make sync-ambiguity-study``). Scenes: the detection target (single path, delay uniform within ±8 symbols, offset within ±1 kHz, random TSC, both modulations, Eb/N0 3 dB, 4,000 bursts per set and build), single path at 10 and 30 dB (1,000 each), two_path, urban6, weak_lead and late5 at 3 dB (400 each), and equal-power same-midamble pairs 8 to 16 symbols apart at 10 dB (1,600). Sets: the project's, the testbench's and four sets of eight uniformly random sequences (far response 0.16 to 0.27). Candidates:
+
+- the old rule (floor T, ``256 A ≥ ratio · M*``) and the same at 1/512,
+- a far floor of 1.4 to 2.9 μ (G 50 to 100) instead of T,
+- the largest far sum over 3 to 8 consecutive lags against M*,
+- the strongest far lag against E*,
+- the largest far window against the same window around the peak, on excess and on plain energy,
+- the far floor raised by κ·E* (κ = 0 to 1/2), summed or windowed, against M* or E*.
+
+Raising the floor by a share of E* was the only family that met the limit on every set, and it lost the fewest co-channel flags. Windows of 3 to 5 lags gave the same figures as the plain sum once the floor holds the peak term, so the sum was kept. κ = 5/32 gave 0.31% to 0.55% in runs of 8,000 bursts of the project's set with four antennas, κ = 3/16 0.19% to 0.25%.
+
+Flagged ambiguous on 4,000 target bursts per set (``make sync-ambiguity-study``), old rule against the chosen one, in per cent (multipath the worst of the four profiles, co-channel after the presence decision):
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 15 15 20
 
-   * - case
-     - MON4
-     - MON1
+   * - set, build
      - target
-   * - equal-power pairs 8 to 16 symbols apart, 10 dB, flagged (800)
-     - 98.9%
-     - 64.6%
-     - at least 99.5%
-   * - single-path and multipath bursts at 3 dB, flagged (800)
-     - 0.25%
-     - 0.0%
-     - at most 0.5%
-   * - single-path bursts at 10 dB, flagged (model, 2,000 MON4, 4,000 MON1)
-     - 0.0%
-     - 0.0%
-     -
+     - target GMSK
+     - 10 dB, 30 dB
+     - multipath
+     - co-channel
+   * - project, MON4
+     - 1.32, 0.30
+     - 1.58, 0.44
+     - 1.60 and 1.10, 0.20 and 0.30
+     - 2.00, 0.50
+     - 98.4, 96.8
+   * - project, MON1
+     - 0.62, 0.35
+     - 0.91, 0.61
+     - 0.10 and 0.10, 0 and 0
+     - 0.75, 0.50
+     - 68.7, 58.3
+   * - testbench set, MON4
+     - 0, 0
+     - 0, 0
+     - 0, 0
+     - 0.50, 0
+     - 98.4, 97.6
+   * - testbench set, MON1
+     - 0, 0
+     - 0, 0
+     - 0, 0
+     - 0, 0
+     - 67.9, 55.7
+   * - four random sets, MON4
+     - 0.22 to 1.62, 0 to 0.05
+     - 0.34 to 1.33, 0 to 0.10
+     - up to 1.70, up to 0.10
+     - up to 2.75, up to 0.25
+     - 96.5 to 98.2, 95.2 to 97.0
+   * - four random sets, MON1
+     - 0.10 to 0.43, 0.05 to 0.18
+     - 0.20 to 0.86, 0.10 to 0.35
+     - up to 0.30, up to 0.10
+     - up to 1.25, up to 0.75
+     - 65.2 to 68.0, 55.6 to 58.0
 
-With four antennas the misses are pairs where the weaker burst's excess is a third to half of the stronger one's. A lower ratio flags more pairs but also more clean bursts (at 96, 0.6% of weak_lead bursts in the model). With one antenna 17% of the pairs are flagged no-burst as well, because each burst sees the other at 0 dB.
+A larger run of the project's set (20,000 target bursts per build, 2,000 per multipath profile, 8,000 pairs, ``SYNC_AMBIGUITY_COUNT=20000 SYNC_AMBIGUITY_ARGS="--project-only --seed 9"``) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - target
+     - 95% upper bound
+     - GMSK
+     - 10 dB, 30 dB
+     - multipath
+     - co-channel
+   * - MON4, old rule
+     - 1.23%
+     - 
+     - 1.53%
+     - 1.40%, 1.26%
+     - 2.40%
+     - 97.7%
+   * - MON4
+     - 0.30%
+     - 0.37%
+     - 0.45%
+     - 0.20%, 0.30%
+     - 0.65%
+     - 96.2%
+   * - MON1, old rule
+     - 0.57%
+     - 
+     - 0.97%
+     - 0.26%, 0.36%
+     - 0.95%
+     - 67.9%
+   * - MON1
+     - 0.29%
+     - 0.36%
+     - 0.51%
+     - 0.08%, 0.12%
+     - 0.45%
+     - 57.1%
+
+Limits of the ambiguity rule:
+
+- The limit applies to the target's bursts of both modulations together. GMSK alone is flagged on 0.45% (MON4) and 0.51% (MON1) of the project set's bursts.
+- The same-midamble pairs are flagged less often than with a floor of T alone: on the testbench's set 97.6% against 98.4% (MON4) and 55.7% against 67.9% (MON1) in the model. No rule we tried kept those figures and met the limit on the project's set. On a single path at 3 dB the lag energy at the 16-symbol sidelobe, with the data under the other 16 reference symbols, reaches 0.4 to 0.7 of E*, while the second burst of a pair at 10 dB, with the first burst's data under it, can fall to 0.3 of E*.
+- With the project's set a multipath profile is flagged on up to 0.65% of its bursts (MON4).
 
 Not tested here
 ~~~~~~~~~~~~~~~

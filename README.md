@@ -47,13 +47,14 @@ Figures below were measured by the make target named with them, on this tree unl
 | figure | result | target | measured by |
 |---|---|---|---|
 | equalizer cycles per 8PSK burst | 2,168 at most (3,504 for a lone half of 97 to 122 data symbols, missed) | 3,000 | `make test-equalizer_8psk`, `make test-equalizer_lopsided` |
-| sync cycles per burst, 4 antennas | 2,126 at most | 4,000 | `make test-sync_cycles_a4` |
+| sync cycles per burst, 4 antennas | 2,144 at most | 4,000 | `make test-sync_cycles_a4` |
 | channel estimator cycles, 4 antennas, L = 7, with the presence decision | 1,096 (1,236 under memory contention) | 4,000 | `make test-chanest_freq4`, `make test-chanest_budget4` |
 | prefilter cycles per burst | 1,770 | 4,000 | `make test-prefilter_bursts` |
 | timing, modulation and TSC right at Eb/N0 3 dB, single path, after the channel estimator's presence decision | MON4 20,000 of 20,000 (95 % lower bound 99.985 %), MON1 99.29 % of 20,000 (95 % bounds 99.18 to 99.38 %, missed) | 99.5 % | `make sync-rates` (commit 2e34524, whose sync unit and channel estimator are unchanged since) |
 | same, multipath profiles (measured beside the target, modulation and TSC) | MON4 98.78 % (urban6) to 100 %, MON1 83.40 % (urban6) to 99.03 % of 4,000 each | 99.5 % | `make sync-rates` |
 | empty windows reported as bursts | MON4 0.24 %, MON1 0.40 % of 20,000 | 1 % at most | `make sync-rates` |
-| same-midamble interferer 8 to 16 symbols away flagged ambiguous | MON4 98.8 %, MON1 67.0 % of 800 (missed) | 99.5 % | `make test-sync_cochannel_a4`, `make test-sync_cochannel_a1` |
+| same-midamble interferer 8 to 16 symbols away flagged ambiguous | MON4 98.1 %, MON1 56.1 % of 800 (missed) | 99.5 % | `make test-sync_cochannel_a4`, `make test-sync_cochannel_a1` |
+| bursts of the detection target flagged ambiguous, after the channel estimator's presence decision | project's midambles MON4 0.17 %, MON1 0.20 % of 3,000, a random set 0.07 % and 0.13 % (model, project's set, 20,000 per build: 0.30 % and 0.29 %) | 0.5 % at most | `make test-sync_target_a4`, `make test-sync_target_a1`, `make sync-ambiguity-study` |
 | all 35 carriers aligned, every slot captured | 0 drops over 3 frames (scheduler alone) | no drop | `make test-scheduler_aligned` |
 | MON4 top level, all 35 carriers aligned, every slot busy for one frame, four rings | 280 records, 38 bit errors against the model's 40 (limit 83) | no drop | `make test-mon4_aligned_frame` (the two-frame `make test-mon4_aligned` is in `make regress` and was not rerun on this tree) |
 | input stalls at the top level | MON1: gaps counted, in `STATUS`, `IRQ_STATUS` and `irq`, records flagged as the model flags them, a short gap not counted; MON4: one antenna's `tvalid` held low for 5,000 cycles, then two for 20,000, each seen in `STATUS` 2,495 cycles into the gap, 12 records as the model's | as specified | `make test-top_stall`, `make test-mon4_stall` |
