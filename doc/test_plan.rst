@@ -35,8 +35,8 @@ Unit tests
      - ``sync_derot``, ``sync_exact_{a4,a1}``, ``sync_corner_{a4,a1}``, ``sync_rate_single_{a4,a1}``, ``sync_rate_multi_{a4,a1}``, ``sync_cochannel_{a4,a1}``, ``sync_reset_{a4,a1}``, ``sync_reset_a4_4state``, ``sync_cycles_a4``
      - bit-exact decisions, every TSC and modulation, ±8-symbol edges, a late burst with a weak leading tap (R2-4), the detection target after the channel estimator's presence decision (DR-1, SYNC-11), at most 1 % of empty windows reported as bursts, the same-midamble interferer flagged and clean bursts not, cycle count
    * - chanest
-     - ``chanest_{mon4,mon1,release1,freq4,freq1,cir1,reset4,reset1,budget4}`` and a four-state run
-     - bit-exact taps, noise and covariance, the presence decision one below, at and one above either threshold, releases of jobs found empty meeting sync releases (SYNC-10), SNR and C/I within stated bounds, frequency at ±1 and ±5 kHz for L = 5 and 7 with the mean error inside the spread, one-antenna C/I with and without an interferer, cycle count against 4,000
+     - ``chanest_{mon4,mon1,release1,freq4,freq1,cir1,range4,range1,reset4,reset1,budget4}`` and a four-state run
+     - bit-exact taps, noise, covariance mantissas and exponent from a few LSB to full scale (CHANEST-6), the presence decision one below, at and one above either threshold, releases of jobs found empty meeting sync releases (SYNC-10), SNR and C/I within stated bounds, frequency at ±1 and ±5 kHz for L = 5 and 7 with the mean error inside the spread, one-antenna C/I with and without an interferer, cycle count against 4,000
    * - selector
      - ``selector_{main,latency,reset,cycles,a4,free_anytime}`` and a four-state run
      - burst alignment and zeroing outside the guard strobes (R2-2), derotation, stream choice, release once per burst (DR-5), prefilter backpressure

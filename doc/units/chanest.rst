@@ -11,7 +11,7 @@ The unit is ``pyr_chanest #(NumAnt)`` in ``rtl/chanest``. It contains:
 - ``pyr_chanest_seq``, the op sequencer and the pseudo-inverse reads,
 - ``pyr_chanest_lane``, one per stream,
 - ``pyr_chanest_sum``, the sums over lanes for the tap energy and the half correlations,
-- ``pyr_chanest_cov``, the reciprocal scaling of the covariance rows, the noise and the C/I pairs,
+- ``pyr_chanest_cov``, the reciprocal scaling of the covariance rows, the noise, the C/I pairs and the block-scaled covariance,
 - ``pyr_chanest_post``, the normalizer, ``pyr_cordic_vec``, ``pyr_log2db`` and the final SNR, C/I and frequency,
 - ``pyr_chanest_presence``, the presence decision and the region releases.
 
@@ -160,7 +160,7 @@ Every op multiplies an operand a by the conjugate of an operand b in every lane 
 
 The wait to frequency passes run three times. The first fit's taps stay in the lane for the output, and the refits go to a second tap set that only the refinements' reconstruction reads. Nothing reads the original y after the first derotate op, because the energy, first frequency and covariance passes are all issued before it. A derotate op writes row n of both sample RAMs in stage 9, and the LS pass that follows first reads row n at least N − 9 cycles later.
 
-In a covariance pass the residual of stream i is sent to every lane. The row is then copied to a hold register and scaled there one column at a time, from column i on, while the next row accumulates. Entries left of the diagonal are not formed.
+In a covariance pass the residual of stream i is sent to every lane. The row is then copied to a hold register and scaled there one column at a time, from column i on, while the next row accumulates. Entries left of the diagonal are not formed. Each sum also enters a store of S(S + 1)/2 entries at full width, in the order of c(i, j). After the last entry the unit registers the covariance exponent and turns the store once through one rounder, one entry per cycle, so that every entry comes back to its place as a mantissa (37 cycles in MON4, 4 in MON1). The turn falls within the refinements that follow the covariance passes.
 
 Measurements
 ~~~~~~~~~~~~
@@ -212,9 +212,12 @@ Every quantity is an integer. Shifts are arithmetic, so x >> s is floor(x / 2\ :
    * - ``noise[s]``
      - 32 bits
      - Re avg\ :sub:`ss`, limited to 0 .. 2\ :sup:`32` − 1, on the ChW scale squared
+   * - ``cov_exp``
+     - 5 bits
+     - max(0, lead − 14), lead the highest one of the OR over every acc\ :sub:`ij` part x of x (x ≥ 0) or −x − 1 (x < 0), −1 if none
    * - ``covariance[c(i,j)]``
      - 16-bit I, Q
-     - sat16((avg\ :sub:`ij` + 128) >> 8)
+     - sat16(round(acc\ :sub:`ij`, ``cov_exp``)), round(x, 0) = x and round(x, k) = (x + 2\ :sup:`k−1`) >> k
    * - N\ :sub:`tot`
      - 35 bits
      - Σ\ :sub:`s` ``noise[s]``
@@ -222,7 +225,76 @@ Every quantity is an integer. Shifts are arithmetic, so x >> s is floor(x / 2\ :
      - 48 bits
      - Σ over the counted pairs of the magnitude of avg\ :sub:`ij`, below
 
-The covariance is averaged over the residual's degrees of freedom, N − L = 27 − 2L, so the noise of a white residual is unbiased. R[L] = round(2\ :sup:`19` / (27 − 2L)). The upper triangle is stored row major over ``MaxStreams``, entry c(i, j) = 8i − i(i − 1)/2 + (j − i), whatever the build, and entries of streams the build does not have are 0. The covariance entries are the averages divided by 256, so one step is 4 LSB\ :sup:`2` of the 12-bit scale. ``noise`` keeps the full resolution of 1/64 LSB\ :sup:`2`.
+The covariance is averaged over the residual's degrees of freedom, N − L = 27 − 2L, so the noise of a white residual is unbiased. R[L] = round(2\ :sup:`19` / (27 − 2L)). The upper triangle is stored row major over ``MaxStreams``, entry c(i, j) = 8i − i(i − 1)/2 + (j − i), whatever the build, and entries of streams the build does not have are 0.
+
+The covariance leaves as the sums with one block exponent per job, so the residual covariance in 1/64 LSB\ :sup:`2` is ``covariance[c(i,j)]`` · 2\ :sup:`cov_exp` / (27 − 2L). The factor 1/(27 − 2L) is common to the job and is not applied, because the combiner's reference unit needs the covariance only up to a positive factor. A residual below about 4 LSB rms per stream gives ``cov_exp`` = 0 and the exact sums. Otherwise the largest part lies in [2\ :sup:`14`, 2\ :sup:`15`], and a mantissa is within half a step of its sum, or within one step where it saturated. A residual part is at most 32767, so the sums stay below 2\ :sup:`36` and ``cov_exp`` at or below 21, and a 12-bit full-scale residual gives 19. ``noise`` keeps the full resolution of 1/64 LSB\ :sup:`2`, and it never reaches its limit, because the average is below 2 · 32767\ :sup:`2` · N / (N − L) < 2\ :sup:`32`. m, ``cov_exp`` and the store are cleared when a job is taken, and ``cov_exp`` is registered only after the job's last entry.
+
+The other values keep their range at every level that 12-bit samples give. A tap reaches ±4096 LSB, twice the sample range, and saturates only for a fit far from the window. E, the half correlations, N\ :sub:`tot`, I and the logarithm inputs are exact for every residual that e can hold.
+
+Covariance range
+~~~~~~~~~~~~~~~~
+
+The residual reaches the range of the samples whenever an interferer is as strong as the burst, so the covariance must cover every residual that 12-bit samples give, down to the few LSB of a weak burst. We compared the block exponent on the sums above with the former form, sat16((avg\ :sub:`ij` + 128) >> 8), which saturates at 131,068 LSB\ :sup:`2` (a residual of about −15 dBFS per stream), on the combiner's two-wave case: four λ/2 elements, the desired burst at 0°, an interferer at −40° with another TSC, white noise, L = 7, 48 bursts a cell (seed 5301). The windows were scaled to the total power per antenna given (burst, interferer and noise, against a full-scale complex amplitude of 2048), rounded and clipped to 12 bits, and passed through the model's estimator, the covariance form under test and the model's combiner. For the interferer 6 dB above the burst its midamble was replaced by random symbols, as sync would otherwise take it for the burst. Where the former form's clipped matrix was indefinite the reference unit's pivot floor was emulated, and where the model's combiner then gave no result the burst is counted as failed and left out of the mean.
+
+Each cell gives the mean loss against the Wiener solution, as the combiner document defines it, in dB, with the block exponent first and the former form second, and the former form's failed bursts in brackets. The target is 0.5 dB. ``cov_exp`` ran from 14 to 16 at −3 dBFS, 11 to 13 at −12 dBFS, 5 to 7 at −30 dBFS, 0 or 1 at −50 dBFS and 0 at −60 dBFS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - total power
+     - GMSK, C/I 0, SNR 10
+     - GMSK, C/I 0, SNR 20
+     - GMSK, C/I −6, SNR 10
+     - GMSK, C/I −6, SNR 20
+   * - −3 dBFS (windows clip)
+     - 0.23, 1.03 (10)
+     - 0.23, 0.55 (1)
+     - 0.21, 3.31 (1)
+     - 0.19, 2.40 (1)
+   * - −6 dBFS
+     - 0.22, 0.83 (24)
+     - 0.22, 0.43 (14)
+     - 0.22, 2.97 (4)
+     - 0.19, 2.28 (3)
+   * - −9 dBFS
+     - 0.22, 0.53 (7)
+     - 0.22, 0.34 (5)
+     -
+     -
+   * - −12 dBFS
+     - 0.22, 0.22
+     - 0.22, 0.22
+     - 0.22, 0.77 (4)
+     - 0.19, 0.43 (5)
+   * - −20 dBFS
+     - 0.22, 0.22
+     - 0.23, 0.23
+     - 0.22, 0.22
+     - 0.19, 0.19
+   * - −30 dBFS
+     - 0.23, 0.23
+     - 0.24, 0.24
+     -
+     -
+   * - −40 dBFS
+     - 0.24, 0.24
+     - 0.22, 0.22
+     -
+     -
+   * - −50 dBFS
+     - 0.24, 0.28
+     - 0.25, 0.25
+     - 0.23, 0.26
+     - 0.70, 0.84
+   * - −60 dBFS
+     - 0.27, 0.31
+     - 0.46, 0.43
+     -
+     -
+
+With 8PSK and C/I 0 dB the block exponent gave 0.43 and 0.25 dB at −6 dBFS (former form 2.48 and 1.49 dB, 14 failed bursts each), 0.42 and 0.25 at −12 dBFS (the same with the former form) and 0.39 and 0.26 at −50 dBFS (former form 0.98 and 0.38), at SNR 10 and 20 dB.
+
+The block exponent meets the target in every cell but one. From −20 to −40 dBFS it equals the former form, which clips from −12 dBFS up. The exception, C/I −6 dB at −50 dBFS and SNR 20 dB, is one burst that both forms lose (the 95th percentile is 0.48 dB). At −60 dBFS the burst is about 1.4 LSB rms, the rounding of the samples is the larger part of the noise and both forms lose 0.43 to 0.46 dB. At −50 dBFS the former form's step of 4 LSB\ :sup:`2` costs 8PSK bursts (0.98 against 0.39 dB at SNR 10 dB). In a first run, with the windows not rounded to 12 bits and the loss taken against the exact covariance, we also tried a fixed shift of 12 in place of 8, which removed the clip but lost 2.8 to 4.3 dB at −40 dBFS, where its entries keep too few bits, and a block exponent on the averages, which matched the exact covariance in every cell. We did not take the unrounded 35-bit averages into the reference unit either. They would serve as well but widen the channel result by 36 x 38 bits, which the loader and both banks of the combiner stage would have to hold. The block exponent adds 5 bits. Against a block exponent on the averages the sums keep 13 to 25 times the resolution only where that exponent would be 0, below about −35 dBFS, and need no rounding of the average first.
 
 Coherent interference
 ~~~~~~~~~~~~~~~~~~~~~
@@ -572,7 +644,8 @@ The LS fit spends L − 1 training symbols on the channel's memory and has 2L fr
 Special cases
 -------------
 
-- A no-burst job has every tap, noise and covariance entry 0, ``snr_db`` and ``cir_db`` at the floor −32768, and ``freq_error`` 0, and it sends no loop estimate. A job that the sync unit rejected reads neither burst memory nor the pseudo-inverse. A job found empty by the presence decision gets the same result after its passes.
+- A no-burst job has every tap, noise and covariance entry 0, ``cov_exp`` 0, ``snr_db`` and ``cir_db`` at the floor −32768, and ``freq_error`` 0, and it sends no loop estimate. A job that the sync unit rejected reads neither burst memory nor the pseudo-inverse. A job found empty by the presence decision gets the same result after its passes.
+- A residual of exactly 0 (a noiseless window that the taps fit) gives all covariance entries 0 and ``cov_exp`` 0, which the reference unit takes as white noise.
 - If E is 0, ``snr_db`` and ``cir_db`` are −32768. Otherwise a zero N\ :sub:`tot` gives ``snr_db`` = 32767 and a zero I gives ``cir_db`` = 32767 (with one antenna, ``cir_db`` follows ``snr_db``).
 - Saturation of y − r, of r for the frequency pass and of the taps is defined above. It only occurs for windows that are far from the model, such as a wrong placement or a full-scale square wave.
 
@@ -614,7 +687,7 @@ Verification
 
 The testbench ``tb_chanest`` has a job source with random gaps, a burst memory with random ready and a fixed latency that drops its pipeline on either reset, a one-cycle model of the pseudo-inverse port, an output sink with random ready and a monitor of the loop estimates. The expected results come from ``dv/unit/chanest/chanest_model.py``, written from this document. The generator ``gen_chanest.py`` builds our own training sequences (16-symbol cores with 5-symbol cyclic extensions), their pseudo-inverses for every L, and bursts at 2 samples per symbol from a linearized GMSK pulse (the main Laurent pulse for BT 0.3), GMSK or 8PSK symbols with their rotations, multipath of up to 5 symbols including a weak leading path, an optional co-channel interferer, AWGN and a frequency offset, for 1 and 4 antennas.
 
-Taps, noise and covariance entries are compared exactly. SNR and C/I are compared within the bounds of the logarithm and the CORDIC (2 steps for SNR, more for C/I as the model computes per job). The frequency error is compared within the CORDIC's angle bound, turned into words.
+Taps, noise, covariance entries and ``cov_exp`` are compared exactly. SNR and C/I are compared within the bounds of the logarithm and the CORDIC (2 steps for SNR, more for C/I as the model computes per job). The frequency error is compared within the CORDIC's angle bound, turned into words.
 
 .. list-table::
    :header-rows: 1
@@ -634,6 +707,8 @@ Taps, noise and covariance entries are compared exactly. SNR and C/I are compare
      - 12 resets each, a soft reset and ``rst_n`` in each of fetch, passes and output wait, a job offered in the first cycle after every reset, the aborted job never delivered
    * - ``chanest_cir1``
      - 40 jobs, 1 antenna, L = 5, SNR 30 dB: 16 without an interferer, 16 with a random-data co-channel interferer at C/I 10 dB and 8 with an equal-power interferer carrying the same midamble. Besides the model, C/I is held within 4 dB of the true C/(I+N) (30 dB and 9.96 dB) on every burst of the first two groups, and the model's mean error over each group within 0.75 dB (measured +0.19 dB with a standard deviation of 0.71 dB, and +0.26 dB with 0.84 dB). The third group is held to the model only.
+   * - ``chanest_range4``, ``chanest_range1``
+     - 40 jobs each over the level range: an interferer at or 6 dB above the burst near full scale and at a few LSB, noise-only windows from 1 to 1,450 LSB rms, weak and strong bursts, L = 0, 1, 5 and 7, so that ``cov_exp`` runs from 0 to 18
    * - ``chanest_budget4``
      - 40 jobs with L = 7 and 4 antennas, memory ready 25 % and latency 8, every job within 4,000 cycles
    * - ``chanest_reset4_4state``
@@ -641,7 +716,7 @@ Taps, noise and covariance entries are compared exactly. SNR and C/I are compare
 
 Every test also checks a job offered in the first cycle after the initial reset, the descriptor passed on unchanged, the sync result unchanged but for the flags of a job found empty, every sync release out in the next cycle and every job found empty releasing its region once, in its first output cycle or the next, the region and bank of every read, and that a burst expected to steer the loop sent exactly one estimate and no other burst sent one. Jobs whose SNR is too close to the loop quality to tell are not held to either.
 
-The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job fetches exactly 2N samples, that the passes and measurements finish within 1,200 cycles, that no tap is written while a later op reads the taps, that no row is read before its derotated sample is back and no first-fit op follows a derotate op, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, that a held release never meets a sync release, and that taps beyond L are 0, the covariance diagonal is real, a no-burst result is the floor result and, in MON1, ``cir_db`` equals ``snr_db``.
+The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job fetches exactly 2N samples, that the passes and measurements finish within 1,200 cycles, that no tap is written while a later op reads the taps, that no row is read before its derotated sample is back and no first-fit op follows a derotate op, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, that a held release never meets a sync release, and that taps beyond L are 0, the covariance diagonal is real, a nonzero ``cov_exp`` leaves some mantissa part at 2\ :sup:`14` or above in magnitude, ``cov_exp`` is at most 21, a no-burst result is the floor result and, in MON1, ``cir_db`` equals ``snr_db``.
 
 Not covered:
 

@@ -418,6 +418,7 @@ module pyr_chanest
   logic                                      cov_overrun;
   logic        [MaxStreams-1:0][Sigma2W-1:0] cov_noise;
   ch_iq_t      [CovEntries-1:0]              cov_entries;
+  logic        [   CovExpW-1:0]              cov_exp;
   logic        [ NoiseTotW-1:0]              noise_total;
   logic                                      pair_valid;
   logic signed [      AvgW-1:0]              pair_re;
@@ -439,6 +440,7 @@ module pyr_chanest
       .cov_ctl_overrun     (cov_overrun),
       .cov_ctl_noise       (cov_noise),
       .cov_ctl_covariance  (cov_entries),
+      .cov_ctl_cov_exp     (cov_exp),
       .cov_post_noise_total(noise_total),
       .cov_post_pair_valid (pair_valid),
       .cov_post_pair_re    (pair_re),
@@ -546,6 +548,7 @@ module pyr_chanest
       end
       est_load_job_chan.noise      = cov_noise;
       est_load_job_chan.covariance = cov_entries;
+      est_load_job_chan.cov_exp    = cov_exp;
       est_load_job_chan.snr_db     = snr_db;
       est_load_job_chan.cir_db     = cir_db;
       est_load_job_chan.freq_error = freq_error;

@@ -197,10 +197,20 @@ module pyr_chanest_chk
   logic taps_clean;
   logic diag_real;
   logic zero_result;
+  logic cov_normal;
 
   always_comb begin
     taps_clean = 1'b1;
     diag_real  = 1'b1;
+    cov_normal = (est_load_job_chan.cov_exp == '0);
+    for (int unsigned e = 0; e < CovEntries; e++) begin
+      if ((est_load_job_chan.covariance[e].i >= 16'sd16384) ||
+          (est_load_job_chan.covariance[e].i <= -16'sd16384) ||
+          (est_load_job_chan.covariance[e].q >= 16'sd16384) ||
+          (est_load_job_chan.covariance[e].q <= -16'sd16384)) begin
+        cov_normal = 1'b1;
+      end
+    end
     for (int unsigned s = 0; s < MaxStreams; s++) begin
       for (int unsigned k = 0; k < MaxTaps; k++) begin
         if ((s >= NumStreams || k >= job_taps) && est_load_job_chan.h[s][k] != '0) begin
@@ -216,8 +226,24 @@ module pyr_chanest_chk
     end
     zero_result = (est_load_job_chan.h == '0) && (est_load_job_chan.noise == '0) &&
         (est_load_job_chan.covariance == '0) && (est_load_job_chan.snr_db == DbFloor) &&
-        (est_load_job_chan.cir_db == DbFloor) && (est_load_job_chan.freq_error == '0);
+        (est_load_job_chan.cir_db == DbFloor) && (est_load_job_chan.freq_error == '0) &&
+        (est_load_job_chan.cov_exp == '0);
   end
+
+  // A nonzero exponent leaves the largest mantissa part at 2^14 or above, and the sums of
+  // 16-bit residuals never need more than 21.
+  a_cov_normal :
+  assert property (@(posedge clk) disable iff (!rst_n) est_load_job_valid |-> cov_normal)
+  else
+    $error(
+        "pyr_chanest: covariance exponent %0d leaves every mantissa below 2^14",
+        est_load_job_chan.cov_exp
+    );
+
+  a_cov_exp_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   est_load_job_valid |-> est_load_job_chan.cov_exp <= CovExpW'(21))
+  else $error("pyr_chanest: covariance exponent %0d beyond 21", est_load_job_chan.cov_exp);
 
   a_taps_clean :
   assert property (@(posedge clk) disable iff (!rst_n) est_load_job_valid |-> taps_clean)

@@ -1,4 +1,4 @@
-// Covariance rows of the channel estimator: reciprocal scaling, noise, entries and C/I pairs.
+// Covariance rows of the channel estimator: reciprocal scaling, noise, block-scaled entries and C/I pairs.
 module pyr_chanest_cov
   import pyr_pkg::*;
   import pyr_chanest_pkg::*;
@@ -18,6 +18,7 @@ module pyr_chanest_cov
     output logic                                      cov_ctl_overrun,
     output logic        [MaxStreams-1:0][Sigma2W-1:0] cov_ctl_noise,
     output ch_iq_t      [CovEntries-1:0]              cov_ctl_covariance,
+    output logic        [   CovExpW-1:0]              cov_ctl_cov_exp,
     output logic        [ NoiseTotW-1:0]              cov_post_noise_total,
     output logic                                      cov_post_pair_valid,
     output logic signed [      AvgW-1:0]              cov_post_pair_re,
@@ -32,7 +33,6 @@ module pyr_chanest_cov
   localparam int unsigned LowSumW = 48;
   localparam int unsigned TotalW = AccW + RecipW;
   localparam logic signed [TotalW-1:0] AvgHalf = TotalW'(1) <<< (RecipShift - 1);
-  localparam logic signed [AvgW-1:0] CovHalf = AvgW'(1) <<< (CovShift - 1);
   localparam logic [AvgW-1:0] NoiseMax = AvgW'({Sigma2W{1'b1}});
 
   // ROW HOLD
@@ -101,7 +101,10 @@ module pyr_chanest_cov
     end
   end
 
-  assign cov_ctl_busy = drain_q || (|valid_q);
+  logic exp_pending_q;
+  logic turn_q;
+
+  assign cov_ctl_busy = drain_q || (|valid_q) || exp_pending_q || turn_q;
 
   // S1 OPERANDS
   localparam int unsigned ColW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
@@ -176,21 +179,13 @@ module pyr_chanest_cov
     end
   end
 
-  // S5 ROUNDED ENTRY AND NOISE
-  logic signed [   AvgW-1:0] cov_re_round;
-  logic signed [   AvgW-1:0] cov_im_round;
-  ch_iq_t                    entry_s5;
+  // S5 NOISE
   logic        [Sigma2W-1:0] noise_s5;
   logic signed [   AvgW-1:0] avg_re_s5;
   logic signed [   AvgW-1:0] avg_im_s5;
 
-  assign cov_re_round = (avg_re_s4 + CovHalf) >>> CovShift;
-  assign cov_im_round = (avg_im_s4 + CovHalf) >>> CovShift;
-
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
-      entry_s5.i <= sat_ch(SatInW'(cov_re_round));
-      entry_s5.q <= sat_ch(SatInW'(cov_im_round));
       if (avg_re_s4[AvgW-1]) begin
         noise_s5 <= '0;
       end else if (avg_re_s4 > $signed(NoiseMax)) begin
@@ -212,21 +207,122 @@ module pyr_chanest_cov
   logic   [MaxStreams-1:0][Sigma2W-1:0] noise_q;
   logic   [ NoiseTotW-1:0]              noise_total_q;
 
+  // SUM STORE
+  // The sums enter a chain in drain order, which is the order of c(i, j). Once the last is in,
+  // the exponent is registered and the chain turns once through the rounder at its head, so
+  // every entry comes back to its own place as a mantissa.
+  localparam int unsigned NumEntries = NumStreams * (NumStreams + 1) / 2;
+  localparam int unsigned TurnW = $clog2(NumEntries + 1);
+
+  typedef struct packed {
+    logic signed [AccW-1:0] re;
+    logic signed [AccW-1:0] im;
+  } cov_sum_t;
+
+  function automatic logic [AccW-1:0] magnitude_bits(input logic signed [AccW-1:0] value);
+    return value[AccW-1] ? ~value : value;
+  endfunction
+
+  function automatic logic [CovExpW-1:0] exponent_of(input logic [AccW-1:0] bits);
+    logic [CovExpW-1:0] exponent;
+    exponent = '0;
+    for (int unsigned b = CovLead + 1; b < AccW; b++) begin
+      if (bits[b]) exponent = CovExpW'(b - CovLead);
+    end
+    return exponent;
+  endfunction
+
+  function automatic logic signed [AccW-1:0] round_mantissa(input logic signed [AccW-1:0] value,
+                                                            input logic [CovExpW-1:0] shift);
+    localparam logic signed [AccW:0] One = (AccW + 1)'(1);
+    logic signed [AccW:0] scaled;
+    logic signed [AccW:0] rounded;
+    if (shift == '0) begin
+      scaled = {value, 1'b0};
+    end else begin
+      scaled = $signed({value[AccW-1], value}) >>> (shift - 1'b1);
+    end
+    rounded = (scaled + One) >>> 1;
+    return AccW'(sat_ch(SatInW'(rounded)));
+  endfunction
+
+  cov_sum_t               sum_q         [NumEntries];
+  cov_sum_t               sum_in;
+  logic     [   AccW-1:0] magnitude_q;
+  logic     [CovExpW-1:0] cov_exp_q;
+  logic     [  TurnW-1:0] turn_count_q;
+  logic                   last_entry_s1;
+
+  assign last_entry_s1 = valid_q[1] && (row_q[1] == ColLast) && (col_q[1] == ColLast);
+
+  always_comb begin
+    if (turn_q) begin
+      sum_in.re = round_mantissa(sum_q[0].re, cov_exp_q);
+      sum_in.im = round_mantissa(sum_q[0].im, cov_exp_q);
+    end else begin
+      sum_in.re = x_re_s1;
+      sum_in.im = x_im_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_cov_job_start) begin
+      for (int unsigned entry = 0; entry < NumEntries; entry++) begin
+        sum_q[entry] <= '0;
+      end
+    end else if (valid_q[1] || turn_q) begin
+      for (int unsigned entry = 0; entry + 1 < NumEntries; entry++) begin
+        sum_q[entry] <= sum_q[entry+1];
+      end
+      sum_q[NumEntries-1] <= sum_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_cov_job_start) begin
+      magnitude_q <= '0;
+      cov_exp_q   <= '0;
+    end else begin
+      if (valid_q[1]) begin
+        magnitude_q <= magnitude_q | magnitude_bits(x_re_s1) | magnitude_bits(x_im_s1);
+      end
+      if (exp_pending_q) begin
+        cov_exp_q <= exponent_of(magnitude_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exp_pending_q <= 1'b0;
+      turn_q        <= 1'b0;
+      turn_count_q  <= '0;
+    end else if (regs_dp_clear || ctl_cov_job_start) begin
+      exp_pending_q <= 1'b0;
+      turn_q        <= 1'b0;
+      turn_count_q  <= '0;
+    end else if (last_entry_s1) begin
+      exp_pending_q <= 1'b1;
+    end else if (exp_pending_q) begin
+      exp_pending_q <= 1'b0;
+      turn_q        <= 1'b1;
+      turn_count_q  <= '0;
+    end else if (turn_q) begin
+      turn_count_q <= turn_count_q + 1'b1;
+      if (turn_count_q == TurnW'(NumEntries - 1)) begin
+        turn_q <= 1'b0;
+      end
+    end
+  end
+
   for (genvar row = 0; row < MaxStreams; row++) begin : g_row
     for (genvar col = row; col < MaxStreams; col++) begin : g_col
       localparam int unsigned Index = cov_row_base(row) + col - row;
       if (col < NumStreams) begin : g_used
-        ch_iq_t entry_q;
+        localparam int unsigned Place = row * NumStreams - row * (row - 1) / 2 + col - row;
 
-        always_ff @(posedge clk) begin
-          if (ctl_cov_job_start) begin
-            entry_q <= '0;
-          end else if (valid_q[5] && (row_q[5] == RowW'(row)) && (col_q[5] == RowW'(col))) begin
-            entry_q <= entry_s5;
-          end
-        end
-
-        assign covariance_q[Index] = entry_q;
+        assign covariance_q[Index].i = sum_q[Place].re[ChW-1:0];
+        assign covariance_q[Index].q = sum_q[Place].im[ChW-1:0];
       end else begin : g_unused
         assign covariance_q[Index] = '0;
       end
@@ -260,6 +356,7 @@ module pyr_chanest_cov
   end
 
   assign cov_ctl_covariance   = covariance_q;
+  assign cov_ctl_cov_exp      = cov_exp_q;
   assign cov_ctl_noise        = noise_q;
   assign cov_post_noise_total = noise_total_q;
 

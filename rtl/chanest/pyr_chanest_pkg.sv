@@ -35,7 +35,7 @@ package pyr_chanest_pkg;
   localparam int unsigned LsShift = 15;  // Q1.15 pseudo-inverse
   localparam int unsigned RecipW = 16;
   localparam int unsigned RecipShift = 19;
-  localparam int unsigned CovShift = 8;  // covariance entries are averages / 2^8
+  localparam int unsigned CovLead = 14;  // leading one of the largest covariance mantissa
   localparam int unsigned FreqGainW = 16;
   localparam int unsigned FreqShift = 3;
 

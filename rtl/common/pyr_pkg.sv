@@ -66,6 +66,7 @@ package pyr_pkg;
   localparam int unsigned DbW = 16;  // signed, 1/64 dB
   localparam int unsigned EnergyW = 40;
   localparam int unsigned Sigma2W = 32;  // noise power, ChW scale squared
+  localparam int unsigned CovExpW = 5;  // block exponent of the covariance sums
 
   // TYPES: SAMPLES
   typedef enum logic {
@@ -207,10 +208,12 @@ package pyr_pkg;
 
   localparam int unsigned CovEntries = MaxStreams * (MaxStreams + 1) / 2;
 
+  // The exponent sits above the taps, so the other fields keep their bit positions.
   typedef struct packed {
+    logic [CovExpW-1:0]                  cov_exp;  // covariance = mantissa * 2^cov_exp
     taps_t [MaxStreams-1:0]              h;  // stream = 2 * antenna + phase
     logic [MaxStreams-1:0][Sigma2W-1:0]  noise;  // residual power per stream
-    ch_iq_t [CovEntries-1:0]             covariance;  // upper triangle, row major
+    ch_iq_t [CovEntries-1:0]             covariance;  // sums over N, upper triangle, row major
     logic signed [DbW-1:0]               snr_db;
     logic signed [DbW-1:0]               cir_db;
     logic signed [NcoW-1:0]              freq_error;

@@ -16,7 +16,7 @@ DB_FLOOR = -(1 << 15)
 NOISE_MAX = (1 << 32) - 1
 PINV_SHIFT = 15
 RECIP_SHIFT = 19
-COV_SHIFT = 8
+COV_MANT_LEAD = 14  # the largest covariance part keeps its leading one at bit 14 or 15
 FREQ_SHIFT = 3
 CORDIC_W = 24
 NORM_IN_W = 40
@@ -120,6 +120,21 @@ def cov_index(row, col):
     return row * MAX_STREAMS - row * (row - 1) // 2 + (col - row)
 
 
+def round_shift(value, shift):
+    return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
+
+
+def cov_block(sums):
+    """Block exponent and mantissas of the covariance sums {(row, col): (re, im)}."""
+    bits = 0
+    for parts in sums.values():
+        for x in parts:
+            bits |= x if x >= 0 else ~x
+    exponent = max(0, bits.bit_length() - 1 - COV_MANT_LEAD)
+    mant = {key: (sat_ch(round_shift(re, exponent)), sat_ch(round_shift(im, exponent))) for key, (re, im) in sums.items()}
+    return exponent, mant
+
+
 def derotate(i, q, index, modulation):
     phase = (-(index * ROT_STEP[modulation])) & 31
     c, s = ROT_COS[phase], ROT_SIN[phase]
@@ -216,6 +231,7 @@ def estimate(window_i, window_q, mid_start, modulation, num_taps, midamble, pinv
     noise = [0] * MAX_STREAMS
     cov = [(0, 0)] * (MAX_STREAMS * (MAX_STREAMS + 1) // 2)
     avg = {}
+    sums = {}
     for row in range(streams):
         for col in range(row, streams):
             re = sum(int(e_i[row, n]) * int(e_i[col, n]) + int(e_q[row, n]) * int(e_q[col, n]) for n in range(n_obs))
@@ -223,10 +239,12 @@ def estimate(window_i, window_q, mid_start, modulation, num_taps, midamble, pinv
             are = (re * recip + round_half) >> RECIP_SHIFT
             aim = (im * recip + round_half) >> RECIP_SHIFT
             avg[(row, col)] = (are, aim)
-            cov_half = 1 << (COV_SHIFT - 1)
-            cov[cov_index(row, col)] = (sat_ch((are + cov_half) >> COV_SHIFT), sat_ch((aim + cov_half) >> COV_SHIFT))
+            sums[(row, col)] = (re, im)
             if row == col:
                 noise[row] = sat(are, 0, NOISE_MAX)
+    cov_exp, mant = cov_block(sums)
+    for (row, col), parts in mant.items():
+        cov[cov_index(row, col)] = parts
     noise_total = sum(noise)
 
     # Interference: magnitudes of the counted pairs, each through the normalizer
@@ -299,6 +317,7 @@ def estimate(window_i, window_q, mid_start, modulation, num_taps, midamble, pinv
         "h_q": h_q,
         "noise": noise,
         "cov": cov,
+        "cov_exp": cov_exp,
         "snr": snr,
         "snr_tol": snr_tol,
         "cir": cir,
@@ -371,6 +390,7 @@ def no_burst_result():
         "h_q": np.zeros((MAX_STREAMS, MAX_TAPS), dtype=np.int64),
         "noise": [0] * MAX_STREAMS,
         "cov": [(0, 0)] * (MAX_STREAMS * (MAX_STREAMS + 1) // 2),
+        "cov_exp": 0,
         "snr": DB_FLOOR,
         "snr_tol": 0.0,
         "cir": DB_FLOOR,

@@ -260,6 +260,13 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps, edge=None):
             interferer = (isyms, random_paths(rng, num_ant, 0.0, False), 0.0)
     if kind == "strong":
         level, snr = 1900.0, 40.0
+    if kind in ("loud", "quiet"):
+        # An interferer at or above the burst, from close to full scale down to a few LSB.
+        isyms = (1 - 2 * rng.integers(0, 2, BURST_SYMBOLS)).astype(complex)
+        cir_db = float(rng.choice([0.0, -6.0]))
+        interferer = (isyms, random_paths(rng, num_ant, 1.0, False), cir_db)
+        snr = float(rng.uniform(10, 30))
+        level = float(rng.uniform(600, 1400)) * 10 ** (cir_db / 20) if kind == "loud" else float(rng.uniform(2, 12))
     if kind == "weak":
         level = float(rng.uniform(3, 20))
     paths = random_paths(rng, num_ant, spread, weak)
@@ -268,9 +275,10 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps, edge=None):
         wi = np.zeros((num_ant, BUFFER), dtype=np.int64)
         wq = np.zeros((num_ant, BUFFER), dtype=np.int64)
         job.mid_start = int(rng.integers(0, BUFFER))
-    elif kind == "noise":
-        wi = np.clip(np.floor(rng.standard_normal((num_ant, BUFFER)) * 300 + 0.5), -2048, 2047).astype(np.int64)
-        wq = np.clip(np.floor(rng.standard_normal((num_ant, BUFFER)) * 300 + 0.5), -2048, 2047).astype(np.int64)
+    elif kind in ("noise", "hotnoise"):
+        sigma = 300.0 if kind == "noise" else float(2.0 ** rng.uniform(0, 10.5))
+        wi = np.clip(np.floor(rng.standard_normal((num_ant, BUFFER)) * sigma + 0.5), -2048, 2047).astype(np.int64)
+        wq = np.clip(np.floor(rng.standard_normal((num_ant, BUFFER)) * sigma + 0.5), -2048, 2047).astype(np.int64)
         job.mid_start = int(rng.integers(0, BUFFER))
     elif kind == "full":
         wi = np.where(rng.random((num_ant, BUFFER)) < 0.5, -2048, 2047).astype(np.int64)
@@ -353,6 +361,9 @@ def job_plan(case, num_ant, rng):
         return [(str(rng.choice(["plain", "interferer"])), None, None) for _ in range(40)]
     if case.startswith("cir"):
         return [("clean", None, 5), ("cochannel", None, 5)] * 16 + [("samemid", None, 5)] * 8
+    if case.startswith("range"):
+        kinds = ["loud"] * 16 + ["quiet"] * 10 + ["hotnoise"] * 8 + ["weak"] * 4 + ["strong"] * 2
+        return [(str(kind), None, int(rng.choice([0, 1, 5, 7]))) for kind in rng.permutation(kinds)]
     count = 90 if num_ant == 4 else 140
     if case.startswith("reset"):
         count = 60
@@ -385,7 +396,7 @@ def write_case(case, folder):
     case = case.split("_")[0]
     num_ant = 1 if case.endswith("1") else 4
     seed = {"mon4": 4101, "mon1": 4102, "freq4": 4201, "freq1": 4202, "reset4": 4301, "reset1": 4302,
-            "budget4": 4401, "cir1": 4501, "release1": 4601}[case]
+            "budget4": 4401, "cir1": 4501, "release1": 4601, "range4": 4701, "range1": 4702}[case]
     rng = np.random.default_rng(seed)
     streams = 2 * num_ant
 
@@ -458,6 +469,11 @@ def write_case(case, folder):
                 vals.append(int(r["noise"][s]))
                 f.write(" ".join(str(v) for v in vals) + "\n")
             f.write(" ".join("%d %d" % c for c in r["cov"]) + "\n")
+    with open(folder / "cov_exp.txt", "w") as f:
+        for job in jobs:
+            f.write("%d\n" % job.result["cov_exp"])
+    exps = [job.result["cov_exp"] for job in jobs if not job.no_burst]
+    print("covariance exponents %d to %d over %d jobs" % (min(exps), max(exps), len(exps)))
 
     # Statistics for the log
     if case.startswith("cir"):

@@ -121,6 +121,7 @@ module tb_chanest
   int exp_h[MaxJobs][MaxStreams][MaxTaps][2];
   longint exp_noise[MaxJobs][MaxStreams];
   int exp_cov[MaxJobs][CovEntries][2];
+  int exp_cov_exp[MaxJobs];
 
   job_desc_t    job_desc[MaxJobs];
   sync_result_t job_sync[MaxJobs];
@@ -196,6 +197,13 @@ module tb_chanest
       for (int e = 0; e < CovEntries; e++) begin
         void'($fscanf(fd, "%d %d", exp_cov[j][e][0], exp_cov[j][e][1]));
       end
+    end
+    $fclose(fd);
+
+    fd = $fopen({casedir, "/cov_exp.txt"}, "r");
+    if (fd == 0) fail("cov_exp.txt is missing");
+    for (int j = 0; j < num_jobs; j++) begin
+      if ($fscanf(fd, "%d", exp_cov_exp[j]) != 1) fail("cov_exp.txt is short");
     end
     $fclose(fd);
 
@@ -451,6 +459,7 @@ module tb_chanest
       check_value($sformatf("covariance[%0d].q", e), job, longint'(chan.covariance[e].q),
                   exp_cov[job][e][1], 0);
     end
+    check_value("cov_exp", job, longint'(chan.cov_exp), exp_cov_exp[job], 0);
     check_value("snr_db", job, longint'(chan.snr_db), exp_snr[job], exp_snr_tol[job]);
     check_value("cir_db", job, longint'(chan.cir_db), exp_cir[job], exp_cir_tol[job]);
     check_value("freq_error", job, longint'(chan.freq_error), exp_freq[job], exp_freq_tol[job]);

@@ -18,5 +18,7 @@ $(eval $(call vl_test,chanest_freq1,tb_chanest_mon1,$(CHANEST_TEST_FLISTS),+mem_
 $(eval $(call vl_test,chanest_reset4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=4 +mem_ready_pct=60 +out_ready_pct=30 +resets=12 +release_gap_max=20,chanest-gen-reset4))
 $(eval $(call vl_test,chanest_reset1,tb_chanest_mon1,$(CHANEST_TEST_FLISTS),+mem_latency=2 +mem_ready_pct=80 +out_ready_pct=30 +resets=12,chanest-gen-reset1))
 $(eval $(call vl_test,chanest_cir1,tb_chanest_mon1,$(CHANEST_TEST_FLISTS),+mem_latency=3 +mem_ready_pct=80 +out_ready_pct=80,chanest-gen-cir1))
+$(eval $(call vl_test,chanest_range4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=3 +mem_ready_pct=70 +out_ready_pct=60 +release_gap_max=40,chanest-gen-range4))
+$(eval $(call vl_test,chanest_range1,tb_chanest_mon1,$(CHANEST_TEST_FLISTS),+mem_latency=6 +mem_ready_pct=50 +out_ready_pct=40 +release_gap_max=40,chanest-gen-range1))
 $(eval $(call vl_test,chanest_budget4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=8 +mem_ready_pct=25 +out_ready_pct=100 +job_gap_max=0,chanest-gen-budget4))
 $(eval $(call fourstate_test,chanest_reset4_4state,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=4 +mem_ready_pct=60 +out_ready_pct=30 +resets=12,chanest-gen-reset4_4state,))
