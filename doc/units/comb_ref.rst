@@ -38,7 +38,7 @@ Ports
    * - ``in_chan``
      - in
      - ``chan_result_t``
-     - taps ``h`` and ``covariance`` are used, the rest is ignored
+     - taps ``h`` and the ``covariance`` mantissas are used, the rest (``cov_exp`` among it) is ignored
    * - ``in_num_taps``
      - in
      - ``TapsW``
@@ -68,7 +68,7 @@ The unit computes what the reference model's ``reference_channel(h, cov, "power"
 5. Two power iterations from ref = hw\ :sub:`w`: v = hw · ref\ :sup:`H`, ref ← conj(v)\ :sup:`T` · hw. Between the steps each vector is only brought to a block exponent, since the end result is normalized anyway.
 6. k\ :sub:`max` is the first tap with the largest \|ref\ :sub:`k`\ \|, and the output is ref · conj(ref\ :sub:`kmax`) / \|ref\ :sub:`kmax`\ \| · sqrt(E\ :sub:`raw`) / \|ref\|.
 
-The whitening needs only relative scale, so A and h each get their own block exponent first. Neither changes the result.
+The whitening needs only relative scale, so A and h each get their own block exponent first. Neither changes the result. For the same reason the unit reads the estimator's covariance mantissas and ignores their exponent ``cov_exp`` and the common factor 1/(27 − 2L) (channel estimator, Number formats).
 
 Number formats
 --------------
@@ -124,7 +124,7 @@ Every quantity is an integer. Complex values are rounded and saturated part by p
 
 The last steps use the tap energies P\ :sub:`k` of Y and N = Σ P\ :sub:`k`. With E\ :sub:`raw` = eM · 2\ :sup:`el − 14` (eM 15 bits) and the rsqrt mantissas mE, mN, mP and exponents eE, eN, eP of E\ :sub:`raw`, N and P\ :sub:`kmax`, we form Q = round(eM · mE, 13), YQ = round(Y\ :sub:`kmax` · b(Q), 15), T\ :sub:`k` = round(Y\ :sub:`k` · conj(b(YQ)), 15), then round(T · mN, 15) and the output round(· mP, eN + eP + eE − el), saturated to 16 bits and conjugated.
 
-A pivot below the floor can only come from an indefinite covariance (an entry saturated in the estimator), because the loading keeps every pivot of a definite one at or above 1/64. The floor then keeps the unit running and the result is not defined by the model.
+A pivot below the floor can only come from an indefinite covariance, because the loading keeps every pivot of a definite one at or above 1/64. The estimator's mantissas are within one step of an exactly semidefinite matrix whose largest part is at least 2\ :sup:`14`, or exact, so they never reach the floor. The floor keeps the unit running on other inputs, and the result is then not defined by the model.
 
 Sequence and cycle count
 ------------------------
@@ -218,7 +218,7 @@ Resets
 Verification
 ------------
 
-The testbench ``tb_comb_ref`` drives jobs with random gaps (the first in the first cycle after reset), takes results with a random ``out_ready`` and compares them with the expected values from ``gen_comb_ref.py``. The generator takes channel estimates from the model's estimator on windows from the model's generator, four antennas with white noise, and quantizes them to the ``chan_result_t`` formats at a covariance level drawn over the estimator's range. The expected result is the model's ``reference_channel`` on the quantized values.
+The testbench ``tb_comb_ref`` drives jobs with random gaps (the first in the first cycle after reset), takes results with a random ``out_ready`` and compares them with the expected values from ``gen_comb_ref.py``. The generator takes channel estimates from the model's estimator on windows from the model's generator, four antennas with white noise, and quantizes them to the ``chan_result_t`` formats. In ``comb_ref_range`` the covariance sums are scaled to a level drawn over the whole range of 16-bit residuals and rounded by the estimator's own rule and model, mantissas and ``cov_exp``. The other tests draw the mantissas at a level of their own, with any ``cov_exp``. The expected result is the model's ``reference_channel`` in double precision on the mantissas times 2\ :sup:`cov_exp`.
 
 .. list-table::
    :header-rows: 1
@@ -230,6 +230,8 @@ The testbench ``tb_comb_ref`` drives jobs with random gaps (the first in the fir
      - 108 jobs: the two-wave case (desired at 0°, equal-power interferer at −40°, SNR 10 and 20 dB, L = 5 and 7), multipath profiles (two paths, urban6, weak lead) with no, equal, 10 dB stronger and 10 dB weaker interferers at SNR 5 to 30 dB and L = 1 to 7, zero taps, zero covariance, zero L code, full-scale and very weak taps, a single tap of −32768, a saturated covariance; output ready 60 %
    * - ``comb_ref_reset``
      - 68 jobs with 10 soft resets and 10 resets at random points of a job, output ready 50 %
+   * - ``comb_ref_range``
+     - 80 jobs as the estimator delivers them (two-wave, two paths and urban6, no, equal or 6 dB stronger interferer, SNR 10 to 30 dB, L = 1, 3, 5 and 7), the largest diagonal sum from 1 to 2\ :sup:`35` (``cov_exp`` 0 to 19), and the special cases; output ready 70 %
    * - ``comb_ref_cycles``
      - 20 back-to-back jobs with the output always ready, every job within 400 cycles
 

@@ -650,6 +650,6 @@ module pyr_comb_ref
 
   logic unused_top;
 
-  assign unused_top = ^{running, issue_bcast.addr[XAddrW-1:3], in_chan.noise, in_chan.snr_db, in_chan.cir_db, in_chan.freq_error};
+  assign unused_top = ^{running, issue_bcast.addr[XAddrW-1:3], in_chan.noise, in_chan.cov_exp, in_chan.snr_db, in_chan.cir_db, in_chan.freq_error};
 
 endmodule

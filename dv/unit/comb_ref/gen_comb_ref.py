@@ -15,11 +15,14 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "chanest"))
 
 from pyrmodel import chanest, combiner, sync  # noqa: E402
 from pyrmodel import params as P  # noqa: E402
 from pyrmodel.stimulus import GMSK, make_case  # noqa: E402
 from pyrmodel.tables import Tables  # noqa: E402
+
+import chanest_model  # noqa: E402
 
 STREAMS = 8
 MAX_TAPS = 7
@@ -74,6 +77,26 @@ def quantize(h, cov, level):
     return hq, upper
 
 
+def quantize_block(h, cov, top):
+    """Taps and covariance as the estimator delivers them, at a gain that puts the largest
+    diagonal sum near top (1/64 LSB^2): mantissas under the job's block exponent."""
+    hmax = max(float(np.max(np.abs(np.concatenate([h.real.ravel(), h.imag.ravel()])))), 1e-30)
+    dmax = max(float(np.max(np.real(np.diag(cov)))), 1e-30)
+    g = min(math.sqrt(top / dmax), 32767.0 / hmax)
+    hq = np.zeros((STREAMS, MAX_TAPS), dtype=complex)
+    hq[:, : h.shape[1]] = sat16(h.real * g) + 1j * sat16(h.imag * g)
+    avg = {}
+    for i in range(STREAMS):
+        for j in range(i, STREAMS):
+            v = cov[i, j] * g * g
+            avg[(i, j)] = (int(math.floor(v.real + 0.5)), 0 if i == j else int(math.floor(v.imag + 0.5)))
+    exponent, mant = chanest_model.cov_block(avg)
+    upper = np.zeros(COV_ENTRIES, dtype=complex)
+    for (i, j), (re, im) in mant.items():
+        upper[cov_index(i, j)] = re + 1j * im
+    return hq, upper, exponent
+
+
 def full_cov(upper):
     """Hermitian matrix the unit uses: lower triangle from the upper, real diagonal not below 0."""
     cov = np.zeros((STREAMS, STREAMS), dtype=complex)
@@ -110,11 +133,11 @@ def close_indices(values):
     return [i for i in order if values[i] >= top * (1.0 - MARGIN)]
 
 
-def expected(hq, upper, num_taps):
+def expected(hq, upper, num_taps, exponent):
     """Model result and every candidate allowed by near ties, as (stream, taps) pairs."""
     h = np.zeros((STREAMS, num_taps), dtype=complex)
     h[:, :] = hq[:, :num_taps]
-    cov = full_cov(upper)
+    cov = full_cov(upper) * 2.0**exponent
     ref, stream = combiner.reference_channel(h, cov, "power")
     cands = [(stream, ref)]
     load = combiner.COV_LOADING * float(np.real(np.trace(cov))) / len(cov) + 1e-30
@@ -146,9 +169,15 @@ def channel_cases(rng, count, spec):
             continue
         h, cov = est
         level = float(2.0 ** rng.uniform(*spec["level_log2"]))
-        hq, upper = quantize(h, cov, level)
+        if spec.get("block"):
+            hq, upper, exponent = quantize_block(h, cov, level)
+        else:
+            # Mantissas drawn at a level of their own, under any exponent, which the unit ignores.
+            hq, upper = quantize(h, cov, level)
+            exponent = int(rng.integers(0, 21))
         peak = int(np.max(np.abs(np.concatenate([hq.real.ravel(), hq.imag.ravel()]))))
-        out.append((num_taps, hq, upper, f"{profile} snr {snr:g} int {interferer} L {num_taps} cov {level:.0f} peak {peak}"))
+        out.append((num_taps, hq, upper, exponent,
+                    f"{profile} snr {snr:g} int {interferer} L {num_taps} cov {level:.0f} exp {exponent} peak {peak}"))
     return out
 
 
@@ -156,38 +185,42 @@ def special_cases(rng):
     out = []
     zero_h = np.zeros((STREAMS, MAX_TAPS), dtype=complex)
     zero_c = np.zeros(COV_ENTRIES, dtype=complex)
-    out.append((7, zero_h, zero_c, "all zero"))
-    out.append((0, zero_h, zero_c, "all zero, L code 0"))
+    out.append((7, zero_h, zero_c, 0, "all zero"))
+    out.append((0, zero_h, zero_c, 0, "all zero, L code 0"))
     # Taps without covariance: whitening is the identity.
     h = sat16(rng.normal(size=(STREAMS, MAX_TAPS)) * 3000) + 1j * sat16(rng.normal(size=(STREAMS, MAX_TAPS)) * 3000)
-    out.append((5, h, zero_c, "zero covariance"))
+    out.append((5, h, zero_c, 0, "zero covariance"))
     # Covariance without taps.
     est = None
     while est is None:
         est = estimate(rng, 5, 10.0, "single", 0.0)
     hq, upper = quantize(est[0], est[1], 4000.0)
-    out.append((5, zero_h, upper, "zero taps"))
+    out.append((5, zero_h, upper, 9, "zero taps"))
     # A covariance that saturated in the estimator, and a strong interferer.
     hq, upper = quantize(est[0], est[1], 1.0e6)
-    out.append((5, hq, upper, "saturated covariance"))
+    out.append((5, hq, upper, 20, "saturated covariance"))
     # Full-scale taps and the weakest taps the estimator gives.
     est = None
     while est is None:
         est = estimate(rng, 7, 20.0, "urban6", None)
     hq, upper = quantize(est[0], est[1], 1.0e9)
-    out.append((7, hq, upper, "full-scale taps"))
+    out.append((7, hq, upper, 17, "full-scale taps"))
     hq, upper = quantize(est[0], est[1], 1.0)
-    out.append((7, hq, upper, "weak taps"))
+    out.append((7, hq, upper, 0, "weak taps"))
     # A single non-zero tap part.
     h = np.zeros((STREAMS, MAX_TAPS), dtype=complex)
     h[3, 2] = -32768
-    out.append((3, h, upper, "single tap at -32768"))
+    out.append((3, h, upper, 31, "single tap at -32768"))
     return out
 
 
 SPECS = {
     "twowave": {"taps": [7, 5], "snr": [10.0, 20.0], "profiles": ["single"], "interferer": [0.0],
                 "level_log2": (3.0, 14.9)},
+    # The two-wave case and multipath as the estimator delivers them, the largest diagonal
+    # sum from 1/64 LSB^2 up to a full-scale residual.
+    "range": {"taps": [7, 5, 3, 1], "snr": [10.0, 20.0, 30.0], "profiles": ["single", "two_path", "urban6"],
+              "interferer": [0.0, 0.0, 6.0, None], "level_log2": (0.0, 35.0), "block": True},
     "multipath": {"taps": [1, 2, 3, 4, 5, 6, 7], "snr": [5.0, 10.0, 20.0, 30.0],
                   "profiles": ["two_path", "urban6", "weak_lead", "single"],
                   "interferer": [None, 0.0, 10.0, -10.0], "level_log2": (2.0, 14.9)},
@@ -197,6 +230,7 @@ MODES = {
     "main": [("twowave", 40), ("multipath", 60)],
     "reset": [("twowave", 20), ("multipath", 40)],
     "cycles": [("twowave", 10), ("multipath", 10)],
+    "range": [("range", 80)],
 }
 
 
@@ -207,12 +241,12 @@ def output_limit(value):
 def write_cases(path, cases):
     lines = []
     stats = {"candidates": 0, "ties": 0, "indefinite": 0}
-    for num_taps, hq, upper, label in cases:
+    for num_taps, hq, upper, exponent, label in cases:
         taps = MAX_TAPS if num_taps == 0 else num_taps
         h = np.zeros((STREAMS, MAX_TAPS), dtype=complex)
         h[:, :taps] = hq[:, :taps]
         try:
-            cands = expected(h, upper, taps)
+            cands = expected(h, upper, taps, exponent)
         except np.linalg.LinAlgError:
             # The quantized covariance is not definite even with the loading, and the model
             # has no result. The unit must still answer, which is all that is checked.
@@ -226,6 +260,7 @@ def write_cases(path, cases):
                 fields += [int(hq[s, k].real), int(hq[s, k].imag)]
         for c in range(COV_ENTRIES):
             fields += [int(upper[c].real), int(upper[c].imag)]
+        fields.append(exponent)
         fields.append(len(cands))
         text = " ".join(str(v) for v in fields)
         for stream, ref in cands:

@@ -49,6 +49,7 @@ module tb_comb_ref;
   int    case_taps           [MaxCases];
   int    case_h              [MaxCases] [MaxStreams] [MaxTaps] [2];
   int    case_cov            [MaxCases] [CovEntries] [      2];
+  int    case_cov_exp        [MaxCases];
   int    case_ncand          [MaxCases];
   int    cand_stream         [MaxCases] [  MaxCands];
   real   cand_h              [MaxCases] [  MaxCands] [MaxTaps] [2];
@@ -74,6 +75,7 @@ module tb_comb_ref;
       for (int e = 0; e < CovEntries; e++) begin
         code = $fscanf(fd, "%d %d", case_cov[c][e][0], case_cov[c][e][1]);
       end
+      code = $fscanf(fd, "%d", case_cov_exp[c]);
       code = $fscanf(fd, "%d", case_ncand[c]);
       if (case_ncand[c] > MaxCands) begin
         $fatal(1, "too many candidates in case %0d", c);
@@ -105,6 +107,7 @@ module tb_comb_ref;
       chan.covariance[e].i = ChW'(case_cov[c][e][0]);
       chan.covariance[e].q = ChW'(case_cov[c][e][1]);
     end
+    chan.cov_exp = CovExpW'(case_cov_exp[c]);
     chan.snr_db = DbW'($urandom);
     chan.cir_db = DbW'($urandom);
     chan.freq_error = NcoW'($urandom);

@@ -18,7 +18,9 @@ endef
 $(eval $(call comb_ref_case,main,main,21))
 $(eval $(call comb_ref_case,reset,reset,22))
 $(eval $(call comb_ref_case,cycles,cycles,23))
+$(eval $(call comb_ref_case,range,range,24))
 
 $(eval $(call vl_test,comb_ref_main,tb_comb_ref,$(COMB_REF_FLISTS),+out_ready_pct=60 +gap_max=20 $(COMB_REF_ERRS),comb_ref-gen-main))
 $(eval $(call vl_test,comb_ref_reset,tb_comb_ref,$(COMB_REF_FLISTS),+out_ready_pct=50 +gap_max=5 +clears=10 +resets=10 $(COMB_REF_ERRS),comb_ref-gen-reset))
+$(eval $(call vl_test,comb_ref_range,tb_comb_ref,$(COMB_REF_FLISTS),+out_ready_pct=70 +gap_max=10 $(COMB_REF_ERRS),comb_ref-gen-range))
 $(eval $(call vl_test,comb_ref_cycles,tb_comb_ref,$(COMB_REF_FLISTS),+out_ready_pct=100 +gap_max=0 +budget=400 $(COMB_REF_ERRS),comb_ref-gen-cycles))
