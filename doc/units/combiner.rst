@@ -104,17 +104,17 @@ An earlier version of this measurement counted every tap of the desired signal (
      - 0.43 ± 0.04
      - 0.28 ± 0.01
    * - RTL, 48 bursts (``make test-combiner_two_wave``, seed 5201)
-     - 0.22
+     - 0.25
      - 0.23
-     - 0.38
+     - 0.48
      - 0.22
    * - model, same 48 bursts, every tap counted as signal
-     - 0.29
+     - 0.33
      - 0.45
-     - 0.50
-     - 0.41
+     - 0.66
+     - 0.40
 
-The RTL, with the word lengths of `Fixed point against floating point`_, follows the double-precision model to 0.01 dB in every cell of the test. In exploratory runs of the model we also tried retraining toward the combined channel fitted to the training output, h_ref as the reference of the decision-directed halves, and error-free decisions. None lowered the loss beyond its interval, except that error-free decisions helped 8PSK at 10 dB, the one cell where decision errors matter.
+The RTL, with the word lengths of `Fixed point against floating point`_, follows the double-precision model to 0.01 dB in every cell of the test. The test's windows are drawn at one level and drawn again at half the level only where a tap would saturate. Among them are windows whose residual the channel estimator's covariance could not hold before it had a block exponent, and those were drawn again then. On that former set of bursts the test's cells read 0.22, 0.23, 0.38 and 0.22 dB, the same with either form of the covariance, so the change in the 8PSK cell at 10 dB comes from the bursts. In exploratory runs of the model we also tried retraining toward the combined channel fitted to the training output, h_ref as the reference of the decision-directed halves, and error-free decisions. None lowered the loss beyond its interval, except that error-free decisions helped 8PSK at 10 dB, the one cell where decision errors matter.
 
 SNR sweep
 ~~~~~~~~~
@@ -628,7 +628,7 @@ The stage keeps its own ``pyr_dfe_solver``. Sharing the prefilter's would need t
 
 One of the two would have to wait about 1,000 cycles a period. The combiner has 108 cycles to spare in a stream (3,892 of 4,000) and 16 on a first job (4,484 of 4,500), so it cannot wait. The prefilter could (1,770 cycles per burst plus the wait is still within 4,000), but only if it never starts a solve that the combiner's next solve would meet. Whether a job reaches the combiner within the next 1,120 cycles is not known when the prefilter starts, and a prefilter solve that is already running when a job arrives at an empty combiner would delay that job's solve by up to about 600 cycles, against the 16 it has to spare. A shared solver would therefore need a way to suspend a solve, which ``pyr_dfe_solver`` does not have.
 
-Both banks of the job's channel result (3,264 bits each: taps, noise, covariance, SNR, C/I and frequency) stay in flops. The reference unit loads the taps and the covariance into its work store in the cycle of its transfer, which for a first job into an empty stage is the cycle after the job arrives. The taps and the covariance fill 12 words of a 256-bit RAM. They arrive in one transfer cycle, so writing them takes 12 cycles behind a staging copy in flops or a transfer held that long, and reading them back into the work store takes 12 more. That is about 24 cycles before the reference could start, and a first job has 16 left of its 4,500. We leave the banks as they are until the reference unit can start from the loader's transfer directly and read later jobs from the RAM.
+Both banks of the job's channel result (3,269 bits each: taps, noise, covariance and its exponent, SNR, C/I and frequency) stay in flops. The reference unit loads the taps and the covariance into its work store in the cycle of its transfer, which for a first job into an empty stage is the cycle after the job arrives. The taps and the covariance fill 12 words of a 256-bit RAM. They arrive in one transfer cycle, so writing them takes 12 cycles behind a staging copy in flops or a transfer held that long, and reading them back into the work store takes 12 more. That is about 24 cycles before the reference could start, and a first job has 16 left of its 4,500. We leave the banks as they are until the reference unit can start from the loader's transfer directly and read later jobs from the RAM.
 
 Verification
 ------------

@@ -343,7 +343,7 @@ module pyr_comb_recomb
 
   // The covariance serves the reference unit only.
   logic unused_chan;
-  assign unused_chan        = ^{job_chan.covariance};
+  assign unused_chan        = ^{job_chan.covariance, job_chan.cov_exp};
 
   // JOB TO THE PREFILTER
   assign comb_pre_job_valid = state == ST_HAND;

@@ -8,11 +8,14 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "chanest"))
 
 from pyrmodel import chanest, combiner, sync  # noqa: E402
 from pyrmodel import params as P  # noqa: E402
 from pyrmodel.stimulus import GMSK, PSK8, ROTATION, make_case  # noqa: E402
 from pyrmodel.tables import Tables  # noqa: E402
+
+import chanest_model  # noqa: E402
 
 ANTENNAS = 4
 STREAMS = 8
@@ -41,22 +44,31 @@ def bits_of(midamble):
 
 
 def quantize_channel(ch):
-    """chan_result_t as the channel estimator hands it on, and the model's view of it."""
+    """chan_result_t as the channel estimator hands it on, and the model's view of it.
+
+    The covariance goes as the sums over the fit's degrees of freedom, in mantissas under
+    the job's block exponent."""
     h = sat16(np.real(ch.h)) + 1j * sat16(np.imag(ch.h))
+    dof = P.MIDAMBLE_LEN + 1 - 2 * ch.h.shape[1]
+    sums = {}
+    for i in range(STREAMS):
+        for j in range(i, STREAMS):
+            v = ch.covariance[i, j] * dof
+            sums[(i, j)] = (int(np.round(np.real(v))), 0 if i == j else int(np.round(np.imag(v))))
+    exponent, mant = chanest_model.cov_block(sums)
     cov_words = []
     cov = np.zeros((STREAMS, STREAMS), dtype=complex)
     for i in range(STREAMS):
         for j in range(i, STREAMS):
-            v = ch.covariance[i, j] / 256.0
-            q = sat16(np.real(v)) + 1j * (0.0 if i == j else sat16(np.imag(v)))
+            q = complex(*mant[(i, j)])
             cov_words.append(q)
-            cov[i, j] = 256.0 * q
-            cov[j, i] = np.conj(256.0 * q)
+            cov[i, j] = q * 2.0**exponent / dof
+            cov[j, i] = np.conj(cov[i, j])
     noise = np.clip(np.round(np.real(ch.noise)), 0, 2**32 - 1)
     ch.h = h
     ch.covariance = cov
     ch.noise = noise
-    return h, cov_words, noise
+    return h, (cov_words, exponent), noise
 
 
 def draw_case(rng, mod, num_taps, ebn0, cir, bank):
@@ -144,7 +156,8 @@ def main():
             for s in range(STREAMS):
                 f.write(" ".join(f"{int(np.real(h[s, k]))} {int(np.imag(h[s, k]))}" for k in range(L)) + "\n")
             f.write(" ".join(str(int(v)) for v in noise) + "\n")
-            f.write(" ".join(f"{int(np.real(v))} {int(np.imag(v))}" for v in cov_words) + "\n")
+            words, exponent = cov_words
+            f.write(" ".join(f"{int(np.real(v))} {int(np.imag(v))}" for v in words) + f" {exponent}\n")
             for p, e, row in buffer_words(zq, sres.mid_start, tables):
                 f.write(f"{p} {e} " + " ".join(f"{i} {q}" for i, q in row) + "\n")
             # expected values of the reference model

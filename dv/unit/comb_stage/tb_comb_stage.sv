@@ -169,6 +169,8 @@ module tb_comb_stage;
           job.chan.covariance[c].i = 16'(v[0]);
           job.chan.covariance[c].q = 16'(v[1]);
         end
+        n = $fscanf(fd, "%d", v[0]);
+        job.chan.cov_exp = CovExpW'(v[0]);
         for (int w = 0; w < Words; w++) begin
           n = $fscanf(fd, "%d %d", job.word_phase[w], job.word_entry[w]);
           for (int a = 0; a < NumAnt; a++) begin

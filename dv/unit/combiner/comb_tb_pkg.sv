@@ -186,6 +186,10 @@ package comb_tb_pkg;
         job_chan[j].covariance[e].i = ChW'(value_i);
         job_chan[j].covariance[e].q = ChW'(value_q);
       end
+      if ($fscanf(fd, "%h", value_i) != 1) begin
+        $fatal(1, "comb_tb_pkg: chan.txt has no covariance exponent for job %0d", j);
+      end
+      job_chan[j].cov_exp = CovExpW'(value_i);
     end
     $fclose(fd);
   endtask

@@ -13,11 +13,14 @@ import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+sys.path.insert(0, os.path.join(HERE, "..", "chanest"))
 
 from pyrmodel import chanest, combiner, measure, stimulus, sync  # noqa: E402
 from pyrmodel import params as P  # noqa: E402
 from pyrmodel import tables as T  # noqa: E402
 from pyrmodel.stimulus import GMSK, PSK8, ROTATION  # noqa: E402
+
+import chanest_model  # noqa: E402
 
 SEEDS = {"two_wave": 5201, "model": 5202, "invariants": 5203, "flow": 5204, "lambda_low": 5205}
 
@@ -148,15 +151,23 @@ def quantize_chan(ch, taps):
             v = ch.h[s, k] * CH_SCALE
             h[s, k] = sat16(v.real) + 1j * sat16(v.imag)
     noise = [int(np.clip(np.round(ch.noise[s] * CH_SCALE**2), 0, 2**32 - 1)) for s in range(STREAMS)]
-    cov = np.zeros(COV_ENTRIES, dtype=complex)
+    # The covariance as sums over the degrees of freedom, mantissas under one exponent.
+    dof = P.MIDAMBLE_LEN + 1 - 2 * taps
+    sums = {}
     for i in range(STREAMS):
         for j in range(i, STREAMS):
-            v = ch.covariance[i, j] * CH_SCALE**2 / 256.0
-            cov[cov_index(i, j)] = sat16(v.real) + (0 if i == j else 1j * sat16(v.imag))
+            v = ch.covariance[i, j] * CH_SCALE**2 * dof
+            sums[(i, j)] = (int(np.round(v.real)), 0 if i == j else int(np.round(v.imag)))
+    exponent, mant = chanest_model.cov_block(sums)
+    cov = np.zeros(COV_ENTRIES, dtype=complex)
+    for (i, j), (re, im) in mant.items():
+        cov[cov_index(i, j)] = re + 1j * im
     return {
         "h": h,
         "noise": noise,
         "cov": cov,
+        "cov_exp": exponent,
+        "dof": dof,
         "snr": chanest.db_code(ch.snr_db),
         "cir": chanest.db_code(ch.cir_db),
         "freq": int(ch.freq_word),
@@ -165,7 +176,8 @@ def quantize_chan(ch, taps):
 
 def floor_chan():
     return {"h": np.zeros((STREAMS, MAX_TAPS), dtype=complex), "noise": [0] * STREAMS,
-            "cov": np.zeros(COV_ENTRIES, dtype=complex), "snr": -32768, "cir": -32768, "freq": 0}
+            "cov": np.zeros(COV_ENTRIES, dtype=complex), "cov_exp": 0, "dof": 1, "snr": -32768, "cir": -32768,
+            "freq": 0}
 
 
 def chan_for_model(ch, codes, taps):
@@ -173,7 +185,7 @@ def chan_for_model(ch, codes, taps):
     cov = np.zeros((STREAMS, STREAMS), dtype=complex)
     for i in range(STREAMS):
         for j in range(i, STREAMS):
-            cov[i, j] = codes["cov"][cov_index(i, j)] * 256.0
+            cov[i, j] = codes["cov"][cov_index(i, j)] * 2.0 ** codes["cov_exp"] / codes["dof"]
             cov[j, i] = np.conj(cov[i, j])
     return dataclasses.replace(ch, h=codes["h"][:, :taps].copy(), covariance=cov)
 
@@ -283,7 +295,7 @@ class NoWindow(Exception):
 
 
 def saturated(codes):
-    parts = np.concatenate([codes["h"].ravel(), codes["cov"]])
+    parts = codes["h"].ravel()
     return bool(np.any(np.abs(parts.real) >= 32767) or np.any(np.abs(parts.imag) >= 32767))
 
 
@@ -291,8 +303,8 @@ def burst_job(rng, banks, index, bank, num_taps_code, settings, modulation, leve
               allow_saturation=False, tries=40):
     """Draw windows from make(tables) until sync finds the burst, then run the model.
 
-    A window whose estimate saturates a tap or a covariance entry is drawn again at half the
-    level unless allow_saturation is set, since the model knows no saturated covariance.
+    A window whose estimate saturates a tap is drawn again at half the level unless
+    allow_saturation is set.
     """
     taps = 7 if num_taps_code == 0 else num_taps_code
     tab = banks.tables(bank, taps)
@@ -341,7 +353,8 @@ def burst_job(rng, banks, index, bank, num_taps_code, settings, modulation, leve
         with SliceRecorder() as slicer:
             comb = combiner.combine(model_window(buf, where, sres.modulation), sres, chq, tab, cfg)
     except np.linalg.LinAlgError:
-        # Only a saturated covariance gets here; the combiner still runs it, unchecked.
+        # The model has no result where the loading leaves the covariance indefinite. The
+        # combiner still runs the job, unchecked.
         job["label"] += " (no model)"
         return job
     z = np.zeros(ZLEN, dtype=complex)
@@ -606,6 +619,7 @@ def chan_line(job):
     fields += [hexw(n, 32) for n in ch["noise"]]
     for e in range(COV_ENTRIES):
         fields += [hexw(ch["cov"][e].real, 16), hexw(ch["cov"][e].imag, 16)]
+    fields.append(hexw(ch["cov_exp"], 5))
     return " ".join(fields)
 
 
