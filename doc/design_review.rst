@@ -217,6 +217,36 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - low
      - Corrected in the unit document.
      - Document only
+   * - CHANEST-6
+     - The study of the covariance's form measured the output SINR against the interference covariance, not the combiner's loss against the Wiener solution, so even the exact covariance seemed to miss the 0.5 dB target at SNR 20 dB (0.55 dB). The chosen form's figures and those of an interferer 6 dB above the burst were missing, and the windows were neither rounded to 12 bits nor clipped.
+     - medium
+     - The study was run again with the combiner document's measure, on windows rounded and clipped to 12 bits, through the model's estimator and the estimator's own covariance form. The mean loss is 0.19 to 0.25 dB (GMSK) and 0.25 to 0.42 dB (8PSK) in every cell from −60 to −3 dBFS, equal to that of the former form wherever the former did not clip. The figures are in the channel estimator's document. The loading stays tr/32. The claim of more resolution than a block exponent on the averages is limited to the levels where that exponent would be 0.
+     - The study in the channel estimator's document (Covariance range), ``combiner_two_wave`` (the estimator's form through the RTL at one level)
+   * - CHANEST-7
+     - A mantissa that saturates (a sum of 2\ :sup:`15+k` − 1) is almost one step from its sum, not at most half a step as the semidefinite argument said.
+     - low
+     - Stated as at most half a step, or less than one step for a part that saturated. The pivot bound holds with either.
+     - ``chanest_range4``, ``chanest_range1`` (every mantissa exact against the model). No test builds a sum of exactly 2\ :sup:`15+k` − 1.
+   * - CHANEST-8
+     - A noiseless window leaves a residual of 0, so every entry is 0, and the section said only an impossible covariance reaches the reference unit's pivot floor.
+     - low
+     - No design change. The reference unit loads a zero trace with 1/2, so A = I/2 and the whitening is the identity, as its document states. The sentence is corrected, and the channel estimator's special cases name the zero residual.
+     - ``comb_ref_main`` (zero covariance), ``chanest_mon4`` and ``chanest_mon1`` (zero windows)
+   * - CHANEST-9
+     - It was not stated whether a job found empty keeps its mantissas or only loses its exponent.
+     - low
+     - A no-burst job of either kind leaves with all entries and ``cov_exp`` at 0, forced at the output after the rounding.
+     - Every ``chanest_*`` test (floor result of jobs found empty compared exactly), ``pyr_chanest_chk.a_no_burst_result``
+   * - CHANEST-10
+     - It was not stated when the OR of the magnitudes is cleared, so a job cut off by a reset could leave its bits in the next job's exponent.
+     - low
+     - The OR, ``cov_exp`` and the store are cleared when a job is taken, and ``cov_exp`` is registered only after the job's last entry.
+     - ``chanest_reset4``, ``chanest_reset1`` (resets in mid-job, the next job exact against the model)
+   * - CHANEST-11
+     - "The same result as on the mantissas" holds only for a double-precision model, and a bit-exact model of the reference unit would round the scaled input differently.
+     - low
+     - No design change. The reference unit's model is the double-precision ``reference_channel``, and the unit is held to it within 0.4 % of \|h\ :sub:`ref`\| plus 1 LSB per tap, as its document states.
+     - ``comb_ref_range`` (``cov_exp`` 0 to 19), ``comb_ref_main`` (any ``cov_exp``)
    * - SYNC-1
      - On multipath, bursts flagged no-burst were counted as having the right modulation and TSC.
      - high
