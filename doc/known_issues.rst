@@ -40,7 +40,7 @@ Missed targets and weaknesses
 - **8PSK BER at ±1 kHz.** The model's 8PSK floor on the ``make ber-top`` scene was traced (top-level test note, 8PSK floor in the model, ``make ber-floor``). The scene set profile and modulation from the same parity, so every 8PSK burst was on two_path or weak_lead. With that fixed the double-precision model reaches 1e-2 on the single, two_path and urban6 profiles. weak_lead floors at 8.0e-3 to 1.1e-2 from 3 or 4 of 187 bursts whose TSC blind detection takes wrongly (mostly TSC 7 taken as TSC 5) at every Eb/N0 from 3 to 40 dB. With true timing, modulation and TSC the BER falls to 1.1e-4 or less from 14 dB, and true taps, 11 taps, maximum-ratio combining and a full-state MLSE gain nothing more, so the floor lies in sync's detection over this midamble set and not in the 7-tap or 8-state structure. The detection change has not been studied. The loop's gear costs 0.44 to 0.49 dB against the NCO at the exact offset in the model, within the 0.5 dB allowed.
 - **``make ber-top`` runs.** The operating points were placed again on the corrected scene (GMSK 5.0 dB, 8PSK 12.5 dB). The target has not been run to its end on this tree, so the 0.3 dB target is not measured at the top level with the gear and the corrected scene. Generating one of its cases takes about 28 processor minutes. On the model alone its first case gives settled 8PSK 1.39e-2, 1.14e-2 and 1.27e-2 at 12.0, 12.5 and 13.0 dB, so its 8PSK operating-point rule is expected to fail until the weak_lead detection errors are removed. The last block figures, from the first case of the 6-frame scene before the gear, had GMSK at +0.03 dB (−0.02 to +0.11).
 - **``test-mon4_ber`` reach.** The run (now in ``make regress``) detects a GMSK loss of about 0.6 dB and about 10 % more 8PSK errors, not 0.3 dB. It holds the frequency loop, so the loop's share of the BER is measured only by ``make ber-top``. It takes about 11 minutes. On the corrected scene it passed with GMSK 97 block errors against the model's 88 and 8PSK 195 against 204.
-- **Interferer bursts at the MON4 top.** ``mon4_interferer`` makes 34 bit errors against the model's 28, within the limit of 61. With an earlier model the excess sat on one burst where the decision-directed combiner meets a zero-margin decision, and the model's combiner on the block's loaded burst made 12 errors there against the block's 10.
+- **Interferer bursts at the MON4 top.** ``mon4_interferer`` makes 30 bit errors against the model's 28, within the limit of 61. With an earlier model the excess sat on one burst where the decision-directed combiner meets a zero-margin decision, and the model's combiner on the block's loaded burst made 12 errors there against the block's 10.
 - **Top-level bit-error limit.** The benches apply F m + 3√(F m) with F from model runs at 0.3 dB less SINR (top-level test note). Cases without their own run use F = 1.5, the steepest measured.
 - **Reference model, loops.** Sync and the channel estimator run in the units' integers at the top level, and the model's CORDIC follows the estimator's bit by bit, so both builds compare timing, SNR and ``freq_error`` exactly while a carrier is in step with the model. A record at another gain or with a clipped sample is compared by tolerance, and so is every later record of a carrier whose loops took a different estimate. The MON4 C/I is still held to the CORDIC's bound and the MON4 noise to one step.
 - **AGC step without a clip in the model.** The model's gain step for a slot without a clip is computed in floating-point dB and rounded, not by the integer level and ``floor((err · 2041 + 2^15) / 2^16)`` of the scheduler document, so it can differ by one code in rare cases. No top-level test runs long enough to check a gain after a clipped slot (``top_agc`` runs 1.6 frames).

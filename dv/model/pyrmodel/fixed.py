@@ -210,6 +210,19 @@ def estimate(samples, sres, tables, cfg):
                 noise[row] = min(max(are, 0), unit.NOISE_MAX)
     noise_total = int(noise.sum())
 
+    # The combiner sees the sums over the observations as mantissas under one exponent per job.
+    sums = {}
+    for r in range(streams):
+        for c in range(r, streams):
+            sums[(r, c)] = (int(np.dot(e_i[r], e_i[c]) + np.dot(e_q[r], e_q[c])),
+                            int(np.dot(e_q[r], e_i[c]) - np.dot(e_i[r], e_q[c])))
+    cov_exp, mant = unit.cov_block(sums)
+    dof = n_obs - taps
+    delivered = np.zeros((streams, streams), dtype=complex)
+    for (r, c), (mre, mim) in mant.items():
+        delivered[r, c] = complex(mre, mim) * 2.0**cov_exp / dof
+        delivered[c, r] = complex(mre, -mim) * 2.0**cov_exp / dof
+
     # SNR and C/I
     if energy == 0:
         snr = DB_MIN
@@ -261,7 +274,7 @@ def estimate(samples, sres, tables, cfg):
     return ChanResult(
         h=h,
         residual=(e_i + 1j * e_q) / CH_FRAC,
-        covariance=avg / NOISE_FRAC,
+        covariance=delivered / NOISE_FRAC,
         noise=noise / NOISE_FRAC,
         signal=signal,
         noise_floor=floor,
