@@ -675,7 +675,7 @@ The presence decision runs beside the logarithms and left both figures of MON4 u
 Timing
 ------
 
-We synthesized the MON4 estimator alone at the slow corner with the project's constraints and the layout flow's synthesis settings. By the estimate of the layout the 2,778 ps clock is met with 9 ps to spare, and the critical path is the 16x16 product in the lanes. The unit has 123,442 cells, 24,661 of them registers, of which 6,656 hold the two sample RAMs. The rotation step is formed from two 16-bit partial products over two cycles to keep it off the critical path.
+We synthesized the MON4 estimator alone at the slow corner with the project's constraints and the layout flow's synthesis settings. By the estimate of the layout the 2,778 ps clock is met with 23 ps to spare, and the critical path is the 16x16 product in the lanes. The unit has 130,490 cells, 26,638 of them registers, of which 6,656 hold the two sample RAMs and 2,736 the covariance sums (``make synth SYNTH_TOP=pyr_chanest SYNTH_FLIST="rtl/common/common.f rtl/chanest/deps.f rtl/chanest/rtl.f" SYNTH_DIR=build/synth_chanest``). The rotation step is formed from two 16-bit partial products over two cycles to keep it off the critical path.
 
 Resets
 ------
