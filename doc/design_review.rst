@@ -220,7 +220,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - CHANEST-6
      - The study of the covariance's form measured the output SINR against the interference covariance, not the combiner's loss against the Wiener solution, so even the exact covariance seemed to miss the 0.5 dB target at SNR 20 dB (0.55 dB). The chosen form's figures and those of an interferer 6 dB above the burst were missing, and the windows were neither rounded to 12 bits nor clipped.
      - medium
-     - The study was run again with the combiner document's measure, on windows rounded and clipped to 12 bits, through the model's estimator and the estimator's own covariance form. The mean loss is 0.19 to 0.25 dB (GMSK) and 0.25 to 0.42 dB (8PSK) in every cell from −60 to −3 dBFS, equal to that of the former form wherever the former did not clip. The figures are in the channel estimator's document. The loading stays tr/32. The claim of more resolution than a block exponent on the averages is limited to the levels where that exponent would be 0.
+     - The study was run again with the combiner document's measure, on windows rounded and clipped to 12 bits, through the model's estimator and the estimator's own covariance form. From −50 to −3 dBFS the mean loss is 0.19 to 0.25 dB (GMSK) and 0.25 to 0.43 dB (8PSK), but for one cell (C/I −6 dB, −50 dBFS, SNR 20 dB) where one burst that both forms lose brings the mean to 0.70 dB. At −60 dBFS, where the rounding of the samples dominates, it is 0.27 and 0.46 dB. From −20 to −40 dBFS it equals the former form's, which clips from −12 dBFS up. The figures are in the channel estimator's document. The loading stays tr/32. The claim of more resolution than a block exponent on the averages is limited to the levels where that exponent would be 0.
      - The study in the channel estimator's document (Covariance range), ``combiner_two_wave`` (the estimator's form through the RTL at one level)
    * - CHANEST-7
      - A mantissa that saturates (a sum of 2\ :sup:`15+k` − 1) is almost one step from its sum, not at most half a step as the semidefinite argument said.
