@@ -234,7 +234,7 @@ The other values keep their range at every level that 12-bit samples give. A tap
 Covariance range
 ~~~~~~~~~~~~~~~~
 
-The residual reaches the range of the samples whenever an interferer is as strong as the burst, so the covariance must cover every residual that 12-bit samples give, down to the few LSB of a weak burst. We compared the block exponent on the sums above with the former form, sat16((avg\ :sub:`ij` + 128) >> 8), which saturates at 131,068 LSB\ :sup:`2` (a residual of about −15 dBFS per stream), on the combiner's two-wave case: four λ/2 elements, the desired burst at 0°, an interferer at −40° with another TSC, white noise, L = 7, 48 bursts a cell (seed 5301). The windows were scaled to the total power per antenna given (burst, interferer and noise, against a full-scale complex amplitude of 2048), rounded and clipped to 12 bits, and passed through the model's estimator, the covariance form under test and the model's combiner. For the interferer 6 dB above the burst its midamble was replaced by random symbols, as sync would otherwise take it for the burst. Where the former form's clipped matrix was indefinite the reference unit's pivot floor was emulated, and where the model's combiner then gave no result the burst is counted as failed and left out of the mean.
+The residual reaches the range of the samples whenever an interferer is as strong as the burst, so the covariance must cover every residual that 12-bit samples give, down to the few LSB of a weak burst. We compared the block exponent on the sums above with the former form, sat16((avg\ :sub:`ij` + 128) >> 8), which saturates at 131,068 LSB\ :sup:`2` (a residual of about −15 dBFS per stream), on the combiner's two-wave case: four λ/2 elements, the desired burst at 0°, an interferer at −40° with another TSC, white noise, L = 7, 48 bursts a cell (seed 5301, ``dv/unit/combiner/cov_range_study.py``). The windows were scaled to the total power per antenna given (burst, interferer and noise, against a full-scale complex amplitude of 2048), rounded and clipped to 12 bits, and passed through the model's estimator, the covariance form under test and the model's combiner. For the interferer 6 dB above the burst its midamble was replaced by random symbols, as sync would otherwise take it for the burst. Where the former form's clipped matrix was indefinite the reference unit's pivot floor was emulated, and where the model's combiner then gave no result the burst is counted as failed and left out of the mean.
 
 Each cell gives the mean loss against the Wiener solution, as the combiner document defines it, in dB, with the block exponent first and the former form second, and the former form's failed bursts in brackets. The target is 0.5 dB. ``cov_exp`` ran from 14 to 16 at −3 dBFS, 11 to 13 at −12 dBFS, 5 to 7 at −30 dBFS, 0 or 1 at −50 dBFS and 0 at −60 dBFS.
 
@@ -294,7 +294,7 @@ Each cell gives the mean loss against the Wiener solution, as the combiner docum
 
 With 8PSK and C/I 0 dB the block exponent gave 0.43 and 0.25 dB at −6 dBFS (former form 2.48 and 1.49 dB, 14 failed bursts each), 0.42 and 0.25 at −12 dBFS (the same with the former form) and 0.39 and 0.26 at −50 dBFS (former form 0.98 and 0.38), at SNR 10 and 20 dB.
 
-The block exponent meets the target in every cell but one. From −20 to −40 dBFS it equals the former form, which clips from −12 dBFS up. The exception, C/I −6 dB at −50 dBFS and SNR 20 dB, is one burst that both forms lose (the 95th percentile is 0.48 dB). At −60 dBFS the burst is about 1.4 LSB rms, the rounding of the samples is the larger part of the noise and both forms lose 0.43 to 0.46 dB. At −50 dBFS the former form's step of 4 LSB\ :sup:`2` costs 8PSK bursts (0.98 against 0.39 dB at SNR 10 dB). In a first run, with the windows not rounded to 12 bits and the loss taken against the exact covariance, we also tried a fixed shift of 12 in place of 8, which removed the clip but lost 2.8 to 4.3 dB at −40 dBFS, where its entries keep too few bits, and a block exponent on the averages, which matched the exact covariance in every cell. We did not take the unrounded 35-bit averages into the reference unit either. They would serve as well but widen the channel result by 36 x 38 bits, which the loader and both banks of the combiner stage would have to hold. The block exponent adds 5 bits. Against a block exponent on the averages the sums keep 13 to 25 times the resolution only where that exponent would be 0, below about −35 dBFS, and need no rounding of the average first.
+The block exponent meets the target in every cell but one. From −20 to −40 dBFS it equals the former form, which clips from −12 dBFS up. The exception, C/I −6 dB at −50 dBFS and SNR 20 dB, is one burst that both forms lose (the 95th percentile is 0.48 dB). Such bursts come with the stronger interferer at any level: with the interferer's TSC drawn otherwise, the cell at −6 dBFS and SNR 20 dB read 0.56 dB, of which one burst lost 16.3 dB and the other 47 at most 0.55 dB. At −60 dBFS the burst is about 1.4 LSB rms, the rounding of the samples is the larger part of the noise and both forms lose 0.43 to 0.46 dB. At −50 dBFS the former form's step of 4 LSB\ :sup:`2` costs 8PSK bursts (0.98 against 0.39 dB at SNR 10 dB). In a first run, with the windows not rounded to 12 bits and the loss taken against the exact covariance, we also tried a fixed shift of 12 in place of 8, which removed the clip but lost 2.8 to 4.3 dB at −40 dBFS, where its entries keep too few bits, and a block exponent on the averages, which matched the exact covariance in every cell. We did not take the unrounded 35-bit averages into the reference unit either. They would serve as well but widen the channel result by 36 x 38 bits, which the loader and both banks of the combiner stage would have to hold. The block exponent adds 5 bits. Against a block exponent on the averages the sums keep 13 to 25 times the resolution only where that exponent would be 0, below about −35 dBFS, and need no rounding of the average first.
 
 Coherent interference
 ~~~~~~~~~~~~~~~~~~~~~
