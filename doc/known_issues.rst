@@ -22,6 +22,8 @@ Failing tests
      - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.1 % of 800 pairs (target 99.5 %), measured after the channel estimator's presence decision. The far floor that holds clean bursts under the 0.5 % limit costs about 0.7 points against a floor of the noise alone.
    * - ``sync_cochannel_a1``
      - The same case with one antenna is flagged in 56.1 % of 800 pairs, because the two bursts' cross term hides the weaker peak and the far floor holds 3/16 of the stronger one, and 21.5 % of the pairs are found empty by the channel estimator.
+   * - ``mon4_detect``
+     - The block flags 2 of the case's 244 detection-target bursts ambiguous, where the case allows 1 (0.5 % rounded down), and the model flags the same two. The ambiguity rule flags 0.30 % of 20,000 such bursts in the model (``make sync-ambiguity-study``), at which 2 or more flags in 244 bursts come with a chance of about 17 %, and the longer ``mon4_detect_long`` (``make regress``) flags 3 of 1,012 (0.30 %) within its limit of 5. A case of 244 bursts cannot tell a rule at 0.3 % from one at the limit, so this one fails on its fixed seed.
    * - ``top_shortwindow``
      - With consecutive slots captured through a window that closes before the guard strobe of its slot, the estimate of slot s + 1 reaches the loop hold before the strobe that applies slot s, and the hold keeps only the newer one. Every estimate is then dropped (``LATE_COUNT`` rises by two a burst), ``nco_freq`` and ``NCO_NOW`` stay at ``SET_NCO``. The resampler's hold drops the timing estimates in the same way, so the bursts stay at their offsets.
    * - ``top_fastinput``
