@@ -9,7 +9,7 @@ import numpy as np
 from nco_model import (INDEX_MOD, LATENCY, MAX_ANT, NCO_MOD, NUM_CARRIERS, NcoModel,
                        signed32)
 
-SEEDS = {"tone": 101, "loop": 202, "late": 303, "reset": 404, "gear": 505}
+SEEDS = {"tone": 101, "loop": 202, "late": 303, "reset": 404, "gear": 505, "short": 606}
 FRAME = 96  # cycles between front-end frames in these tests
 STROBE_OFFSET = 40  # strobe of carrier c at frame cycle STROBE_OFFSET + c
 SETTINGS_OFFSET = 37
@@ -331,6 +331,63 @@ def scenario_loop(sc):
     sc.add(end, "X")
 
 
+def scenario_short(sc):
+    """Pull-in with every slot captured through a short window: the estimate of a
+    burst arrives before the strobe that ends its own slot, so two estimates of a
+    carrier wait at every strobe and each must be applied at its own."""
+    rng = sc.rng
+    slot_frames = 8
+    slots = 48
+    limit = hz_to_word(PULL_IN_HZ)
+    carriers = list(range(16))
+    bases = {}
+    for c in carriers:
+        bases[c] = hz_to_word(float(rng.uniform(-90000, 90000)))
+        offset = (900.0 if c % 2 == 0 else -800.0) * (1.0 if c < 8 else 0.5)
+        if c < 8:
+            sc.settings(2, c, bases[c], **GEAR, bin_index=c, enable=1)
+        else:
+            sc.settings(2, c, bases[c], 2, 5, bin_index=c, enable=1)
+        sc.tones[c] = ((bases[c] + hz_to_word(offset)) % NCO_MOD, 0)
+    sc.add(5, "C")
+    slot_index = {c: 8 * int(rng.integers(0, 1 << 22)) + 7 for c in carriers}
+    for fr in range(1, (slots + 2) * slot_frames + 1):
+        for c in carriers:
+            sc.word(fr * FRAME + c, c, clipped=0)
+
+    probe = NcoModel(sc.num_ant)
+    for c in carriers:
+        if c < 8:
+            probe.set_settings(c, bases[c], GEAR["kp"], GEAR["ki"], GEAR["acq_kp"], GEAR["acq_count"], c, 1)
+        else:
+            probe.set_settings(c, bases[c], 2, 5, 0, 0, c, 1)
+    probe.clear()
+    words = {c: [] for c in carriers}
+    for s in range(slots + 2):
+        for c in carriers:
+            cycle = (1 + s * slot_frames) * FRAME + STROBE_OFFSET + c
+            index = slot_index[c] + 1 + s
+            frame, slot = divmod(index, 8)
+            if s >= 1:
+                # burst of the slot that this strobe ends, measured with its own word
+                err = signed32(sc.tones[c][0] - words[c][s - 1])
+                when = cycle - int(rng.integers(FRAME, slot_frames * FRAME // 2))
+                probe.estimate(c, *divmod(index - 1, 8), err)
+                sc.estimate(when, c, index - 1, err)
+            probe.strobe(c, frame, slot, int(slot == 0))
+            sc.strobe(cycle, c, index, int(slot == 0))
+            words[c].append(probe.carriers[c].word)
+            sc.check_word(cycle + FRAME // 4, c)
+            if s >= PULL_IN_BURSTS:
+                sc.check_pull_in(cycle + FRAME // 4, c, sc.tones[c][0], limit)
+    end = (slots + 3) * slot_frames * FRAME
+    for s in range(4, slots, 8):
+        sc.check_late((1 + s * slot_frames) * FRAME + CHECK_OFFSET)
+    sc.check_late(end - 10)
+    sc.add(end, "X")
+    assert probe.late == 0 and len(probe.applied) == len(carriers) * slots, (probe.late, len(probe.applied))
+
+
 def scenario_gear(sc):
     """Pull-in from +-1 kHz with the recommended gear and slightly noisy estimates, then a
     commit that moves the base word by 500 Hz (a third of the carriers), changes the bin
@@ -411,6 +468,8 @@ def scenario_late(sc):
             index = base[c] + 1 + s
             if c == 4 and s >= 20:
                 index += 16  # the frame model jumps ahead
+            if c == 4 and s >= 32:
+                index += 16
             sc.strobe(strobe_cycle(c, s), c, index)
             sc.check_word(strobe_cycle(c, s) - 3, c)
             sc.check_word(strobe_cycle(c, s) + 10, c)
@@ -429,12 +488,21 @@ def scenario_late(sc):
     # carrier 2: an old burst, then a good one
     sc.estimate(strobe_cycle(2, 10) + 7, 2, idx(2, 3), 7000000)
     sc.estimate(strobe_cycle(2, 11) + 7, 2, idx(2, 10), -7000000)
-    # carrier 3: a second estimate replaces the first while it waits
+    # carrier 3: two estimates held at once, each applied at its own strobe, then
+    # one replaced by a second estimate of the same burst, then a third while two wait
     sc.estimate(strobe_cycle(3, 5) + 9, 3, idx(3, 4), 1000000)
     sc.estimate(strobe_cycle(3, 5) + 19, 3, idx(3, 5), 2000000)
-    # carrier 4: its strobe is skipped by a jump of the frame model
+    sc.estimate(strobe_cycle(3, 10) + 9, 3, idx(3, 10), 1500000)
+    sc.estimate(strobe_cycle(3, 10) + 19, 3, idx(3, 10), -2500000)
+    sc.estimate(strobe_cycle(3, 20) + 9, 3, idx(3, 20), 3300000)
+    sc.estimate(strobe_cycle(3, 20) + 19, 3, idx(3, 21), -3300000)
+    sc.estimate(strobe_cycle(3, 20) + 29, 3, idx(3, 24), 4400000)
+    # carrier 4: its strobe is skipped by a jump of the frame model, with one and
+    # then with two estimates waiting
     sc.estimate(strobe_cycle(4, 19) + 9, 4, idx(4, 19), 3000000)
     sc.estimate(strobe_cycle(4, 25) + 9, 4, idx(4, 25) + 16, 3000000)
+    sc.estimate(strobe_cycle(4, 30) + 9, 4, idx(4, 30) + 16, -3000000)
+    sc.estimate(strobe_cycle(4, 30) + 19, 4, idx(4, 31) + 16, 2000000)
     # carrier 5: before its first strobe
     sc.estimate(strobe_cycle(5, 0) - 50, 5, idx(5, -2), 8000000)
     # carrier 6: far ahead, waits for its strobe
@@ -495,7 +563,7 @@ def main():
     scenario, num_ant, casedir = sys.argv[1], int(sys.argv[2]), sys.argv[3]
     sc = Scenario(num_ant, SEEDS[scenario] + num_ant)
     {"tone": scenario_tone, "loop": scenario_loop, "late": scenario_late,
-     "reset": scenario_reset, "gear": scenario_gear}[scenario](sc)
+     "reset": scenario_reset, "gear": scenario_gear, "short": scenario_short}[scenario](sc)
     kept, model = sc.run(casedir)
     print(f"gen_nco: {scenario}, {num_ant} antennas, {len(sc.events)} events, "
           f"{kept} output words, {model.late} late estimates, {len(model.applied)} applied")

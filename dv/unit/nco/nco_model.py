@@ -7,6 +7,7 @@ NCO_MOD = 1 << NCO_BITS
 INDEX_MOD = 1 << 25  # {frame, slot}
 LATENCY = 8
 COUNT_MAX = (1 << 7) - 1  # acquisition count
+HOLD_DEPTH = 2  # estimates held per carrier
 PHASE_BITS = 13
 AMPLITUDE = 32767
 IQ_MAX = 2047
@@ -26,6 +27,33 @@ def round_shift(value, shift):
 def index_after(a, b):
     diff = (a - b) % INDEX_MOD
     return diff != 0 and diff < INDEX_MOD // 2
+
+
+def hold_insert(held, target, error):
+    """Adds an on-time estimate to a carrier's hold; returns the estimates dropped.
+    One with the same target is replaced, and a third estimate is dropped."""
+    for n, (t, _e) in enumerate(held):
+        if t == target:
+            held[n] = (target, error)
+            return 1
+    if len(held) < HOLD_DEPTH:
+        held.append((target, error))
+        return 0
+    return 1
+
+
+def hold_strobe(held, index):
+    """Strobe starting slot index; returns the applied error or None and the drops."""
+    hit = None
+    dropped = 0
+    for t, e in list(held):
+        if t == index:
+            hit = e
+            held.remove((t, e))
+        elif index_after(index, t):
+            dropped += 1
+            held.remove((t, e))
+    return hit, dropped
 
 
 def trig(phase):
@@ -65,7 +93,7 @@ class Carrier:
         self.count = 0  # estimates applied since the last restart, saturating
         self.seen = False
         self.last = 0
-        self.pending = None  # (target, error)
+        self.pending = []  # (target, error), at most HOLD_DEPTH
 
     @property
     def word(self):
@@ -101,22 +129,13 @@ class NcoModel:
         if c.seen and not index_after(target, c.last):
             self.late += 1
             return
-        if c.pending is not None:
-            self.late += 1
-        c.pending = (target, signed32(error))
+        self.late += hold_insert(c.pending, target, signed32(error))
 
     def strobe(self, carrier, frame, slot, boundary):
         c = self.carriers[carrier]
         index = (frame * 8 + slot) % INDEX_MOD
-        hit = None
-        if c.pending is not None:
-            target, error = c.pending
-            if target == index:
-                hit = error
-                c.pending = None
-            elif index_after(index, target):
-                self.late += 1
-                c.pending = None
+        hit, dropped = hold_strobe(c.pending, index)
+        self.late += dropped
         c.seen = True
         c.last = index
         # A boundary takes the settings, then restarts, then applies the estimate.

@@ -9,7 +9,7 @@ import numpy as np
 from resamp_model import (INDEX_MOD, MAX_ANT, NUM_CARRIERS, RAMP_LIMIT, SLOT_QSYM,
                           ResamplerModel, round_shift)
 
-SEEDS = {"farrow": 11, "loop": 22, "ramp": 33, "late": 44, "reset": 55}
+SEEDS = {"farrow": 11, "loop": 22, "ramp": 33, "late": 44, "reset": 55, "short": 66}
 FRAME = 200  # cycles between front-end frames in these tests
 STROBE_OFFSET = 120  # strobe of carrier c at frame cycle STROBE_OFFSET + c
 TONE_FREQ = 1.0 / 16.0  # cycles per input sample
@@ -227,8 +227,10 @@ def scenario_farrow(sc):
     sc.add((frames + 2) * FRAME, "X")
 
 
-def loop_run(sc, gain_shift, ramp_max, guard, delays, slot_frames, slots, converge):
-    """Timing loop driven by the residual of a burst-level model of the loop."""
+def loop_run(sc, gain_shift, ramp_max, guard, delays, slot_frames, slots, converge, early=False):
+    """Timing loop driven by the residual of a burst-level model of the loop. With
+    early set, each burst's estimate arrives before the strobe that ends its own slot,
+    as with a short window, so two estimates of a carrier wait at every strobe."""
     sc.config(2, gain_shift, ramp_max, guard)
     carriers = sorted(delays)
     for c in carriers:
@@ -249,10 +251,14 @@ def loop_run(sc, gain_shift, ramp_max, guard, delays, slot_frames, slots, conver
                 error = delays[c] - applied[c][s - 1]
                 correction = error if gain_shift == 0 else round_shift(error, gain_shift)
                 applied[c].append(applied[c][-1] + max(-reach, min(reach, correction)))
-                when = cycle - int(sc.rng.integers(FRAME, slot_frames * FRAME // 2))
-                sc.estimate(when, c, index[c] - 2, error)
+                if not early:
+                    when = cycle - int(sc.rng.integers(FRAME, slot_frames * FRAME // 2))
+                    sc.estimate(when, c, index[c] - 2, error)
             else:
                 applied[c].append(applied[c][-1])
+            if early and s + 1 < slots:
+                when = cycle - int(sc.rng.integers(FRAME, slot_frames * FRAME // 2))
+                sc.estimate(when, c, index[c] - 1, delays[c] - applied[c][s])
             sc.strobe(cycle, c, index[c])
             if s >= converge:
                 assert abs(delays[c] - applied[c][s]) <= CONVERGED, (c, s, applied[c][s])
@@ -270,6 +276,12 @@ def scenario_ramp(sc):
     """Large corrections across input sample boundaries with a wide ramp."""
     delays = {0: 845, 1: -845, 2: -600, 3: 700, 4: 300, 5: -300}
     loop_run(sc, 1, 16, 596, delays, slot_frames=12, slots=34, converge=20)
+
+
+def scenario_short(sc):
+    """Pull-in with every slot captured through a short window."""
+    delays = {0: 128, 1: -128, 2: 90, 3: -90, 4: 45, 5: -45, 6: 127, 7: -127}
+    loop_run(sc, 2, 4, 616, delays, slot_frames=12, slots=30, converge=13, early=True)
 
 
 def scenario_late(sc):
@@ -293,6 +305,8 @@ def scenario_late(sc):
             index = base[c] + 1 + s
             if c == 4 and s >= 12:
                 index += 16
+            if c == 4 and s >= 22:
+                index += 16
             sc.strobe(strobe_cycle(c, s), c, index)
 
     def idx(c, s):
@@ -305,10 +319,19 @@ def scenario_late(sc):
     sc.estimate(strobe_cycle(1, 12), 1, idx(1, 5), 50)
     sc.estimate(strobe_cycle(2, 10) + 7, 2, idx(2, 3), 70)
     sc.estimate(strobe_cycle(2, 11) + 7, 2, idx(2, 10), -70)
+    # two held at once, a second estimate of one burst, a third while two wait
     sc.estimate(strobe_cycle(3, 5) + 9, 3, idx(3, 4), 100)
     sc.estimate(strobe_cycle(3, 5) + 19, 3, idx(3, 5), -200)
+    sc.estimate(strobe_cycle(3, 10) + 9, 3, idx(3, 10), 150)
+    sc.estimate(strobe_cycle(3, 10) + 19, 3, idx(3, 10), -250)
+    sc.estimate(strobe_cycle(3, 20) + 9, 3, idx(3, 20), 330)
+    sc.estimate(strobe_cycle(3, 20) + 19, 3, idx(3, 21), -330)
+    sc.estimate(strobe_cycle(3, 20) + 29, 3, idx(3, 24), 440)
+    # strobes skipped by jumps of the frame model, with one and with two waiting
     sc.estimate(strobe_cycle(4, 11) + 9, 4, idx(4, 11), 30)
     sc.estimate(strobe_cycle(4, 15) + 9, 4, idx(4, 15) + 16, 30)
+    sc.estimate(strobe_cycle(4, 20) + 9, 4, idx(4, 20) + 16, -40)
+    sc.estimate(strobe_cycle(4, 20) + 19, 4, idx(4, 21) + 16, 60)
     sc.estimate(strobe_cycle(5, 0) - 50, 5, idx(5, -2), 80)
     sc.estimate(strobe_cycle(6, 2) + 9, 6, idx(6, 12), 90)
     for s in range(2, 12):
@@ -370,7 +393,7 @@ def main():
     scenario, num_ant, casedir = sys.argv[1], int(sys.argv[2]), sys.argv[3]
     sc = Scenario(num_ant, SEEDS[scenario] + num_ant)
     {"farrow": scenario_farrow, "loop": scenario_loop, "ramp": scenario_ramp,
-     "late": scenario_late, "reset": scenario_reset}[scenario](sc)
+     "late": scenario_late, "reset": scenario_reset, "short": scenario_short}[scenario](sc)
     outputs, model = sc.run(casedir)
     print(f"gen_resamp: {scenario}, {num_ant} antennas, {len(sc.events)} events, "
           f"{len(outputs)} output words, {model.late} late estimates")

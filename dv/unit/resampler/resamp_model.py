@@ -9,11 +9,39 @@ SLOT_QSYM = 625
 IQ_MAX = 2047
 IQ_MIN = -2048
 THIRD = 43691
+HOLD_DEPTH = 2  # estimates held per carrier
 
 
 def index_after(a, b):
     diff = (a - b) % INDEX_MOD
     return diff != 0 and diff < INDEX_MOD // 2
+
+
+def hold_insert(held, target, error):
+    """Adds an on-time estimate to a carrier's hold; returns the estimates dropped.
+    One with the same target is replaced, and a third estimate is dropped."""
+    for n, (t, _e) in enumerate(held):
+        if t == target:
+            held[n] = (target, error)
+            return 1
+    if len(held) < HOLD_DEPTH:
+        held.append((target, error))
+        return 0
+    return 1
+
+
+def hold_strobe(held, index):
+    """Strobe starting slot index; returns the applied error or None and the drops."""
+    hit = None
+    dropped = 0
+    for t, e in list(held):
+        if t == index:
+            hit = e
+            held.remove((t, e))
+        elif index_after(index, t):
+            dropped += 1
+            held.remove((t, e))
+    return hit, dropped
 
 
 def round_shift(value, shift):
@@ -53,7 +81,7 @@ class Carrier:
         self.history = []  # (clipped, samples), oldest first, at most 3
         self.seen = False
         self.last = 0
-        self.pending = None
+        self.pending = []  # (target, error), at most HOLD_DEPTH
         self.inputs = 0  # words taken since reset
         self.outputs = 0
         self.applied = 0  # total ramp applied since reset, 1/256 sample
@@ -80,22 +108,16 @@ class ResamplerModel:
         if c.seen and not index_after(target, c.last):
             self.late += 1
             return
-        if c.pending is not None:
-            self.late += 1
-        c.pending = (target, error)
+        self.late += hold_insert(c.pending, target, error)
 
     def strobe(self, carrier, frame, slot):
         c = self.carriers[carrier]
         index = (frame * 8 + slot) % INDEX_MOD
         correction = 0
-        if c.pending is not None:
-            target, error = c.pending
-            if target == index:
-                correction = error if self.gain_shift == 0 else round_shift(error, self.gain_shift)
-                c.pending = None
-            elif index_after(index, target):
-                self.late += 1
-                c.pending = None
+        hit, dropped = hold_strobe(c.pending, index)
+        self.late += dropped
+        if hit is not None:
+            correction = hit if self.gain_shift == 0 else round_shift(hit, self.gain_shift)
         c.seen = True
         c.last = index
         c.ramp = correction

@@ -18,5 +18,6 @@ $(eval $(call resamp_case,resampler_farrow_ant1,farrow,1,dv/unit/resampler/ant1.
 $(eval $(call resamp_case,resampler_loop,loop,4,))
 $(eval $(call resamp_case,resampler_ramp,ramp,4,))
 $(eval $(call resamp_case,resampler_late,late,4,))
+$(eval $(call resamp_case,resampler_short,short,4,))
 $(eval $(call resamp_case,resampler_reset,reset,4,))
 $(eval $(call resamp_case,resampler_reset_ant1,reset,1,dv/unit/resampler/ant1.f))
