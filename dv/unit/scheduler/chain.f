@@ -1,0 +1,1 @@
+dv/unit/scheduler/tb_sched_chain.sv
