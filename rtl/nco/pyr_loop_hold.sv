@@ -1,4 +1,4 @@
-// Holds each carrier's loop estimate until the guard strobe that starts slot s + 2.
+// Holds up to two loop estimates per carrier, each until the guard strobe that starts slot s + 2.
 module pyr_loop_hold
   import pyr_pkg::*;
 #(
@@ -25,31 +25,36 @@ module pyr_loop_hold
 );
 
   localparam logic [IndexW-1:0] ApplyDelay = IndexW'(2);  // slots from the burst to its strobe
-  localparam int unsigned OwedW = 3;
+  localparam int unsigned Depth = 2;  // estimates held per carrier
+  localparam logic [IndexW-1:0] HoldAhead = IndexW'(3);  // slots a held target may lead
+  localparam int unsigned DroppedW = 2;
+  localparam int unsigned OwedW = 7;
 
-  // Index a is strictly after index b when a - b is nonzero and less than half the range.
-  function automatic logic index_after(input logic [IndexW-1:0] a, input logic [IndexW-1:0] b);
+  // Index a is ahead of index b when a - b is 1 to HoldAhead. A held target is never
+  // further ahead than that, so a target outside the range is dropped as late, also one
+  // left from before a frame number load.
+  function automatic logic index_ahead(input logic [IndexW-1:0] a, input logic [IndexW-1:0] b);
     logic [IndexW-1:0] diff;
     diff = a - b;
-    return (diff != '0) && !diff[IndexW-1];
+    return (diff != '0) && (diff <= HoldAhead);
   endfunction
 
   // PER-CARRIER STATE
-  logic [NumCarriers-1:0]             seen_q;  // a strobe has passed since reset
-  logic [NumCarriers-1:0][IndexW-1:0] last_q;  // slot started by the last strobe
-  logic [NumCarriers-1:0]             pend_valid_q;
-  logic [NumCarriers-1:0][IndexW-1:0] pend_target_q;
-  logic [NumCarriers-1:0][  ErrW-1:0] pend_error_q;
+  logic [NumCarriers-1:0]                         seen_q;  // a strobe has passed since reset
+  logic [NumCarriers-1:0][IndexW-1:0]             last_q;  // slot started by the last strobe
+  logic [NumCarriers-1:0][ Depth-1:0]             pend_valid_q;
+  logic [NumCarriers-1:0][ Depth-1:0][IndexW-1:0] pend_target_q;
+  logic [NumCarriers-1:0][ Depth-1:0][  ErrW-1:0] pend_error_q;
 
   // Q1: INPUT REGISTERS
-  logic                               strobe_valid_q1;
-  logic [   CarrierW-1:0]             strobe_carrier_q1;
-  logic [     IndexW-1:0]             strobe_index_q1;
-  logic                               strobe_boundary_q1;
-  logic                               est_valid_q1;
-  logic [   CarrierW-1:0]             est_carrier_q1;
-  logic [     IndexW-1:0]             est_target_q1;
-  logic [       ErrW-1:0]             est_error_q1;
+  logic                                           strobe_valid_q1;
+  logic [   CarrierW-1:0]                         strobe_carrier_q1;
+  logic [     IndexW-1:0]                         strobe_index_q1;
+  logic                                           strobe_boundary_q1;
+  logic                                           est_valid_q1;
+  logic [   CarrierW-1:0]                         est_carrier_q1;
+  logic [     IndexW-1:0]                         est_target_q1;
+  logic [       ErrW-1:0]                         est_error_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,8 +118,8 @@ module pyr_loop_hold
     end
   end
 
-  assign late_by_state = est_seen_q1 && !index_after(est_target_q1, est_last_q1);
-  assign late_by_strobe = strobe_valid_q2 && (strobe_carrier_q2 == est_carrier_q1) && !index_after(
+  assign late_by_state = est_seen_q1 && !index_ahead(est_target_q1, est_last_q1);
+  assign late_by_strobe = strobe_valid_q2 && (strobe_carrier_q2 == est_carrier_q1) && !index_ahead(
       est_target_q1, strobe_index_q2
   );
 
@@ -149,44 +154,68 @@ module pyr_loop_hold
   end
 
   // Q2: ESTIMATE ARRIVAL
-  logic est_late;
-  logic est_keep;
-  logic est_replace;
+  // An on-time estimate replaces a held one with the same target, else takes a free
+  // entry. With both entries held for other targets it is dropped.
+  logic                         est_late;
+  logic                         est_keep;
+  logic                         est_replace;
+  logic                         est_reject;
+  logic                         est_insert;
+  logic [Depth-1:0]             est_held_valid;
+  logic [Depth-1:0][IndexW-1:0] est_held_target;
+  logic [Depth-1:0]             est_same;
+  logic                         est_slot;
 
   assign est_late = est_valid_q2 && est_late_q2;
   assign est_keep = est_valid_q2 && !est_late_q2;
-  logic est_pending_q2;
 
   always_comb begin
-    est_pending_q2 = 1'b0;
+    est_held_valid  = '0;
+    est_held_target = '0;
     for (int unsigned c = 0; c < NumCarriers; c++) begin
       if (est_carrier_q2 == CarrierW'(c)) begin
-        est_pending_q2 = pend_valid_q[c];
+        est_held_valid  = pend_valid_q[c];
+        est_held_target = pend_target_q[c];
       end
     end
   end
 
-  assign est_replace = est_keep && est_pending_q2;
-
-  // Q2: STROBE
-  // The strobe is compared with the stored estimate and with the arriving one in
-  // parallel, so that the bypass only selects between finished comparisons.
-  logic              bypass;
-  logic              stored_valid;
-  logic [IndexW-1:0] stored_target;
-  logic              stored_hit;
-  logic              stored_stale;
-  logic              bypass_hit;
-  logic              bypass_stale;
-  logic              held_valid;
-  logic [IndexW-1:0] held_target;
-  logic [  ErrW-1:0] held_error;
-  logic              strobe_hit;
-  logic              strobe_stale;
-  logic [  ErrW-1:0] stored_error;
+  for (genvar k = 0; k < Depth; k++) begin : g_same
+    assign est_same[k] = est_held_valid[k] && (est_held_target[k] == est_target_q2);
+  end
 
   always_comb begin
-    stored_valid  = 1'b0;
+    if (est_same[0]) est_slot = 1'b0;
+    else if (est_same[1]) est_slot = 1'b1;
+    else est_slot = est_held_valid[0];
+  end
+
+  assign est_replace = est_keep && (est_same != '0);
+  assign est_reject  = est_keep && (est_same == '0) && (est_held_valid == '1);
+  assign est_insert  = est_keep && !est_reject;
+
+  // Q2: STROBE
+  // The strobe is compared with both stored entries and with the arriving estimate in
+  // parallel, so that the bypass only selects between finished comparisons.
+  logic                         bypass;
+  logic [Depth-1:0]             stored_valid;
+  logic [Depth-1:0][IndexW-1:0] stored_target;
+  logic [Depth-1:0][  ErrW-1:0] stored_error;
+  logic [Depth-1:0]             stored_hit;
+  logic [Depth-1:0]             stored_stale;
+  logic                         bypass_hit;
+  logic                         bypass_stale;
+  logic [Depth-1:0]             held_valid;
+  logic [Depth-1:0][IndexW-1:0] held_target;
+  logic [Depth-1:0][  ErrW-1:0] held_error;
+  logic [Depth-1:0]             held_hit;
+  logic [Depth-1:0]             held_stale;
+  logic                         strobe_hit;
+  logic [ ErrW-1:0]             strobe_error;
+  logic [Depth-1:0]             strobe_keep;
+
+  always_comb begin
+    stored_valid  = '0;
     stored_target = '0;
     stored_error  = '0;
     for (int unsigned c = 0; c < NumCarriers; c++) begin
@@ -198,40 +227,53 @@ module pyr_loop_hold
     end
   end
 
+  for (genvar k = 0; k < Depth; k++) begin : g_compare
+    assign stored_hit[k]   = (stored_target[k] == strobe_index_q2);
+    assign stored_stale[k] = !index_ahead(stored_target[k], strobe_index_q2);
+  end
 
-  assign stored_hit    = (stored_target == strobe_index_q2);
-  assign stored_stale  = index_after(strobe_index_q2, stored_target);
-  assign bypass_hit    = (est_target_q2 == strobe_index_q2);
-  assign bypass_stale  = index_after(strobe_index_q2, est_target_q2);
+  assign bypass_hit = (est_target_q2 == strobe_index_q2);
+  assign bypass_stale = !index_ahead(est_target_q2, strobe_index_q2);
 
-  assign bypass = est_keep && strobe_valid_q2 && (est_carrier_q2 == strobe_carrier_q2);
-  assign held_valid = bypass || stored_valid;
-  assign held_target = bypass ? est_target_q2 : stored_target;
-  assign held_error = bypass ? est_error_q2 : stored_error;
-  assign strobe_hit = strobe_valid_q2 && (bypass ? bypass_hit : stored_valid && stored_hit);
-  assign strobe_stale = strobe_valid_q2
-      && (bypass ? bypass_stale : stored_valid && stored_stale);
+  assign bypass = est_insert && strobe_valid_q2 && (est_carrier_q2 == strobe_carrier_q2);
+
+  for (genvar k = 0; k < Depth; k++) begin : g_held
+    logic arriving;
+
+    assign arriving = bypass && (est_slot == 1'(k));
+    assign held_valid[k] = arriving || stored_valid[k];
+    assign held_target[k] = arriving ? est_target_q2 : stored_target[k];
+    assign held_error[k] = arriving ? est_error_q2 : stored_error[k];
+    assign held_hit[k] = held_valid[k] && (arriving ? bypass_hit : stored_hit[k]);
+    assign held_stale[k]  = held_valid[k] && !held_hit[k]
+        && (arriving ? bypass_stale : stored_stale[k]);
+    assign strobe_keep[k] = held_valid[k] && !held_hit[k] && !held_stale[k];
+  end
+
+  // The held targets of a carrier differ, so at most one entry hits.
+  assign strobe_hit   = strobe_valid_q2 && (held_hit != '0);
+  assign strobe_error = held_hit[1] ? held_error[1] : held_error[0];
 
   // STATE UPDATE
   for (genvar c = 0; c < NumCarriers; c++) begin : g_carrier
     logic est_here;
     logic strobe_here;
 
-    assign est_here    = est_keep && (est_carrier_q2 == CarrierW'(c));
+    assign est_here    = est_insert && (est_carrier_q2 == CarrierW'(c));
     assign strobe_here = strobe_valid_q2 && (strobe_carrier_q2 == CarrierW'(c));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         seen_q[c]       <= 1'b0;
-        pend_valid_q[c] <= 1'b0;
+        pend_valid_q[c] <= '0;
       end else if (clear) begin
         seen_q[c]       <= 1'b0;
-        pend_valid_q[c] <= 1'b0;
+        pend_valid_q[c] <= '0;
       end else if (strobe_here) begin
         seen_q[c]       <= 1'b1;
-        pend_valid_q[c] <= held_valid && !strobe_hit && !strobe_stale;
+        pend_valid_q[c] <= strobe_keep;
       end else if (est_here) begin
-        pend_valid_q[c] <= 1'b1;
+        pend_valid_q[c][est_slot] <= 1'b1;
       end
     end
 
@@ -241,8 +283,8 @@ module pyr_loop_hold
         pend_target_q[c] <= held_target;
         pend_error_q[c]  <= held_error;
       end else if (est_here) begin
-        pend_target_q[c] <= est_target_q2;
-        pend_error_q[c]  <= est_error_q2;
+        pend_target_q[c][est_slot] <= est_target_q2;
+        pend_error_q[c][est_slot]  <= est_error_q2;
       end
     end
   end
@@ -263,16 +305,18 @@ module pyr_loop_hold
       apply_carrier  <= strobe_carrier_q2;
       apply_boundary <= strobe_boundary_q2;
       apply_hit      <= strobe_hit;
-      apply_error    <= held_error;
+      apply_error    <= strobe_error;
     end
   end
 
   // LATE PULSES
-  // Up to two estimates can be dropped in one cycle. They are counted a cycle
-  // later and paid out one pulse a cycle.
-  logic [      1:0] dropped_q;
-  logic [OwedW-1:0] owed_q;
-  logic             owed_pay;
+  // Up to three estimates can be dropped in one cycle, an arriving one and two held
+  // ones that a strobe passes. They are counted a cycle later and paid out one pulse
+  // a cycle. Every drop takes an estimate that was held or had just arrived, so the
+  // owed count stays below the 70 entries and the few estimates in flight.
+  logic [DroppedW-1:0] dropped_q;
+  logic [   OwedW-1:0] owed_q;
+  logic                owed_pay;
 
   assign owed_pay = (owed_q != '0);
 
@@ -282,7 +326,8 @@ module pyr_loop_hold
     end else if (clear) begin
       dropped_q <= '0;
     end else begin
-      dropped_q <= 2'(est_late) + 2'(est_replace) + 2'(strobe_stale);
+      dropped_q <= DroppedW'(est_late) + DroppedW'(est_replace) + DroppedW'(est_reject)
+          + DroppedW'(strobe_valid_q2 && held_stale[0]) + DroppedW'(strobe_valid_q2 && held_stale[1]);
     end
   end
 

@@ -3,29 +3,32 @@ module pyr_loop_hold_chk
   import pyr_pkg::*;
 #(
     localparam int unsigned IndexW = FrameW + SlotW,
-    localparam int unsigned OwedW = 3,
-    localparam int unsigned DroppedW = 2
+    localparam int unsigned Depth = 2,
+    localparam int unsigned OwedW = 7,
+    localparam int unsigned DroppedW = 2,
+    localparam int unsigned OwedMax = Depth * NumCarriers + 4,
+    localparam int unsigned HoldAhead = 3
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               clear,
-    input logic                               strobe_valid,
-    input logic                               apply_valid,
-    input logic [      OwedW-1:0]             owed_q,
-    input logic [   DroppedW-1:0]             dropped_q,
-    input logic [NumCarriers-1:0]             seen_q,
-    input logic [NumCarriers-1:0][IndexW-1:0] last_q,
-    input logic [NumCarriers-1:0]             pend_valid_q,
-    input logic [NumCarriers-1:0][IndexW-1:0] pend_target_q
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           clear,
+    input logic                                           strobe_valid,
+    input logic                                           apply_valid,
+    input logic [      OwedW-1:0]                         owed_q,
+    input logic [   DroppedW-1:0]                         dropped_q,
+    input logic [NumCarriers-1:0]                         seen_q,
+    input logic [NumCarriers-1:0][IndexW-1:0]             last_q,
+    input logic [NumCarriers-1:0][ Depth-1:0]             pend_valid_q,
+    input logic [NumCarriers-1:0][ Depth-1:0][IndexW-1:0] pend_target_q
 );
 
   // LATE PULSES
   a_owed_room :
-  assert property (@(posedge clk) disable iff (!rst_n) owed_q <= OwedW'(5))
+  assert property (@(posedge clk) disable iff (!rst_n) owed_q <= OwedW'(OwedMax))
   else $error("pyr_loop_hold: %0d late pulses owed", owed_q);
 
   a_dropped_range :
-  assert property (@(posedge clk) disable iff (!rst_n) dropped_q <= DroppedW'(2))
+  assert property (@(posedge clk) disable iff (!rst_n) dropped_q <= DroppedW'(3))
   else $error("pyr_loop_hold: %0d estimates dropped in one cycle", dropped_q);
 
   // APPLY
@@ -38,16 +41,24 @@ module pyr_loop_hold_chk
   else $error("pyr_loop_hold: apply without a strobe");
 
   // HELD ESTIMATES
-  // A held estimate always waits for a strobe that has not come yet.
+  // After the carrier's first strobe a held estimate waits for one of the next three
+  // strobes, and the two estimates of a carrier wait for different strobes.
   for (genvar c = 0; c < NumCarriers; c++) begin : g_carrier
-    logic [IndexW-1:0] behind;
-
-    assign behind = last_q[c] - pend_target_q[c];
-
-    a_pending_ahead :
+    a_targets_differ :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     pend_valid_q[c] && seen_q[c] |-> behind != '0 && behind[IndexW-1])
-    else $error("pyr_loop_hold: carrier %0d holds an estimate whose strobe has passed", c);
+                     pend_valid_q[c] == '1 |-> pend_target_q[c][0] != pend_target_q[c][1])
+    else $error("pyr_loop_hold: carrier %0d holds two estimates for one strobe", c);
+
+    for (genvar k = 0; k < Depth; k++) begin : g_entry
+      logic [IndexW-1:0] ahead;
+
+      assign ahead = pend_target_q[c][k] - last_q[c];
+
+      a_pending_ahead :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       pend_valid_q[c][k] && seen_q[c] |-> ahead != '0 && ahead <= IndexW'(HoldAhead))
+      else $error("pyr_loop_hold: carrier %0d holds an estimate whose strobe has passed", c);
+    end
   end
 
 endmodule

@@ -454,16 +454,17 @@ def scenario_late(sc):
         sc.settings(2, c, int(rng.integers(0, NCO_MOD)), 1, 0)
     sc.add(5, "C")
     frames = 40 * slot_frames
+    carriers = range(19)
     for fr in range(1, frames + 1):
-        for c in range(10):
+        for c in carriers:
             sc.word(fr * FRAME + c, c)
 
     def strobe_cycle(c, s):
         return (1 + s * slot_frames) * FRAME + STROBE_OFFSET + c
 
-    base = {c: 8 * int(rng.integers(1, 1 << 22)) for c in range(10)}
+    base = {c: 8 * int(rng.integers(1, 1 << 22)) for c in carriers}
     base[7] = 8 * ((1 << 22) - 1) + 3  # frame number wraps
-    for c in range(10):
+    for c in carriers:
         for s in range(38):
             index = base[c] + 1 + s
             if c == 4 and s >= 20:
@@ -505,13 +506,30 @@ def scenario_late(sc):
     sc.estimate(strobe_cycle(4, 30) + 19, 4, idx(4, 31) + 16, 2000000)
     # carrier 5: before its first strobe
     sc.estimate(strobe_cycle(5, 0) - 50, 5, idx(5, -2), 8000000)
-    # carrier 6: far ahead, waits for its strobe
+    # carrier 6: too far ahead, dropped
     sc.estimate(strobe_cycle(6, 2) + 9, 6, idx(6, 12), 9000000)
     # carrier 7: across the frame number wrap
     for s in range(2, 12):
         sc.estimate(strobe_cycle(7, s + 1) + 30, 7, idx(7, s), int(rng.integers(-1 << 26, 1 << 26)))
     # carrier 8: estimate and strobe of another carrier in the same cycle
     sc.estimate(strobe_cycle(9, 6), 8, idx(8, 5), 11111111)
+    # carriers 10 to 16: an estimate 2 cycles before to 4 cycles after its carrier's
+    # strobe, with the hold empty, with one estimate held and with two held
+    for k in range(7):
+        c, d = 10 + k, k - 2
+        sc.estimate(strobe_cycle(c, 4) + d, c, idx(c, 2), 100000 * (k + 1))
+        sc.estimate(strobe_cycle(c, 11) + 9, c, idx(c, 10), -200000 * (k + 1))
+        sc.estimate(strobe_cycle(c, 12) + d, c, idx(c, 11), 300000 * (k + 1))
+        sc.estimate(strobe_cycle(c, 19) + 9, c, idx(c, 18), 400000 * (k + 1))
+        sc.estimate(strobe_cycle(c, 19) + 19, c, idx(c, 19), -500000 * (k + 1))
+        sc.estimate(strobe_cycle(c, 20) + d, c, idx(c, 20), 600000 * (k + 1))
+    # carrier 17: targets 0 to 4 slots and far ahead of the last strobe
+    for j, ahead in enumerate([0, 1, 2, 3, 4, 1 << 20, (1 << 24) - 1, 1 << 24]):
+        s = 4 + 4 * j
+        sc.estimate(strobe_cycle(17, s) + 9, 17, idx(17, s) + ahead - 2, 700000 * (j + 1))
+    # carrier 18: before its first strobe, one far ahead and one for the second strobe
+    sc.estimate(strobe_cycle(18, 0) - 60, 18, idx(18, 0) + 100, 8800000)
+    sc.estimate(strobe_cycle(18, 0) - 40, 18, idx(18, -1), -8800000)
     for s in range(0, 38, 4):
         sc.check_late(strobe_cycle(9, s) + 20)
     sc.check_late(strobe_cycle(9, 37) + 30)

@@ -8,6 +8,7 @@ INDEX_MOD = 1 << 25  # {frame, slot}
 LATENCY = 8
 COUNT_MAX = (1 << 7) - 1  # acquisition count
 HOLD_DEPTH = 2  # estimates held per carrier
+HOLD_AHEAD = 3  # slots a held target may lead the last strobe
 PHASE_BITS = 13
 AMPLITUDE = 32767
 IQ_MAX = 2047
@@ -24,9 +25,9 @@ def round_shift(value, shift):
     return (value + (1 << (shift - 1))) >> shift
 
 
-def index_after(a, b):
-    diff = (a - b) % INDEX_MOD
-    return diff != 0 and diff < INDEX_MOD // 2
+def index_ahead(a, b):
+    """a is 1 to HOLD_AHEAD slots after b, the range of a held target."""
+    return 1 <= (a - b) % INDEX_MOD <= HOLD_AHEAD
 
 
 def hold_insert(held, target, error):
@@ -50,7 +51,7 @@ def hold_strobe(held, index):
         if t == index:
             hit = e
             held.remove((t, e))
-        elif index_after(index, t):
+        elif not index_ahead(t, index):
             dropped += 1
             held.remove((t, e))
     return hit, dropped
@@ -126,7 +127,7 @@ class NcoModel:
     def estimate(self, carrier, frame, slot, error):
         c = self.carriers[carrier]
         target = (frame * 8 + slot + 2) % INDEX_MOD
-        if c.seen and not index_after(target, c.last):
+        if c.seen and not index_ahead(target, c.last):
             self.late += 1
             return
         self.late += hold_insert(c.pending, target, signed32(error))

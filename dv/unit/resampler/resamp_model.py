@@ -10,11 +10,12 @@ IQ_MAX = 2047
 IQ_MIN = -2048
 THIRD = 43691
 HOLD_DEPTH = 2  # estimates held per carrier
+HOLD_AHEAD = 3  # slots a held target may lead the last strobe
 
 
-def index_after(a, b):
-    diff = (a - b) % INDEX_MOD
-    return diff != 0 and diff < INDEX_MOD // 2
+def index_ahead(a, b):
+    """a is 1 to HOLD_AHEAD slots after b, the range of a held target."""
+    return 1 <= (a - b) % INDEX_MOD <= HOLD_AHEAD
 
 
 def hold_insert(held, target, error):
@@ -38,7 +39,7 @@ def hold_strobe(held, index):
         if t == index:
             hit = e
             held.remove((t, e))
-        elif index_after(index, t):
+        elif not index_ahead(t, index):
             dropped += 1
             held.remove((t, e))
     return hit, dropped
@@ -105,7 +106,7 @@ class ResamplerModel:
     def estimate(self, carrier, frame, slot, error):
         c = self.carriers[carrier]
         target = (frame * 8 + slot + 2) % INDEX_MOD
-        if c.seen and not index_after(target, c.last):
+        if c.seen and not index_ahead(target, c.last):
             self.late += 1
             return
         self.late += hold_insert(c.pending, target, error)
