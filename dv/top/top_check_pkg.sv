@@ -20,10 +20,8 @@ package top_check_pkg;
   localparam int GainTol = 1;  // the AGC's own decibel table
   localparam int TrainingTol = 2;  // marginal decisions of the double-precision equalizer
   localparam int ClipTol = 3;  // strobes a sample apart at either end of the slot
-  localparam int TimestampTol = 96;  // input samples, the block samples the count later in its pipeline
-  localparam int TimestampStepTol = 40;  // a timing ramp can move the first sample across a bank frame
-  localparam int TimestampLatency = 24;  // in step, 1 + samples taken in the pipeline's 184 to 490 cycles
-  localparam int TimestampStepExact = 8;  // in step, the resampler queue and the 225/8 cadence
+  localparam int TimestampTol = 96;  // input samples, another timing estimate moves the first sample
+  localparam int TimestampStepTol = 40;  // across bank frames
   localparam int SnrTol = 64;  // 1/64 dB
   localparam int SnrClean = 20 * 64;  // above this the samples' roundings set the figure
   localparam int EvmTol = 128;  // double-precision prefilter and equalizer, symbol power from the slices
@@ -646,25 +644,21 @@ package top_check_pkg;
     else if (exp.exact) records_diverged++;
 
     // TIMESTAMP
-    // In step, the window's first sample comes from the model's bank frame, and the
-    // block counts the samples taken during its pipeline from that frame's last sample.
+    // In step, the window's first sample comes from the model's bank frame, and both
+    // name the last joined sample of that frame.
     timestamp = field_l(bytes, 20, 8);
     if (exact) begin
       diff = timestamp - exp.timestamp;
       if (abs_of(diff) > worst_timestamp) worst_timestamp = abs_of(diff);
-      check(diff >= 0 && diff <= TimestampLatency, $sformatf(
-            "%s: timestamp %0d, %0d after the model's bank frame, pipeline allows 0 to %0d",
-            where,
-            timestamp,
-            diff,
-            TimestampLatency
+      check(diff == 0, $sformatf(
+            "%s: timestamp %0d, %0d from the last sample of the model's bank frame", where, timestamp, diff
             ));
     end else begin
       compare_near("timestamp", timestamp, exp.timestamp, TimestampTol, worst_timestamp, where);
     end
     if (cs.last_g >= 0) begin
       diff = (timestamp - cs.last_timestamp) - (exp.timestamp - cs.last_model_timestamp);
-      check(abs_of(diff) <= ((exact && cs.last_exact) ? TimestampStepExact : TimestampStepTol),
+      check(abs_of(diff) <= ((exact && cs.last_exact) ? 0 : TimestampStepTol),
             $sformatf(
             "%s: timestamp step from the carrier's last record differs from the model's by %0d",
             where,

@@ -17,9 +17,10 @@ module pyr_chan_reorder
     input  carrier_settings_t [NumCarriers-1:0] regs_chan_settings,
     input  logic                                sched_chan_strobe_valid,
     input  guard_strobe_t                       sched_chan_strobe,
-    // carrier words
+    // carrier words and the frames scanned
     output logic                                chan_nco_valid,
-    output carrier_word_t                       chan_nco_word
+    output carrier_word_t                       chan_nco_word,
+    output logic              [ BankFrameW-1:0] chan_sched_frame_count
 );
 
   localparam int unsigned BufAddrW = BinW + 1;
@@ -115,6 +116,23 @@ module pyr_chan_reorder
       scan_carrier_q <= scan_carrier_q + 1'b1;
     end
   end
+
+  // FRAME COUNT
+  // Frames whose last carrier has been read, so the words of frame m leave while the
+  // count is m or, for the last carriers of the scan, m + 1.
+  logic [BankFrameW-1:0] frame_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_count_q <= '0;
+    end else if (regs_dp_clear) begin
+      frame_count_q <= '0;
+    end else if (scan_done) begin
+      frame_count_q <= frame_count_q + 1'b1;
+    end
+  end
+
+  assign chan_sched_frame_count = frame_count_q;
 
   // CARRIER STATE
   logic        [NumCarriers-1:0] enable_q;
@@ -221,9 +239,10 @@ module pyr_chan_reorder
   assign wr_addr = {wr_buf_q, bit_reverse(fft_reorder_pos)};
 
   // TAGS
-  logic        [    Stages:1] valid_q;
-  logic        [CarrierW-1:0] carrier_q[1:Stages];
-  gain_split_t                gain_s1;
+  logic        [     Stages:1] valid_q;
+  logic        [ CarrierW-1:0] carrier_q  [1:Stages];
+  logic        [FrameTagW-1:0] frame_tag_q[1:Stages];
+  gain_split_t                 gain_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,12 +256,14 @@ module pyr_chan_reorder
 
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      carrier_q[1] <= scan_carrier_q;
-      gain_s1      <= gain_view[scan_carrier_q];
+      carrier_q[1]   <= scan_carrier_q;
+      frame_tag_q[1] <= frame_count_q[FrameTagW-1:0];
+      gain_s1        <= gain_view[scan_carrier_q];
     end
     for (int stage = 2; stage <= Stages; stage++) begin
       if (valid_q[stage-1]) begin
-        carrier_q[stage] <= carrier_q[stage-1];
+        carrier_q[stage]   <= carrier_q[stage-1];
+        frame_tag_q[stage] <= frame_tag_q[stage-1];
       end
     end
   end
@@ -288,9 +309,10 @@ module pyr_chan_reorder
   end
 
   // OUTPUT
-  assign chan_nco_valid        = valid_q[Stages];
-  assign chan_nco_word.carrier = carrier_q[Stages];
-  assign chan_nco_word.clipped = |lane_clip;
-  assign chan_nco_word.sample  = lane_sample;
+  assign chan_nco_valid          = valid_q[Stages];
+  assign chan_nco_word.frame_tag = frame_tag_q[Stages];
+  assign chan_nco_word.carrier   = carrier_q[Stages];
+  assign chan_nco_word.clipped   = |lane_clip;
+  assign chan_nco_word.sample    = lane_sample;
 
 endmodule

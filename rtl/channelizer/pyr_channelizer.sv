@@ -15,7 +15,6 @@ module pyr_channelizer
     output logic              [     NumAnt-1:0] chan_ant_ready,
     output logic              [     NumAnt-1:0] chan_regs_ant_full,
     output logic                                chan_regs_join_idle,
-    output logic              [ TimestampW-1:0] chan_sched_input_count,
     // prototype
     input  logic                                regs_chan_proto_wr_en,
     input  logic              [ ProtoAddrW-1:0] regs_chan_proto_wr_addr,
@@ -26,9 +25,10 @@ module pyr_channelizer
     input  carrier_settings_t [NumCarriers-1:0] regs_chan_settings,
     input  logic                                sched_chan_strobe_valid,
     input  guard_strobe_t                       sched_chan_strobe,
-    // carrier words
+    // carrier words and the frames scanned
     output logic                                chan_nco_valid,
-    output carrier_word_t                       chan_nco_word
+    output carrier_word_t                       chan_nco_word,
+    output logic              [ BankFrameW-1:0] chan_sched_frame_count
 );
 
   localparam int unsigned AntW = (NumAnt > 1) ? $clog2(NumAnt) : 1;
@@ -39,11 +39,10 @@ module pyr_channelizer
   end
 
   // INPUT
-  logic                    fifo_seq_valid;
-  logic                    seq_fifo_pop;
-  logic                    join_fire;
-  in_iq_t [    NumAnt-1:0] fifo_seq_data;
-  logic   [TimestampW-1:0] input_count_q;
+  logic                fifo_seq_valid;
+  logic                seq_fifo_pop;
+  logic                join_fire;
+  in_iq_t [NumAnt-1:0] fifo_seq_data;
 
   pyr_chan_in_fifo #(
       .NumAnt(NumAnt)
@@ -61,20 +60,8 @@ module pyr_channelizer
       .join_idle    (chan_regs_join_idle)
   );
 
-  // INPUT COUNT
+  // The join is watched by the bound checker.
   assign join_fire = fifo_seq_valid && seq_fifo_pop;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      input_count_q <= '0;
-    end else if (regs_dp_clear) begin
-      input_count_q <= '0;
-    end else if (join_fire) begin
-      input_count_q <= input_count_q + 1'b1;
-    end
-  end
-
-  assign chan_sched_input_count = input_count_q;
 
   // SEQUENCER
   logic                   seq_hist_wr_en;
@@ -197,7 +184,8 @@ module pyr_channelizer
       .sched_chan_strobe_valid(sched_chan_strobe_valid),
       .sched_chan_strobe      (sched_chan_strobe),
       .chan_nco_valid         (chan_nco_valid),
-      .chan_nco_word          (chan_nco_word)
+      .chan_nco_word          (chan_nco_word),
+      .chan_sched_frame_count (chan_sched_frame_count)
   );
 
 endmodule

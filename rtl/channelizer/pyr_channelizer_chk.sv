@@ -12,9 +12,10 @@ module pyr_channelizer_chk
     input logic [    NumAnt-1:0] chan_ant_ready,
     input logic [    NumAnt-1:0] chan_regs_ant_full,
     input logic                  chan_regs_join_idle,
-    input logic [TimestampW-1:0] chan_sched_input_count,
     input logic                  join_fire,
-    input logic                  chan_nco_valid
+    input logic                  chan_nco_valid,
+    input logic [ FrameTagW-1:0] chan_nco_frame_tag,
+    input logic [BankFrameW-1:0] chan_sched_frame_count
 );
 
   // INPUT HANDSHAKE
@@ -40,19 +41,27 @@ module pyr_channelizer_chk
   assert property (@(posedge clk) disable iff (!rst_n) (chan_ant_ready & chan_regs_ant_full) == '0)
   else $error("antenna ready high with its FIFO full");
 
-  // INPUT COUNT
-  a_count_steps :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !regs_dp_clear |=> chan_sched_input_count == $past(
-      chan_sched_input_count
-  ) + TimestampW'($past(
-      join_fire
-  )))
-  else $error("input count does not follow the joined samples");
+  // BANK FRAMES
+  // The count steps when the last carrier of a scan is read, five cycles before its
+  // word leaves, so a word's tag is the count or the count less one.
+  a_frame_count_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) !regs_dp_clear |=>
+      chan_sched_frame_count == $past(
+      chan_sched_frame_count
+  ) || chan_sched_frame_count == $past(
+      chan_sched_frame_count
+  ) + 1'b1)
+  else $error("bank frame count jumps");
 
-  a_count_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_dp_clear |=> chan_sched_input_count == '0)
-  else $error("input count not cleared by the soft reset");
+  a_frame_count_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_dp_clear |=> chan_sched_frame_count == '0)
+  else $error("bank frame count not cleared by the soft reset");
+
+  a_frame_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_nco_valid |->
+      chan_nco_frame_tag == chan_sched_frame_count[FrameTagW-1:0]
+      || chan_nco_frame_tag == chan_sched_frame_count[FrameTagW-1:0] - 1'b1)
+  else $error("word of a frame other than the one scanned");
 
   // SOFT RESET
   a_idle_held_in_drain :
@@ -110,7 +119,8 @@ bind pyr_channelizer pyr_channelizer_chk #(
     .chan_ant_ready        (chan_ant_ready),
     .chan_regs_ant_full    (chan_regs_ant_full),
     .chan_regs_join_idle   (chan_regs_join_idle),
-    .chan_sched_input_count(chan_sched_input_count),
     .join_fire             (join_fire),
-    .chan_nco_valid        (chan_nco_valid)
+    .chan_nco_valid        (chan_nco_valid),
+    .chan_nco_frame_tag    (chan_nco_word.frame_tag),
+    .chan_sched_frame_count(chan_sched_frame_count)
 );

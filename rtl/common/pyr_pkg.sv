@@ -32,6 +32,9 @@ package pyr_pkg;
   localparam int unsigned WinPreDefault = 20;  // symbols before the nominal slot start
   localparam int unsigned WinLenDefault = 188;  // symbols
   localparam int unsigned TimestampW = 64;
+  localparam int unsigned FrameSamplesW = 5;  // 32 joined samples per bank frame
+  localparam int unsigned BankFrameW = TimestampW - FrameSamplesW;
+  localparam int unsigned FrameTagW = 3;  // bank frame number mod 8, carried with each word
 
   // Front-end strobes are issued ahead of the guard point by these leads so that
   // the change reaches the resampler output at the guard point in signal time.
@@ -92,9 +95,10 @@ package pyr_pkg;
 
   // One carrier sample for every antenna. Unused antennas of a build are zero.
   typedef struct packed {
-    logic [CarrierW-1:0] carrier;
-    logic                clipped;  // a sample of this word saturated in the AGC
-    ant_iq_t             sample;
+    logic [FrameTagW-1:0] frame_tag;  // bank frame of the word, or of its newest tap
+    logic [CarrierW-1:0]  carrier;
+    logic                 clipped;  // a sample of this word saturated in the AGC
+    ant_iq_t              sample;
   } carrier_word_t;
 
   // TYPES: SETTINGS

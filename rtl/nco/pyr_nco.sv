@@ -34,8 +34,9 @@ module pyr_nco
   endfunction
 
   typedef struct packed {
-    logic [CarrierW-1:0] carrier;
-    logic                clipped;
+    logic [FrameTagW-1:0] frame_tag;
+    logic [CarrierW-1:0]  carrier;
+    logic                 clipped;
   } word_tag_t;
 
   // Loop settings in force, taken at boundaries
@@ -95,6 +96,7 @@ module pyr_nco
         select_s1[c] <= (chan_nco_word.carrier == CarrierW'(c));
       end
       tag_s1.clipped <= chan_nco_word.clipped;
+      tag_s1.frame_tag <= chan_nco_word.frame_tag;
       sample_s1      <= chan_nco_word.sample[NumAnt-1:0];
     end
   end
@@ -223,6 +225,7 @@ module pyr_nco
   end
 
   assign nco_resamp_valid        = valid_sn[LastStage];
+  assign nco_resamp_word.frame_tag = tag_sn[LastStage].frame_tag;
   assign nco_resamp_word.carrier = tag_sn[LastStage].carrier;
   assign nco_resamp_word.clipped = tag_sn[LastStage].clipped;
   assign nco_resamp_word.sample  = sample_s8;

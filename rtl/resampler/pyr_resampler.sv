@@ -46,8 +46,9 @@ module pyr_resampler
   } tap_t;
 
   typedef struct packed {
-    logic [CarrierW-1:0] carrier;
-    tap_t                tap;
+    logic [FrameTagW-1:0] frame_tag;
+    logic [CarrierW-1:0]  carrier;
+    tap_t                 tap;
   } in_word_t;
 
   typedef tap_t [2:0] history_t;
@@ -104,6 +105,7 @@ module pyr_resampler
   logic                      busy_q;
   logic     [FifoCountW-1:0] fifo_count;
 
+  assign fifo_in.frame_tag   = nco_resamp_word.frame_tag;
   assign fifo_in.carrier     = nco_resamp_word.carrier;
   assign fifo_in.tap.clipped = nco_resamp_word.clipped;
   assign fifo_in.tap.sample  = nco_resamp_word.sample[NumAnt-1:0];
@@ -142,10 +144,11 @@ module pyr_resampler
   // ========================================================================
   // WORD PIPELINE
   // ========================================================================
-  logic [WordStages:1]               word_valid_q;
-  logic [WordStages:1][CarrierW-1:0] carrier_q;
-  tap_t                              tap_q         [WordStages:1];
-  logic [WordStages:2]               primed_held_q;
+  logic [WordStages:1]                word_valid_q;
+  logic [WordStages:1][ CarrierW-1:0] carrier_q;
+  logic [WordStages:1][FrameTagW-1:0] frame_tag_q;
+  tap_t                               tap_q         [WordStages:1];
+  logic [WordStages:2]                primed_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,16 +162,18 @@ module pyr_resampler
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      carrier_q[1] <= fifo_out.carrier;
-      tap_q[1]     <= fifo_out.tap;
+      carrier_q[1]   <= fifo_out.carrier;
+      frame_tag_q[1] <= fifo_out.frame_tag;
+      tap_q[1]       <= fifo_out.tap;
     end
   end
 
   for (genvar s = 2; s <= WordStages; s++) begin : g_word
     always_ff @(posedge clk) begin
       if (word_valid_q[s-1]) begin
-        carrier_q[s] <= carrier_q[s-1];
-        tap_q[s]     <= tap_q[s-1];
+        carrier_q[s]   <= carrier_q[s-1];
+        frame_tag_q[s] <= frame_tag_q[s-1];
+        tap_q[s]       <= tap_q[s-1];
       end
     end
   end
@@ -464,21 +469,24 @@ module pyr_resampler
   assign history_wr = {window[3], window[2], window[1]};
 
   // F1: WINDOW REGISTER
-  tap_t [         3:0] window_f1;
-  logic [CarrierW-1:0] window_carrier_f1;
+  tap_t [          3:0] window_f1;
+  logic [ CarrierW-1:0] window_carrier_f1;
+  logic [FrameTagW-1:0] window_frame_tag_f1;  // both outputs of a word carry its frame
 
   always_ff @(posedge clk) begin
     if (word_valid_q[WordStages]) begin
-      window_f1         <= window;
-      window_carrier_f1 <= carrier_q[WordStages];
+      window_f1           <= window;
+      window_carrier_f1   <= carrier_q[WordStages];
+      window_frame_tag_f1 <= frame_tag_q[WordStages];
     end
   end
 
   // F2 TO F5: FILTER
-  logic [FirStages:2]               fir_valid_q;
-  logic [FirStages:2][CarrierW-1:0] fir_carrier_q;
-  logic [FirStages:2]               fir_clipped_q;
-  logic                             window_clipped;
+  logic [FirStages:2]                fir_valid_q;
+  logic [FirStages:2][ CarrierW-1:0] fir_carrier_q;
+  logic [FirStages:2][FrameTagW-1:0] fir_frame_tag_q;
+  logic [FirStages:2]                fir_clipped_q;
+  logic                              window_clipped;
 
   assign window_clipped = window_f1[0].clipped || window_f1[1].clipped
       || window_f1[2].clipped || window_f1[3].clipped;
@@ -495,16 +503,18 @@ module pyr_resampler
 
   always_ff @(posedge clk) begin
     if (weight_valid_f1) begin
-      fir_carrier_q[2] <= window_carrier_f1;
-      fir_clipped_q[2] <= window_clipped;
+      fir_carrier_q[2]   <= window_carrier_f1;
+      fir_frame_tag_q[2] <= window_frame_tag_f1;
+      fir_clipped_q[2]   <= window_clipped;
     end
   end
 
   for (genvar s = 3; s <= FirStages; s++) begin : g_fir_tag
     always_ff @(posedge clk) begin
       if (fir_valid_q[s-1]) begin
-        fir_carrier_q[s] <= fir_carrier_q[s-1];
-        fir_clipped_q[s] <= fir_clipped_q[s-1];
+        fir_carrier_q[s]   <= fir_carrier_q[s-1];
+        fir_frame_tag_q[s] <= fir_frame_tag_q[s-1];
+        fir_clipped_q[s]   <= fir_clipped_q[s-1];
       end
     end
   end
@@ -534,10 +544,11 @@ module pyr_resampler
     end
   end
 
-  assign resamp_sched_valid        = fir_valid_q[FirStages];
-  assign resamp_sched_word.carrier = fir_carrier_q[FirStages];
-  assign resamp_sched_word.clipped = fir_clipped_q[FirStages];
-  assign resamp_sched_word.sample  = sample_f5;
+  assign resamp_sched_valid          = fir_valid_q[FirStages];
+  assign resamp_sched_word.frame_tag = fir_frame_tag_q[FirStages];
+  assign resamp_sched_word.carrier   = fir_carrier_q[FirStages];
+  assign resamp_sched_word.clipped   = fir_clipped_q[FirStages];
+  assign resamp_sched_word.sample    = sample_f5;
 
   // UNUSED
   logic unused_fields;

@@ -12,6 +12,7 @@ module pyr_sched_data
     input  carrier_word_t                  resamp_sched_word,
     output ant_iq_t                        data_sample_s7,
     output logic                           data_clipped_s7,
+    output logic          [ FrameTagW-1:0] data_frame_tag_s7,
     output logic          [WordPowerW-1:0] data_power_s7
 );
 
@@ -35,16 +36,19 @@ module pyr_sched_data
   // SAMPLE DELAY
   ant_iq_t sample_q [1:Stages];
   logic    clipped_q[1:Stages];
+  logic    [FrameTagW-1:0] frame_tag_q[1:Stages];
 
   always_ff @(posedge clk) begin
     if (resamp_sched_valid) begin
-      sample_q[1]  <= resamp_sched_word.sample;
+      sample_q[1] <= resamp_sched_word.sample;
       clipped_q[1] <= resamp_sched_word.clipped;
+      frame_tag_q[1] <= resamp_sched_word.frame_tag;
     end
     for (int unsigned s = 2; s <= Stages; s++) begin
       if (valid_q[s-1]) begin
-        sample_q[s]  <= sample_q[s-1];
+        sample_q[s] <= sample_q[s-1];
         clipped_q[s] <= clipped_q[s-1];
+        frame_tag_q[s] <= frame_tag_q[s-1];
       end
     end
   end
@@ -106,7 +110,8 @@ module pyr_sched_data
   end
 
   assign data_clipped_s7 = clipped_q[Stages];
-  assign data_power_s7   = power_q[Stages];
+  assign data_frame_tag_s7 = frame_tag_q[Stages];
+  assign data_power_s7 = power_q[Stages];
 
   logic unused_carrier;
   assign unused_carrier = ^resamp_sched_word.carrier;

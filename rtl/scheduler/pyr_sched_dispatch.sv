@@ -13,7 +13,8 @@ module pyr_sched_dispatch
     input  logic            [NumBuffers-1:0]                  win_disp_close_s7,
     input  logic            [  CarrierW-1:0]                  win_disp_close_carrier_s7,
     input  logic            [NumBuffers-1:0][NumCarriers-1:0] win_disp_stall,
-    input  logic            [TimestampW-1:0]                  chan_sched_input_count,
+    input  logic            [ FrameTagW-1:0]                  data_frame_tag_s7,
+    input  logic            [BankFrameW-1:0]                  chan_sched_frame_count,
     // FINALIZATION
     output logic                                              disp_agc_final_valid,
     output region_t                                           disp_agc_final_region,
@@ -41,11 +42,16 @@ module pyr_sched_dispatch
   endfunction
 
   // S8 CONTEXT WRITE
-  // The timestamp is the input count in the cycle the burst memory writes window sample 0.
-  logic            open_s8;
-  region_t         open_region_s8;
-  window_context_t open_context_s8;
-  window_context_t context_write;
+  // The timestamp names the newest joined sample of the bank frame that made window
+  // sample 0. The frame comes back from its tag and the count of scanned frames, which
+  // is at most two frames ahead of a word in the burst memory write.
+  logic                             open_s8;
+  region_t                          open_region_s8;
+  window_context_t                  open_context_s8;
+  logic            [ FrameTagW-1:0] open_frame_tag_s8;
+  logic            [ FrameTagW-1:0] open_frame_lag_s8;
+  logic            [BankFrameW-1:0] open_frame_s8;
+  window_context_t                  context_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,14 +65,18 @@ module pyr_sched_dispatch
 
   always_ff @(posedge clk) begin
     if (win_disp_open_s7) begin
-      open_region_s8  <= win_disp_open_region_s7;
-      open_context_s8 <= win_disp_open_context_s7;
+      open_region_s8    <= win_disp_open_region_s7;
+      open_context_s8   <= win_disp_open_context_s7;
+      open_frame_tag_s8 <= data_frame_tag_s7;
     end
   end
 
+  assign open_frame_lag_s8 = chan_sched_frame_count[FrameTagW-1:0] - open_frame_tag_s8;
+  assign open_frame_s8 = chan_sched_frame_count - BankFrameW'(open_frame_lag_s8);
+
   always_comb begin
     context_write           = open_context_s8;
-    context_write.timestamp = chan_sched_input_count;
+    context_write.timestamp = {open_frame_s8, {FrameSamplesW{1'b1}}};
   end
 
   // ORDER QUEUE

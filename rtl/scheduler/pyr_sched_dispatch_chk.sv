@@ -20,10 +20,31 @@ module pyr_sched_dispatch_chk
     input region_t                  disp_agc_final_region,
     input region_t                  job_region,
     input logic    [  CarrierW-1:0] job_carrier,
-    input logic    [RegionIndexW:0] disp_queue_count
+    input logic    [RegionIndexW:0] disp_queue_count,
+    input logic                     open_s8,
+    input logic    [ FrameTagW-1:0] open_frame_lag_s8,
+    input logic    [BankFrameW-1:0] chan_sched_frame_count
 );
 
   localparam int unsigned CountW = RegionIndexW + 1;
+
+  // TIMESTAMP
+  // Sample 0 of a window comes from a word of the frame being scanned or of one of the
+  // two before, far inside the eight frames that the tag tells apart.
+  a_frame_lag :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   open_s8 |-> open_frame_lag_s8 <= FrameTagW'(2))
+  else
+    $error(
+        "pyr_sched_dispatch: window sample 0 from a word %0d frames behind the scan",
+        open_frame_lag_s8
+    );
+
+  // A soft reset clears the whole front end with the count, so no word is older than it.
+  a_frame_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   open_s8 |-> BankFrameW'(open_frame_lag_s8) <= chan_sched_frame_count)
+  else $error("pyr_sched_dispatch: window sample 0 from a frame before the reset");
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
@@ -142,5 +163,8 @@ bind pyr_sched_dispatch pyr_sched_dispatch_chk u_sched_dispatch_chk (
     .disp_agc_final_region    (disp_agc_final_region),
     .job_region               (sched_sync_job_desc.region),
     .job_carrier              (sched_sync_job_desc.carrier),
-    .disp_queue_count         (disp_queue_count)
+    .disp_queue_count         (disp_queue_count),
+    .open_s8                  (open_s8),
+    .open_frame_lag_s8        (open_frame_lag_s8),
+    .chan_sched_frame_count   (chan_sched_frame_count)
 );

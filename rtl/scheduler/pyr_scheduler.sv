@@ -9,10 +9,10 @@ module pyr_scheduler
     input  logic                                                  rst_n,
     input  logic                                                  regs_dp_clear,
     input  logic                                                  regs_dp_drain,
-    // RESAMPLED STREAM AND INPUT COUNT
+    // RESAMPLED STREAM AND BANK FRAMES
     input  logic                                                  resamp_sched_valid,
     input  carrier_word_t                                         resamp_sched_word,
-    input  logic              [ TimestampW-1:0]                   chan_sched_input_count,
+    input  logic              [ BankFrameW-1:0]                   chan_sched_frame_count,
     input  logic              [NumCarriers-1:0][        NcoW-1:0] nco_sched_freq_now,
     // SETTINGS AND REGISTER EVENTS
     input  global_config_t                                        regs_sched_cfg,
@@ -112,6 +112,7 @@ module pyr_scheduler
   // SAMPLES AND WORD POWER
   ant_iq_t                  data_sample_s7;
   logic                     data_clipped_s7;
+  logic    [ FrameTagW-1:0] data_frame_tag_s7;
   logic    [WordPowerW-1:0] data_power_s7;
 
   pyr_sched_data #(
@@ -124,6 +125,7 @@ module pyr_scheduler
       .resamp_sched_word (resamp_sched_word),
       .data_sample_s7    (data_sample_s7),
       .data_clipped_s7   (data_clipped_s7),
+      .data_frame_tag_s7 (data_frame_tag_s7),
       .data_power_s7     (data_power_s7)
   );
 
@@ -255,7 +257,8 @@ module pyr_scheduler
       .win_disp_close_s7        (win_disp_close_s7),
       .win_disp_close_carrier_s7(win_disp_close_carrier_s7),
       .win_disp_stall           (win_disp_stall),
-      .chan_sched_input_count   (chan_sched_input_count),
+      .data_frame_tag_s7        (data_frame_tag_s7),
+      .chan_sched_frame_count   (chan_sched_frame_count),
       .disp_agc_final_valid     (disp_agc_final_valid),
       .disp_agc_final_region    (disp_agc_final_region),
       .agc_disp_final_done      (agc_disp_final_done),

@@ -90,7 +90,7 @@ module pyr_rx_core
   // FRONT END
   logic                                                 chan_nco_valid;
   carrier_word_t                                        chan_nco_word;
-  logic             [ TimestampW-1:0]                   chan_sched_input_count;
+  logic             [ BankFrameW-1:0]                   chan_sched_frame_count;
   logic                                                 nco_resamp_valid;
   carrier_word_t                                        nco_resamp_word;
   logic             [NumCarriers-1:0][        NcoW-1:0] nco_freq_now;
@@ -311,7 +311,6 @@ module pyr_rx_core
       .chan_ant_ready         (s_axis_ant_tready),
       .chan_regs_ant_full     (chan_regs_ant_full),
       .chan_regs_join_idle    (chan_regs_join_idle),
-      .chan_sched_input_count (chan_sched_input_count),
       .regs_chan_proto_wr_en  (regs_chan_proto_wr_en),
       .regs_chan_proto_wr_addr(regs_chan_proto_wr_addr),
       .regs_chan_proto_wr_data(regs_chan_proto_wr_data),
@@ -321,7 +320,8 @@ module pyr_rx_core
       .sched_chan_strobe_valid(sched_chan_strobe_valid),
       .sched_chan_strobe      (sched_chan_strobe),
       .chan_nco_valid         (chan_nco_valid),
-      .chan_nco_word          (chan_nco_word)
+      .chan_nco_word          (chan_nco_word),
+      .chan_sched_frame_count (chan_sched_frame_count)
   );
 
   // CARRIER RECOVERY
@@ -373,7 +373,7 @@ module pyr_rx_core
       .regs_dp_drain               (regs_dp_drain),
       .resamp_sched_valid          (resamp_sched_valid),
       .resamp_sched_word           (resamp_sched_word),
-      .chan_sched_input_count      (chan_sched_input_count),
+      .chan_sched_frame_count      (chan_sched_frame_count),
       .nco_sched_freq_now          (nco_freq_now),
       .regs_sched_cfg              (regs_cfg),
       .regs_sched_active           (regs_active),

@@ -92,6 +92,7 @@ module tb_channelizer #(
   logic              [     NumAnt-1:0] chan_regs_ant_full;
   logic                                chan_regs_join_idle;
   logic              [ TimestampW-1:0] chan_sched_input_count;
+  logic              [ BankFrameW-1:0] chan_sched_frame_count;
   logic                                regs_chan_proto_wr_en;
   logic              [ ProtoAddrW-1:0] regs_chan_proto_wr_addr;
   logic              [     ProtoW-1:0] regs_chan_proto_wr_data;
@@ -115,7 +116,6 @@ module tb_channelizer #(
       .chan_ant_ready         (chan_ant_ready),
       .chan_regs_ant_full     (chan_regs_ant_full),
       .chan_regs_join_idle    (chan_regs_join_idle),
-      .chan_sched_input_count (chan_sched_input_count),
       .regs_chan_proto_wr_en  (regs_chan_proto_wr_en),
       .regs_chan_proto_wr_addr(regs_chan_proto_wr_addr),
       .regs_chan_proto_wr_data(regs_chan_proto_wr_data),
@@ -125,8 +125,17 @@ module tb_channelizer #(
       .sched_chan_strobe_valid(sched_chan_strobe_valid),
       .sched_chan_strobe      (sched_chan_strobe),
       .chan_nco_valid         (chan_nco_valid),
-      .chan_nco_word          (chan_nco_word)
+      .chan_nco_word          (chan_nco_word),
+      .chan_sched_frame_count (chan_sched_frame_count)
   );
+
+  // JOINED SAMPLES
+  // Counted from the join handshake inside the channelizer, from 0 after either reset.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chan_sched_input_count <= '0;
+    else if (regs_dp_clear) chan_sched_input_count <= '0;
+    else if (u_dut.join_fire) chan_sched_input_count <= chan_sched_input_count + 1'b1;
+  end
 
   // CASE DATA
   string                 casedir;
@@ -396,6 +405,23 @@ module tb_channelizer #(
       ok &= (int'(chan_nco_word.sample[ant].i) == expected.sample[2*ant]);
       ok &= (int'(chan_nco_word.sample[ant].q) == expected.sample[2*ant+1]);
     end
+    // The word names its frame by the low bits, and the count of scanned frames is the
+    // frame itself or, for the last carriers of the scan, the next one.
+    check(int'(chan_nco_word.frame_tag) == expected.frame % (1 << FrameTagW), $sformatf(
+          "segment %0d frame %0d carrier %0d: frame tag %0d",
+          expected.seg,
+          expected.frame,
+          expected.carrier,
+          chan_nco_word.frame_tag
+          ));
+    check(longint'(chan_sched_frame_count) == longint'(expected.frame) ||
+              longint'(chan_sched_frame_count) == longint'(expected.frame) + 1, $sformatf(
+          "segment %0d frame %0d carrier %0d: %0d frames scanned",
+          expected.seg,
+          expected.frame,
+          expected.carrier,
+          chan_sched_frame_count
+          ));
     check(ok, $sformatf(
           "segment %0d frame %0d: got carrier %0d clip %0d ant0 (%0d, %0d), expected carrier %0d clip %0d ant0 (%0d, %0d)",
           expected.seg,

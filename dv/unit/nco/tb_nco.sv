@@ -9,6 +9,7 @@ module tb_nco #(
   localparam real PhaseTolerance = 3.0e-3;  // rad, see the unit document
   localparam int unsigned MaxArgs = 10;
   localparam int unsigned MaxReports = 20;
+  localparam int Latency = 8;  // cycles from a word to its output
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -210,6 +211,16 @@ module tb_nco #(
     end
     ex = expects.pop_front();
     checks++;
+    // The frame tag passes with the word, here the low bits of its input cycle.
+    if (nco_resamp_word.frame_tag != FrameTagW'(cycle - Latency)) begin
+      fail($sformatf(
+           "cycle %0d: carrier %0d frame tag %0d, expected %0d",
+           cycle,
+           nco_resamp_word.carrier,
+           nco_resamp_word.frame_tag,
+           FrameTagW'(cycle - Latency)
+           ));
+    end
     if (int'(nco_resamp_word.carrier) != ex.carrier || int'(nco_resamp_word.clipped) != ex.clipped)
     begin
       fail($sformatf(
@@ -267,6 +278,7 @@ module tb_nco #(
       end
       "W": begin
         chan_nco_valid = 1'b1;
+        chan_nco_word.frame_tag = FrameTagW'(cycle);
         chan_nco_word.carrier = CarrierW'(ev.arg[0]);
         chan_nco_word.clipped = ev.arg[1][0];
         for (int a = 0; a < MaxAnt; a++) begin

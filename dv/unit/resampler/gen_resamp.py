@@ -154,8 +154,10 @@ class Scenario:
                 carrier, clipped = args[0], args[1]
                 samples = [(args[2 + 2 * a], args[3 + 2 * a]) for a in range(MAX_ANT)]
                 first_input.setdefault(carrier, self.word_index.get((cycle, carrier)))
+                # Every output carries the frame tag of the word it is made on, which the
+                # testbench sets to the low bits of the word's cycle.
                 for out in model.word(carrier, clipped, samples):
-                    outputs.append((segment, carrier, first_input[carrier]) + out)
+                    outputs.append((segment, carrier, first_input[carrier]) + out + (cycle % 8,))
             elif kind == "K":
                 # Loop model residual at this point, for the record.
                 args.append(args[1] - model.carriers[args[0]].applied)
@@ -168,7 +170,7 @@ class Scenario:
                 f.write(f"{cycle} {kind} {' '.join(str(a) for a in args)}\n")
         errors = {cls: [0.0, 0.0] for cls in BANDS}
         with open(casedir / "expect.txt", "w") as f:
-            for seg, carrier, start, clipped, out, time_units, full in outputs:
+            for seg, carrier, start, clipped, out, time_units, full, tag in outputs:
                 cls = 0
                 ideal = [0.0] * (2 * MAX_ANT)
                 if carrier in self.signals and full and start is not None:
@@ -182,7 +184,7 @@ class Scenario:
                         errors[cls][1] += abs(x) ** 2
                 flat = " ".join(f"{i} {q}" for i, q in out)
                 ideal_text = " ".join(f"{v:.4f}" for v in ideal)
-                f.write(f"{seg} {carrier} {clipped} {flat} {cls} {ideal_text}\n")
+                f.write(f"{seg} {carrier} {clipped} {flat} {cls} {ideal_text} {tag}\n")
         with open(casedir / "tones.txt", "w") as f:
             for carrier in sorted(self.tones):
                 f.write(f"{carrier} {TONE_FREQ:.10f}\n")
@@ -288,7 +290,7 @@ def scenario_late(sc):
     """Directed estimate timing against the strobes of the resampler."""
     sc.config(2, 0, 64, 596)
     slot_frames = 4
-    carriers = list(range(8))
+    carriers = list(range(17))
     for c in carriers:
         sc.tones[c] = (float(sc.rng.uniform(0, 2 * math.pi)), 0)
     base = {c: 8 * int(sc.rng.integers(1, 1 << 22)) for c in carriers}
@@ -336,6 +338,23 @@ def scenario_late(sc):
     sc.estimate(strobe_cycle(6, 2) + 9, 6, idx(6, 12), 90)
     for s in range(2, 12):
         sc.estimate(strobe_cycle(7, s + 1) + 30, 7, idx(7, s), int(sc.rng.integers(-300, 300)))
+    # carriers 8 to 14: an estimate 2 cycles before to 4 cycles after its carrier's
+    # strobe, with the hold empty, with one estimate held and with two held
+    for k in range(7):
+        c, d = 8 + k, k - 2
+        sc.estimate(strobe_cycle(c, 4) + d, c, idx(c, 2), 10 + k)
+        sc.estimate(strobe_cycle(c, 9) + 9, c, idx(c, 8), -20 - k)
+        sc.estimate(strobe_cycle(c, 10) + d, c, idx(c, 9), 30 + k)
+        sc.estimate(strobe_cycle(c, 15) + 9, c, idx(c, 14), 40 + k)
+        sc.estimate(strobe_cycle(c, 15) + 19, c, idx(c, 15), -50 - k)
+        sc.estimate(strobe_cycle(c, 16) + d, c, idx(c, 16), 60 + k)
+    # carrier 15: targets 0 to 4 slots and far ahead of the last strobe
+    for j, ahead in enumerate([0, 1, 2, 3, 4, 1 << 20, (1 << 24) - 1]):
+        s = 3 + 3 * j
+        sc.estimate(strobe_cycle(15, s) + 9, 15, idx(15, s) + ahead - 2, 20 * (j + 1))
+    # carrier 16: before its first strobe, one far ahead and one for the second strobe
+    sc.estimate(strobe_cycle(16, 0) - 60, 16, idx(16, 0) + 100, 88)
+    sc.estimate(strobe_cycle(16, 0) - 40, 16, idx(16, -1), -88)
     for s in range(0, slots, 3):
         sc.check_late(strobe_cycle(7, s) + 30)
     sc.add((slots * slot_frames + 2) * FRAME, "X")

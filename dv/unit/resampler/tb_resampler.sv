@@ -61,6 +61,7 @@ module tb_resampler #(
     int sample[2*MaxAnt];
     int band;
     real ideal[2*MaxAnt];
+    int frame_tag;
   } expect_t;
 
   event_t  events    [$];
@@ -107,6 +108,7 @@ module tb_resampler #(
       for (int k = 0; k < 2 * MaxAnt; k++) n = $fscanf(fd, "%d", ex.sample[k]);
       n = $fscanf(fd, "%d", ex.band);
       for (int k = 0; k < 2 * MaxAnt; k++) n = $fscanf(fd, "%f", ex.ideal[k]);
+      n = $fscanf(fd, "%d", ex.frame_tag);
       expects.push_back(ex);
     end
     $fclose(fd);
@@ -255,6 +257,10 @@ module tb_resampler #(
     end
     ex = expects.pop_front();
     checks++;
+    if (int'(resamp_sched_word.frame_tag) != ex.frame_tag) begin
+      fail($sformatf("carrier %0d: frame tag %0d, expected %0d", c, resamp_sched_word.frame_tag,
+                     ex.frame_tag));
+    end
     if (c != ex.carrier || int'(resamp_sched_word.clipped) != ex.clipped) begin
       fail($sformatf(
            "cycle %0d: carrier %0d clip %0d, expected carrier %0d clip %0d",
@@ -328,6 +334,7 @@ module tb_resampler #(
       end
       "W": begin
         nco_resamp_valid = 1'b1;
+        nco_resamp_word.frame_tag = FrameTagW'(cycle);
         nco_resamp_word.carrier = CarrierW'(ev.arg[0]);
         nco_resamp_word.clipped = ev.arg[1][0];
         for (int a = 0; a < MaxAnt; a++) begin

@@ -8,7 +8,13 @@ import numpy as np
 
 import sched_model as M
 
-TS_BASE = 0x0123_4567_0000_0000
+FRAME_BASE = 0x0009_1A2B_3800_0000  # bank frames scanned at cycle 0
+
+
+def frame_of_word(entry, cycle):
+    """Bank frame of a word. The testbench steps the count of scanned frames every 32
+    cycles and tags every second word with the frame before the count."""
+    return FRAME_BASE + (cycle >> 5) - entry % 2
 RELEASE_CYCLE = 4  # first cycle with rst_n high in the testbench
 START_CYCLE = 40  # first cycle with words
 PAD = 10  # idle cycles on each side of a register event
@@ -154,7 +160,7 @@ class Case:
         self.cycle += 1
         data, clipped = self._samples(c)
         entry = len(self.words)
-        ev = self.model.word(entry, cycle, c, data, clipped, TS_BASE + cycle + M.TIMESTAMP_LATENCY)
+        ev = self.model.word(entry, cycle, c, data, clipped, M.timestamp(frame_of_word(entry, cycle)))
         for b in ev["closes"]:
             self.last_close = cycle
             if self.hold:

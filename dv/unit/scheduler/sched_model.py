@@ -33,13 +33,19 @@ TAKE_LATENCY = 6
 FRAME_NOW_LATENCY = 6
 STROBE_LATENCY = 7
 EVENT_LATENCY = 7
-TIMESTAMP_LATENCY = 8
+FRAME_SAMPLES = 32  # joined samples per bank frame
 NCO_LATENCY = 6
 
 
 def nco_now(c, cycle):
     """The NCO word in force that the testbench drives for carrier c in a cycle."""
     return (c * 0x9E3779B1 + cycle * 0x01000193) & 0xFFFFFFFF
+
+
+def timestamp(frame):
+    """Timestamp of a window whose sample 0 comes from a word of this bank frame: the
+    newest joined sample of the frame."""
+    return FRAME_SAMPLES * frame + FRAME_SAMPLES - 1
 
 
 @dataclass

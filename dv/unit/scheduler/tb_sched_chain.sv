@@ -3,11 +3,11 @@ module tb_sched_chain;
 
   localparam int unsigned NumAnt = 1;
   localparam int NumUsed = 8;
-  localparam longint RunCycles = 340_000;
+  localparam longint RunCycles = 440_000;
   localparam longint GapCycles = 6_000;
   localparam int NumGaps = 4;
   localparam longint GapStart[NumGaps] = '{40_000, 97_000, 171_000, 250_000};
-  localparam int MinJobs = 60;
+  localparam int MinJobsPerCarrier = 5;
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
@@ -74,25 +74,25 @@ module tb_sched_chain;
   end
 
   // FRONT END
-  logic          [NumAnt-1:0]                  unused_full;
-  logic                                        unused_join_idle;
-  logic          [TimestampW-1:0]              chan_sched_input_count;
-  logic          [    ProtoW-1:0]              unused_proto;
-  logic                                        chan_strobe_valid;
-  guard_strobe_t                               chan_strobe;
-  logic                                        nco_strobe_valid;
-  guard_strobe_t                               nco_strobe;
-  logic                                        resamp_strobe_valid;
-  guard_strobe_t                               resamp_strobe;
-  logic                                        chan_nco_valid;
-  carrier_word_t                               chan_nco_word;
-  logic                                        nco_resamp_valid;
-  carrier_word_t                               nco_resamp_word;
-  logic          [ NumCarriers-1:0][NcoW-1:0]  nco_freq_now;
-  logic                                        nco_late;
-  logic                                        resamp_sched_valid;
-  carrier_word_t                               resamp_sched_word;
-  logic                                        resamp_late;
+  logic          [     NumAnt-1:0]           unused_full;
+  logic                                      unused_join_idle;
+  logic          [ BankFrameW-1:0]           chan_sched_frame_count;
+  logic          [     ProtoW-1:0]           unused_proto;
+  logic                                      chan_strobe_valid;
+  guard_strobe_t                             chan_strobe;
+  logic                                      nco_strobe_valid;
+  guard_strobe_t                             nco_strobe;
+  logic                                      resamp_strobe_valid;
+  guard_strobe_t                             resamp_strobe;
+  logic                                      chan_nco_valid;
+  carrier_word_t                             chan_nco_word;
+  logic                                      nco_resamp_valid;
+  carrier_word_t                             nco_resamp_word;
+  logic          [NumCarriers-1:0][NcoW-1:0] nco_freq_now;
+  logic                                      nco_late;
+  logic                                      resamp_sched_valid;
+  carrier_word_t                             resamp_sched_word;
+  logic                                      resamp_late;
 
   pyr_channelizer #(
       .NumAnt(NumAnt)
@@ -106,7 +106,6 @@ module tb_sched_chain;
       .chan_ant_ready         (ant_ready),
       .chan_regs_ant_full     (unused_full),
       .chan_regs_join_idle    (unused_join_idle),
-      .chan_sched_input_count (chan_sched_input_count),
       .regs_chan_proto_wr_en  (1'b0),
       .regs_chan_proto_wr_addr('0),
       .regs_chan_proto_wr_data('0),
@@ -116,7 +115,8 @@ module tb_sched_chain;
       .sched_chan_strobe_valid(chan_strobe_valid),
       .sched_chan_strobe      (chan_strobe),
       .chan_nco_valid         (chan_nco_valid),
-      .chan_nco_word          (chan_nco_word)
+      .chan_nco_word          (chan_nco_word),
+      .chan_sched_frame_count (chan_sched_frame_count)
   );
 
   pyr_nco #(
@@ -158,26 +158,26 @@ module tb_sched_chain;
 
   // SCHEDULER
   // Every job is taken at once and its region given back in the next cycle.
-  logic            job_valid;
-  job_desc_t       job_desc;
-  logic            release_valid = 1'b0;
-  region_t         release_region = '0;
-  logic            unused_sync_ready;
-  logic            unused_est_ready;
-  logic            unused_load_ready;
-  logic            unused_sync_valid;
-  logic            unused_est_valid;
-  logic            unused_load_valid;
-  ant_iq_t         unused_sync_data;
-  ant_iq_t         unused_est_data;
-  ant_iq_t         unused_load_data;
-  logic            unused_acquire;
-  logic            unused_acquire_bank;
-  logic            drop;
-  logic            unused_clip;
-  logic            unused_suppress;
-  logic            unused_stall;
-  logic            unused_stalled;
+  logic      job_valid;
+  job_desc_t job_desc;
+  logic      release_valid = 1'b0;
+  region_t   release_region = '0;
+  logic      unused_sync_ready;
+  logic      unused_est_ready;
+  logic      unused_load_ready;
+  logic      unused_sync_valid;
+  logic      unused_est_valid;
+  logic      unused_load_valid;
+  ant_iq_t   unused_sync_data;
+  ant_iq_t   unused_est_data;
+  ant_iq_t   unused_load_data;
+  logic      unused_acquire;
+  logic      unused_acquire_bank;
+  logic      drop;
+  logic      unused_clip;
+  logic      unused_suppress;
+  logic      unused_stall;
+  logic      unused_stalled;
 
   pyr_scheduler #(
       .NumAnt(NumAnt)
@@ -188,7 +188,7 @@ module tb_sched_chain;
       .regs_dp_drain               (1'b0),
       .resamp_sched_valid          (resamp_sched_valid),
       .resamp_sched_word           (resamp_sched_word),
-      .chan_sched_input_count      (chan_sched_input_count),
+      .chan_sched_frame_count      (chan_sched_frame_count),
       .nco_sched_freq_now          (nco_freq_now),
       .regs_sched_cfg              (cfg),
       .regs_sched_active           (active),
@@ -239,7 +239,7 @@ module tb_sched_chain;
   // floor((625 g + offset - 4 pre) / 2), and with the timing loop idle output n is
   // made from the word of bank frame floor(48 n / 65).
   int used_carrier[NumUsed] = '{0, 3, 9, 14, 20, 27, 31, 34};
-  int used_offset[NumUsed] = '{100, 417, 1250, 2090, 2981, 3333, 4070, 4999};
+  int used_offset [NumUsed] = '{100, 417, 1250, 2090, 2981, 3333, 4070, 4999};
 
   function automatic longint expected_timestamp(input job_desc_t desc);
     longint g;
@@ -258,6 +258,8 @@ module tb_sched_chain;
 
   // JOBS
   int unsigned jobs_seen = 0;
+  int unsigned carrier_jobs[NumCarriers];
+  longint last_slot[NumCarriers];
   int unsigned drops_seen = 0;
   longint worst = 0;
 
@@ -271,6 +273,17 @@ module tb_sched_chain;
       diff = longint'(job_desc.timestamp) - expected;
       if (diff > worst || -diff > worst) worst = (diff < 0) ? -diff : diff;
       jobs_seen++;
+      carrier_jobs[job_desc.carrier]++;
+      check(
+          last_slot[job_desc.carrier] < 0 ||
+            longint'(job_desc.frame) * 8 + longint'(job_desc.slot) == last_slot[job_desc.carrier] + 1,
+          $sformatf(
+          "carrier %0d: a slot is missing before frame %0d slot %0d",
+          job_desc.carrier,
+          job_desc.frame,
+          job_desc.slot
+          ));
+      last_slot[job_desc.carrier] = longint'(job_desc.frame) * 8 + longint'(job_desc.slot);
       check(diff == 0, $sformatf(
             "carrier %0d frame %0d slot %0d: timestamp %0d, first window sample from the bank frame ending at %0d (%0d)",
             job_desc.carrier,
@@ -287,20 +300,24 @@ module tb_sched_chain;
 
   // MAIN
   initial begin
-    cfg                = '0;
-    cfg.enable         = 1'b1;
-    cfg.num_taps_bank0 = 3'd7;
-    cfg.num_taps_bank1 = 3'd7;
-    cfg.agc_enable     = 1'b0;
-    cfg.agc_step       = 4'd12;
-    cfg.agc_target     = 8'd24;
-    cfg.agc_fixed_gain = GainW'(12);
-    cfg.win_pre        = 5'd20;
-    cfg.win_len        = 8'd188;
-    cfg.guard_point    = QsymSlotW'(616);
+    cfg                   = '0;
+    cfg.enable            = 1'b1;
+    cfg.num_taps_bank0    = 3'd7;
+    cfg.num_taps_bank1    = 3'd7;
+    cfg.agc_enable        = 1'b0;
+    cfg.agc_step          = 4'd12;
+    cfg.agc_target        = 8'd24;
+    cfg.agc_fixed_gain    = GainW'(12);
+    cfg.win_pre           = 5'd20;
+    cfg.win_len           = 8'd188;
+    cfg.guard_point       = QsymSlotW'(616);
     cfg.timing_gain_shift = 4'd2;
-    cfg.timing_ramp_max = 8'd4;
+    cfg.timing_ramp_max   = 8'd4;
     rst_n <= 1'b0;
+    for (int c = 0; c < NumCarriers; c++) begin
+      carrier_jobs[c] = 0;
+      last_slot[c] = -1;
+    end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -322,10 +339,17 @@ module tb_sched_chain;
     check(!$isunknown(active), "set-up commits not taken");
 
     wait (cyc >= RunCycles);
-    check(jobs_seen >= MinJobs, $sformatf("%0d jobs, at least %0d expected", jobs_seen, MinJobs));
+    for (int n = 0; n < NumUsed; n++) begin
+      check(carrier_jobs[used_carrier[n]] >= MinJobsPerCarrier, $sformatf(
+            "carrier %0d: %0d jobs, at least %0d expected",
+            used_carrier[n],
+            carrier_jobs[used_carrier[n]],
+            MinJobsPerCarrier
+            ));
+    end
     check(drops_seen == 0, $sformatf("%0d windows dropped", drops_seen));
-    $display("FIGURE %0d samples taken in %0d cycles, %0d jobs, largest timestamp error %0d", accepted,
-             cyc, jobs_seen, worst);
+    $display("FIGURE %0d samples taken in %0d cycles, %0d jobs, largest timestamp error %0d",
+             accepted, cyc, jobs_seen, worst);
     if (errors == 0) $display("TEST PASSED %0d checks, %0d jobs", checks, jobs_seen);
     else $display("TEST FAILED %0d of %0d checks", errors, checks);
     $finish;

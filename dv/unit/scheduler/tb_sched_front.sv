@@ -35,13 +35,14 @@ module tb_sched_front;
   end
 
   // FFT SOURCE AND REORDER BUFFER
-  logic                     fft_valid = 1'b0;
-  logic          [PosW-1:0] fft_pos = '0;
-  bin_iq_t                  fft_data = '0;
-  logic                     strobe_valid;
-  guard_strobe_t            strobe;
-  logic                     word_valid;
-  carrier_word_t            word;
+  logic                           fft_valid = 1'b0;
+  logic          [      PosW-1:0] fft_pos = '0;
+  bin_iq_t                        fft_data = '0;
+  logic                           strobe_valid;
+  guard_strobe_t                  strobe;
+  logic                           word_valid;
+  carrier_word_t                  word;
+  logic          [BankFrameW-1:0] frame_count;
 
   pyr_chan_reorder #(
       .NumAnt(NumAnt)
@@ -56,7 +57,8 @@ module tb_sched_front;
       .sched_chan_strobe_valid(strobe_valid),
       .sched_chan_strobe      (strobe),
       .chan_nco_valid         (word_valid),
-      .chan_nco_word          (word)
+      .chan_nco_word          (word),
+      .chan_sched_frame_count (frame_count)
   );
 
   // SCHEDULER
@@ -97,7 +99,7 @@ module tb_sched_front;
       .regs_dp_drain               (1'b0),
       .resamp_sched_valid          (word_valid),
       .resamp_sched_word           (word),
-      .chan_sched_input_count      (TimestampW'(cyc)),
+      .chan_sched_frame_count      (frame_count),
       .nco_sched_freq_now          (nco_freq_now),
       .regs_sched_cfg              (cfg),
       .regs_sched_active           (active),

@@ -11,7 +11,7 @@ module tb_scheduler #(
   localparam int EventLatency = 7;
   localparam int ReadLatency = 3;
   localparam int HistoryDepth = 16;
-  localparam longint TsBase = 64'h0123_4567_0000_0000;
+  localparam longint FrameBase = 64'h0009_1A2B_3800_0000;  // bank frames scanned at cycle 0
   localparam int MaxWords = 600000;
   localparam int MaxJobs = 4000;
   localparam int MaxEvents = 1000;
@@ -30,7 +30,7 @@ module tb_scheduler #(
   logic regs_dp_drain = 1'b0;
   logic resamp_sched_valid = 1'b0;
   carrier_word_t resamp_sched_word = '0;
-  logic [TimestampW-1:0] chan_sched_input_count;
+  logic [BankFrameW-1:0] chan_sched_frame_count;
   global_config_t cfg;
   carrier_settings_t [NumCarriers-1:0] active;
   carrier_settings_t [NumCarriers-1:0] shadow;
@@ -64,7 +64,9 @@ module tb_scheduler #(
   logic [2:0] rsp_valid;
   ant_iq_t [2:0] rsp_data;
 
-  assign chan_sched_input_count = TsBase + 64'(cyc);
+  // The count of scanned frames steps every 32 cycles, and every second word carries
+  // the tag of the frame before, so the frame behind each timestamp is checked.
+  assign chan_sched_frame_count = BankFrameW'(FrameBase + (cyc >>> 5));
 
   // NCO word in force, a new value every cycle so that the sampling cycle is checked
   logic [NumCarriers-1:0][NcoW-1:0] nco_freq_now;
@@ -84,7 +86,7 @@ module tb_scheduler #(
       .regs_dp_drain               (regs_dp_drain),
       .resamp_sched_valid          (resamp_sched_valid),
       .resamp_sched_word           (resamp_sched_word),
-      .chan_sched_input_count      (chan_sched_input_count),
+      .chan_sched_frame_count      (chan_sched_frame_count),
       .nco_sched_freq_now          (nco_freq_now),
       .regs_sched_cfg              (cfg),
       .regs_sched_active           (active),
@@ -463,6 +465,7 @@ module tb_scheduler #(
       offered[int'(next%HistoryDepth)] = -1;
       if (next_word < num_words && word_cycle(next_word) == next) begin
         carrier_word_t w;
+        w.frame_tag = FrameTagW'(FrameBase + (next >>> 5) - longint'(next_word % 2));
         w.carrier = 6'(word_carrier(next_word));
         w.clipped = stim[next_word][217];
         w.sample  = word_sample(next_word);
