@@ -342,6 +342,51 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - low
      - Synthesis of the unit was rerun: 46,651 cells, 10,630 flops, the clock met by the layout estimate with 8 ps to spare (125 ps before), the longest path through the gear decision.
      - ``make synth`` of the unit
+   * - FRONT-R1
+     - The hold kept any target after the last strobe, up to 2^24 slots ahead. Two estimates left from before a frame number load (or with a far target before the first strobe) would fill both entries of a carrier and make it drop every new estimate for hours.
+     - high
+     - A target is held only 1 to 3 slots ahead of the carrier's last strobe, and every strobe drops a held estimate that is not within 3 slots of it, also at the first strobe after a reset. The soft reset clears the back end with the hold, so no estimate from before it arrives.
+     - ``nco_late``, ``resampler_late`` (targets 0 to 4 slots, 2^20, 2^24 − 1 and 2^24 ahead, and a far target before the first strobe)
+   * - FRONT-R2
+     - An estimate that arrives while its carrier's strobe is still in the hold's pipeline had no defined outcome, and a read-modify-write of the entries could lose it without a late pulse.
+     - medium
+     - Stated and built: the hold takes strobes and estimates in the order they arrive, an estimate first in a shared cycle, and both read and write the entries in one stage, so every event sees all earlier ones.
+     - ``nco_late``, ``resampler_late`` (estimates 2 cycles before to 4 cycles after their strobe with 0, 1 and 2 held)
+   * - FRONT-R3
+     - A window that closes before the next strobe point could send the estimate of slot s + 2 while s and s + 1 are held, and a third estimate in the cycle of a strobe that frees an entry could be read as kept or as dropped.
+     - low
+     - No design change for the first: a window that closes before its slot's midamble finds no burst, and sync sends estimates only for bursts that steer the loops. The surplus estimate is dropped and counted, also in the cycle of a strobe, because the estimate is handled first.
+     - ``nco_late``, ``resampler_late`` (third estimate, and one in its strobe's cycle with two held)
+   * - FRONT-R4
+     - The late pulses of both loops can meet in one cycle, and the section did not say whether ``LATE_COUNT`` then adds one or two.
+     - low
+     - No design change: the register block already adds two, and ``LATE_COUNT`` counts estimates. The carrier recovery note states it.
+     - Document only
+   * - FRONT-R5
+     - A wrap of the frame number at another modulus, or a difference of exactly 2^24, had no outcome.
+     - low
+     - The frame number wraps at 2^22 only, and with the 3-slot range of FRONT-R1 a difference of 2^24 is simply not ahead and is dropped.
+     - ``nco_late``, ``resampler_late`` (frame number wrap, 2^24 ahead)
+   * - FRONT-R6
+     - The held-target assertion had no last index before the first strobe, and the bound of three drops a cycle assumed one strobe a cycle.
+     - low
+     - The assertion is gated by the carrier's first strobe. The hold has one strobe port, so one strobe a cycle is structural, and the checker asserts that an arriving estimate is dropped for one reason at most, so the drops of a cycle are three at most, and an owed count of at most 74.
+     - Checker in every NCO and resampler test
+   * - FRONT-R7
+     - After a soft reset a word with a tag from before it would give a negative frame and a timestamp near 2^64.
+     - medium
+     - No design change: the soft reset clears the NCO pipeline, the resampler queue and the scheduler's windows in the cycle in which it clears the frame count. The dispatch checker asserts that the lag never exceeds the count.
+     - ``scheduler_reset``, ``top_reset``, ``mon4_reset``
+   * - FRONT-R8
+     - The tolerances conflicted: records at −32 and +32 of the model fail a ±32 step, the model's phase was taken to differ from the block's, and a timing estimate dropped on one side only can move the first sample by two bank frames.
+     - medium
+     - The model's integer mode places outputs as the resampler does, so in step the timestamp and its step must equal the model's. Otherwise the earlier ±96 and ±40 stand, and the specification gives the reason.
+     - ``top_directed``, ``top_random``, ``mon4_directed``
+   * - FRONT-R9
+     - "m from the position of the first sample" could be read as floor(P) or as the newest tap, 64 samples apart, and μ = 0 was not covered.
+     - low
+     - The record format gives m = floor(t) + 2 for an output at time t in bank frames, the newest of its four taps, with an example. At μ = 0 the output of word k stands at k − 2, so m = k.
+     - ``scheduler_chain`` (every window checked against the formula)
    * - JOIN-1
      - All four sources hold ``tvalid`` high without a break. The rule "a sample is joined in every cycle in which every FIFO holds one" would feed the front end at up to 360 M samples/s, far above what it takes, and the text said nothing of backpressure.
      - high

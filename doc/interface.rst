@@ -156,7 +156,7 @@ Antenna inputs
 
 Every antenna input is an AXI4-Stream port of its own. A sample is transferred on a port in every cycle in which its ``tvalid`` and its ``tready`` are both high, whatever the other ports do. Behind each port sits an input FIFO of 32 samples. ``tready`` is high while that FIFO has room and the port is neither in reset nor held by a soft reset (`Resets`_). It comes from registers and never depends on any ``tvalid``.
 
-The antennas are joined behind the FIFOs. A joined sample takes one sample from every FIFO, in a cycle in which every FIFO holds one and the front end can take it. The k-th joined sample therefore holds the k-th sample accepted on every antenna since ``rst_n``, whether it was joined before, during or after a soft reset. The joined samples are the block's input, and the 64-bit input sample count used for timestamps counts them, from 0 after ``rst_n`` and after a soft reset.
+The antennas are joined behind the FIFOs. A joined sample takes one sample from every FIFO, in a cycle in which every FIFO holds one and the front end can take it. The k-th joined sample therefore holds the k-th sample accepted on every antenna since ``rst_n``, whether it was joined before, during or after a soft reset. The joined samples are the block's input, and timestamps name them by their index, counted from 0 after ``rst_n`` and after a soft reset.
 
 Alignment is by sample index, not by time. The block cannot see a sample that a source loses upstream, so a source must not drop samples. One that does stays out of step with the others until ``rst_n`` is asserted together with the resets of the sources. After ``rst_n`` the antennas are aligned only because the sources are reset with it (`Clock and resets`_). ``rst_n`` asserted alone in mid-traffic empties the FIFOs, and a source that was ahead of the others then stays ahead by the samples it lost.
 
@@ -480,7 +480,7 @@ A record is a 64-byte header followed by one byte per soft bit, padded with zero
    * - 20
      - 8
      - timestamp
-     - input sample count of the first window sample
+     - index of the newest joined sample that the first window sample is made from, see below
    * - 28
      - 4
      - nco_freq
@@ -521,6 +521,8 @@ A record is a 64-byte header followed by one byte per soft bit, padded with zero
      - 14
      - reserved
      - 0
+
+The timestamp is 32m + 31, the index of the last joined sample of bank frame m, where frame m uses joined samples up to 32m + 31 (channelizer document) and m is the bank frame of the carrier word on which the resampler made the window's first sample. That word is the newest of the sample's four interpolation taps. Every bank frame gives every carrier one word, so for an output at time t, in bank frames on the resampler's grid (timing recovery document, Interpolation), m = floor(t) + 2. For example, with the timing loop idle output n stands at t = 48n/65 − 2, and a window whose first sample is output 10 has m = 7 and timestamp 255. The timestamp does not depend on the input rate, on gaps in the input or on the front end's backlog.
 
 Every captured window yields exactly one record, and the records of one carrier leave in the order of their slots. Records of different carriers leave in order of window close, ties broken by carrier number.
 

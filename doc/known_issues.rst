@@ -50,7 +50,6 @@ Missed targets and weaknesses
 - **Frequency estimate range.** The estimate is refined three times and is unbiased within ±5 kHz. Beyond that the first estimate is too far off (at 12 kHz its sign was right on only 22 to 38 % of bursts). At 3 dB SNR the refinements raise its spread 1.15 to 1.5 times.
 - **C/I and same-midamble interferers.** An interferer with the same midamble within the tap span is fitted into the taps and is not seen by C/I in either build (MON1 reads 27.7 dB at SNR 30 dB and a true C/I of 0 dB). MON4 C/I reads about 7 dB above SNR with no interferer. MON1 C/I is C/(I+N) and equals the SNR.
 - **Filter memory after an input stall.** The stall flag marks windows that hold words from both sides of a stall. The first words after a stall are still computed partly from samples before it, for about 33 words (24 bank frames), and a window that opens among them is not flagged.
-- **Timestamps with a backlog of input.** A record's timestamp is the input count when its window opens at the front end's output. With input faster than the nominal rate, for example a lagging antenna's source catching up in a burst after a skew, the front end works off a backlog and the timestamp came out up to 27 samples past the bank frame of the window's first sample (``mon4_skew_reset`` with an earlier antenna model whose sources caught up at up to 1.5 times the nominal rate). The bench's sources now keep to 0.8 to 1.2 times the nominal rate. Not yet narrowed down in the RTL.
 - **An antenna that never starts.** Stall detection waits for a first carrier word after each reset, so an antenna whose ``tvalid`` never rises after a reset, or that stops before a soft reset, holds the whole input without a stall being counted. ``STATUS.ANT_FULL`` shows which antennas wait for it, and software must watch it.
 - **Shorter top-level cases in make test.** The cases of ``make test`` run about one frame after their set-up, so ``top_reset`` now requires 3, 1 and 3 records in its three segments, and gain steps between slots after a clipped slot are checked only in ``top_agc`` and the frame-long runs of ``make regress``.
 - **Window lost to a geometry change.** A write to ``WINDOW`` or ``GUARD`` that moves a window's opening point from ahead of its carrier to behind it loses that window, at most one per carrier, and counts it only if it was due at the late opening. With ``ENABLE`` low around the change nothing is counted.

@@ -310,8 +310,8 @@ A record that is not in step sees samples that differ from the model's by an LSB
      - ±(3 + model / 16)
      - the model counts resampled samples with a clipped bank frame among their four taps, and strobe positions can differ by a sample at each end
    * - timestamp (always)
-     - ±96 input samples, and ±40 on the step from the carrier's last record
-     - the model takes the count when the bank frame of the window's first sample is complete, and the block samples it later in its pipeline. A timing ramp can move the first sample across a bank frame (32 samples)
+     - equal, and equal steps from the carrier's last record, while both records are compared field by field; otherwise ±96 input samples, and ±40 on the step
+     - both take the bank frame of the window's first sample by the rule of the record format. Once the carrier's timing loop has taken another estimate than the model's, the first sample can lie in another bank frame (32 samples each)
 
 A slot in which the model counts clipped samples is compared in timing only. The soft bits are compared as errors against the transmitted bits: the block may make at most F m + 3 √(F m) errors, where m is the model's count by its own soft signs and F the model's ratio of errors at 0.3 dB less SINR (the top-level test note derives F per case).
 

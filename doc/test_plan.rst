@@ -23,14 +23,14 @@ Unit tests
      - ``channelizer_{tone,random,rate,burst,gain,reset}{4,1}`` and four-state runs
      - bit-exact frames, alias and image rejection, ``tready`` never low at the input rate (DR-10), gain strobes and clipping (DR-4), reset with antenna alignment (DR-7)
    * - nco
-     - ``nco_tone``, ``nco_loop``, ``nco_gear``, ``nco_late``, ``nco_reset`` and one-antenna runs
-     - bit-exact derotation and phase continuity, ±1 kHz pull-in, the estimate applied at the strobe that starts slot s + 2 and a late estimate counted (DR-3)
+     - ``nco_tone``, ``nco_loop``, ``nco_gear``, ``nco_late``, ``nco_short``, ``nco_reset`` and one-antenna runs
+     - bit-exact derotation and phase continuity, ±1 kHz pull-in, the estimate applied at the strobe that starts slot s + 2 and a late estimate counted (DR-3), two estimates of a carrier held at once with a short window (FRONT-R1 to FRONT-R3)
    * - resampler
-     - ``resampler_farrow``, ``resampler_loop``, ``resampler_ramp``, ``resampler_late``, ``resampler_reset`` and one-antenna runs
-     - bit-exact interpolation, exactly 65 outputs per 48 inputs, loop convergence and the ramp bound in the guard period (DR-3)
+     - ``resampler_farrow``, ``resampler_loop``, ``resampler_ramp``, ``resampler_late``, ``resampler_short``, ``resampler_reset`` and one-antenna runs
+     - bit-exact interpolation, exactly 65 outputs per 48 inputs, loop convergence and the ramp bound in the guard period (DR-3), two estimates of a carrier held at once (FRONT-R1 to FRONT-R3), every output with the frame tag of its newest tap
    * - scheduler
-     - ``scheduler_{frame,aligned,backlog,commit,agc,mon1,reset,release_fault}``
-     - quarter-symbol slot starts, all carriers aligned without a drop (DR-9), a backlog that drops exactly what it counts, releases of no-burst jobs (DR-5), commits and ±100 quarter-symbol moves (DR-6, R2-5), strobes at quarter symbol 616 and power between strobes (R2-2, R2-6), release faults caught by the checker
+     - ``scheduler_{frame,aligned,backlog,commit,agc,mon1,reset,release_fault}``, ``scheduler_chain``
+     - quarter-symbol slot starts, all carriers aligned without a drop (DR-9), a backlog that drops exactly what it counts, releases of no-burst jobs (DR-5), commits and ±100 quarter-symbol moves (DR-6, R2-5), strobes at quarter symbol 616 and power between strobes (R2-2, R2-6), release faults caught by the checker, the timestamp of every window from the bank frame of its first sample with the front end at the full input rate and with gaps (FRONT-R9)
    * - sync
      - ``sync_derot``, ``sync_exact_{a4,a1}``, ``sync_corner_{a4,a1}``, ``sync_rate_single_{a4,a1}``, ``sync_rate_multi_{a4,a1}``, ``sync_cochannel_{a4,a1}``, ``sync_reset_{a4,a1}``, ``sync_reset_a4_4state``, ``sync_cycles_a4``
      - bit-exact decisions, every TSC and modulation, ±8-symbol edges, a late burst with a weak leading tap (R2-4), the detection target after the channel estimator's presence decision (DR-1, SYNC-11), at most 1 % of empty windows reported as bursts, the same-midamble interferer flagged and clean bursts not, cycle count

@@ -50,10 +50,6 @@ Ports
      - out
      - 1 bit
      - some input FIFO empty, so no set can be joined (the soft reset waits for it)
-   * - ``chan_sched_input_count``
-     - out
-     - 64 bits
-     - samples joined since the last reset
    * - ``regs_chan_proto_wr_en``, ``_wr_addr``, ``_wr_data``
      - in
      - 10 + 18 bits
@@ -77,14 +73,18 @@ Ports
    * - ``chan_nco_valid``, ``chan_nco_word``
      - out
      - ``carrier_word_t``
-     - carrier words, at most one a cycle
+     - carrier words, at most one a cycle, ``frame_tag`` the frame number mod 8
+   * - ``chan_sched_frame_count``
+     - out
+     - 59 bits
+     - frames scanned since the last reset, for the timestamps
 
 Input and history
 -----------------
 
 Each antenna has an input FIFO of its own, a ``pyr_fifo`` of 32 samples in flops (4,096 bits in MON4, the same storage as one FIFO with a lane per antenna). ``chan_ant_ready[a]`` is the FIFO's registered room flag gated by ``rst_n`` and ``regs_dp_drain``, so it never looks at a valid. A sample enters FIFO a in every cycle in which ``ant_chan_valid[a]`` and ``chan_ant_ready[a]`` are high, whatever the other antennas do. At the specified rate a FIFO holds at most about ten samples and ready stays high.
 
-The join sits between the FIFOs and the sequencer. It offers a joined sample while every FIFO holds one, and one pop by the sequencer takes the head of every FIFO. The sequencer writes a joined sample into the history one antenna per cycle and pops after the last antenna, and the input count (``chan_sched_input_count``) steps on that pop. Every pop takes exactly one sample from each FIFO, so the samples accepted on an antenna less the input count are the fill of its FIFO, and no antenna runs more than 32 samples ahead of another. With every valid held high the FIFOs fill and ready throttles the input to the sequencer's rate (see `Latency and cycle counts`_).
+The join sits between the FIFOs and the sequencer. It offers a joined sample while every FIFO holds one, and one pop by the sequencer takes the head of every FIFO. The sequencer writes a joined sample into the history one antenna per cycle and pops after the last antenna. Every pop takes exactly one sample from each FIFO, so the samples accepted on an antenna less the samples joined are the fill of its FIFO, and no antenna runs more than 32 samples ahead of another. With every valid held high the FIFOs fill and ready throttles the input to the sequencer's rate (see `Latency and cycle counts`_).
 
 The FIFOs have no clear. ``regs_dp_drain`` holds the ports, while the join and the sequencer go on as usual, so every complete set of samples in the FIFOs is joined during the drain and is lost with the rest of the datapath at the clear. What remains is each antenna's lead over the slowest one. ``chan_regs_join_idle`` is high while some FIFO is empty, and the register block starts the clear only when it is high. With the ports held, an empty FIFO stays empty until the drain ends, so no join can fire in the clear and no set the sequencer has begun is cut. The kept samples are the first ones joined after the soft reset, each with the first sample accepted on the antennas that were behind.
 
@@ -168,6 +168,8 @@ Each carrier keeps a latched bin, a registered copy of its ``enable`` and its ga
 - A strobe for the carrier loads its gain. The frame and slot fields of the strobe are not used.
 - ``regs_dp_clear`` loads every bin from the settings and sets every gain to 0, and a disabled carrier's bin follows the settings from then on. ``rst_n`` sets the gains and bins to 0 and the enable copies to low, so the bins follow the settings from the first cycle.
 
+Frames are numbered from 0 after either reset, and every carrier word of frame m carries ``frame_tag`` = m mod 8. ``chan_sched_frame_count`` counts the frames scanned and steps in the cycle in which a scan reads carrier 34, so a word of frame m leaves while the count is m, or m + 1 for the last five carriers. Scans are at least NumAnt x 64 + 64 cycles apart, the filter's run for a frame. The scheduler rebuilds each timestamp from the two (interface document, Record format).
+
 A strobe in cycle t applies to every word of that carrier that leaves in cycle t + 6 or later, and words leaving before that carry the previous gain and bin. The word of carrier c leaves exactly c - c0 cycles after the word of carrier c0 of the same frame, because the scan reads one carrier a cycle and the AGC has a fixed latency of 5 cycles.
 
 AGC
@@ -227,7 +229,7 @@ Resets
    * - reset
      - behaviour
    * - ``rst_n``
-     - Ready is low while asserted. Every control flop is reset: FIFOs empty, input count 0, history read as zero, filter idle, FFT and reorder buffer empty, no word in flight, gains 0. Ready is high in the first cycle after release, and a sample offered then is taken. The prototype is kept.
+     - Ready is low while asserted. Every control flop is reset: FIFOs empty, frame count 0, history read as zero, filter idle, FFT and reorder buffer empty, no word in flight, gains 0. Ready is high in the first cycle after release, and a sample offered then is taken. The prototype is kept.
    * - ``regs_dp_drain``
      - Ready is low. The join goes on until some FIFO is empty, and every joined sample is processed, so the words of every frame completed before or during the drain still leave.
    * - ``regs_dp_clear``
@@ -279,9 +281,9 @@ The measured figures sit below the prototype's own because the tones carry 16-bi
 Verification
 ------------
 
-The testbench (``dv/unit/channelizer``) drives the antenna sources, strobes, settings and prototype port of ``pyr_channelizer`` and compares every word with a bit-accurate frame model in Python (``chan_model.py``), written from the arithmetic above. The model works frame by frame on whole arrays and knows nothing of the beat timing. ``chan_gen.py`` writes the stimulus and expected words for each test. Every word and the prototype read-back are checked. In every cycle the bench also works out each FIFO's fill from the samples it has seen accepted and the input count, and checks each antenna's ready, its full flag and ``chan_regs_join_idle`` against it. The input count must equal the segment's length before every soft reset and at the end.
+The testbench (``dv/unit/channelizer``) drives the antenna sources, strobes, settings and prototype port of ``pyr_channelizer`` and compares every word with a bit-accurate frame model in Python (``chan_model.py``), written from the arithmetic above. The model works frame by frame on whole arrays and knows nothing of the beat timing. ``chan_gen.py`` writes the stimulus and expected words for each test. Every word and the prototype read-back are checked. In every cycle the bench also works out each FIFO's fill from the samples it has seen accepted and the samples joined, which it counts from the join handshake inside the unit, and checks each antenna's ready, its full flag and ``chan_regs_join_idle`` against it. The joined count must equal the segment's length before every soft reset and at the end. Every word's ``frame_tag`` must be its frame mod 8, and the frame count at the word its frame or the next.
 
-Each antenna's source offers its samples on its own schedule and holds a sample until it is taken. Antenna 0 stops at the end of a segment, while the others can run up to a segment ahead, so no set of the next segment can be joined early. The generator places a few extra samples per antenna (1, 9 and 3 in turn) ahead of every segment that follows a soft reset, and shortens the segment before so that they complete no frame. Before the soft reset the bench waits 1,200 cycles, checks that the whole segment has been joined and waits until every other antenna has accepted the extra samples. Antenna 0 then offers them back to back, the last one in the cycle before the drain rises, which stands for the cycle of the register write, and each must be taken. Like the register block, the bench raises the clear only once the words are out and ``chan_regs_join_idle`` is high, and the input count must then include every extra set. The next segment's words are compared with the model from a cleared state, starting from the sample after the extra ones on every antenna, which is where the kept samples of the leading antennas begin.
+Each antenna's source offers its samples on its own schedule and holds a sample until it is taken. Antenna 0 stops at the end of a segment, while the others can run up to a segment ahead, so no set of the next segment can be joined early. The generator places a few extra samples per antenna (1, 9 and 3 in turn) ahead of every segment that follows a soft reset, and shortens the segment before so that they complete no frame. Before the soft reset the bench waits 1,200 cycles, checks that the whole segment has been joined and waits until every other antenna has accepted the extra samples. Antenna 0 then offers them back to back, the last one in the cycle before the drain rises, which stands for the cycle of the register write, and each must be taken. Like the register block, the bench raises the clear only once the words are out and ``chan_regs_join_idle`` is high, and the joined count must then include every extra set. The next segment's words are compared with the model from a cleared state, starting from the sample after the extra ones on every antenna, which is where the kept samples of the leading antennas begin.
 
 .. list-table::
    :header-rows: 1
@@ -306,13 +308,13 @@ Each antenna's source offers its samples on its own schedule and holds a sample 
    * - ``channelizer_xstart``
      - Four-state from x only. Eight frames are taken before the prototype is written, with every carrier disabled, then the tone case follows (see `Unknown state`_). Words of that time are counted and only their carrier numbers are checked. With ``+early_enable=1`` carrier 0 is enabled during those frames, and the reorder checker then fails the run, as it must (run by hand, not in ``make test``).
 
-The bound checkers assert the input handshake (ready low in reset, drain and clear and never high with a full FIFO, the input count stepping with joined samples and cleared by the soft reset, the join idle flag held through the drain once high, no join and no complete set in the clear), the antenna FIFOs and the join (ready equal to the registered room flag, the full flag, a join offered exactly while every FIFO holds a sample, the join idle flag, accepted less joined equal to the fill on every antenna, the accepted counts of two antennas at most 32 apart, and every joined sample equal to the one accepted with the same index, from a scoreboard of 64 samples per antenna), the history port (no read and write in one cycle, no drain while the filter reads or a frame waits), the filter run length, the reorder buffer (at most two frames, no write over an unread frame), the scan order, the buffer's enables, addresses and read data (see `Unknown state`_), and the output (every word comes from a read five cycles before, in carrier order, absent antennas zero, no word after a clear).
+The bound checkers assert the input handshake (ready low in reset, drain and clear and never high with a full FIFO, the join idle flag held through the drain once high, no join and no complete set in the clear), the antenna FIFOs and the join (ready equal to the registered room flag, the full flag, a join offered exactly while every FIFO holds a sample, the join idle flag, accepted less joined equal to the fill on every antenna, the accepted counts of two antennas at most 32 apart, and every joined sample equal to the one accepted with the same index, from a scoreboard of 64 samples per antenna), the history port (no read and write in one cycle, no drain while the filter reads or a frame waits), the filter run length, the reorder buffer (at most two frames, no write over an unread frame), the scan order, the buffer's enables, addresses and read data (see `Unknown state`_), the output (every word comes from a read five cycles before, in carrier order, absent antennas zero, no word after a clear), and the frame count (steps of one, cleared by the soft reset, every word's tag the count's low bits or those of the count less one).
 
 The join is also proved with SymbiYosys on ``pyr_chan_in_fifo`` with two antennas and FIFOs of three samples (``make formal-chan_join-prove``, unbounded by 4-induction). The ports, the drain, the pop and ``rst_n`` are free. The solver picks one sample index, the same on both antennas, and the harness records the sample accepted with that index on each. The properties are the checker's above, the scoreboard replaced by that index: the joined sample with the picked index carries the recorded sample on both antennas. Invariants on the FIFOs' counts, flags and pointers and on the place of the picked sample behind the read pointer make them inductive. The harness adds that the join idle flag, once high in a drain, stays high until the drain ends. ``make formal-chan_join-cover`` reaches a full FIFO beside an empty one, the picked sample joined with the other antenna two samples ahead, the picked sample joined during a drain, a join after a drain that went idle with samples kept, and the picked index after the counts wrap. ``make formal-planted`` runs the search from reset (task ``bmc``) on copies of the block with the join offered when antenna 0 alone holds a sample, with the join held through the drain, and with the idle flag raised only when every FIFO is empty, and each copy fails a property.
 
 We have not tested prototype writes during a running frame (the outcome is defined but not modelled) or strobes for carrier numbers 35 to 63 (the checker flags them, the channelizer ignores them).
 
-Synthesis of the MON4 unit alone at the slow corner, with the macros as black boxes (``make synth SYNTH_TOP=pyr_channelizer SYNTH_FLIST="rtl/common/common.f rtl/channelizer/rtl.f"``), meets the 2,778 ps clock by its layout estimate with 2 ps to spare: 118,410 cells, 24,971 of them flops (13,824 for the prototype, 4,096 for the storage of the four input FIFOs), 23,540 µm² of standard cells. The longest path is a MAC partial sum (stage 3 to stage 4). The input path is far from critical, and its longest path (``rst_n`` through the join to the 64-bit input count) has 150 ps to spare. The FFT twiddle products (up to 22 x 16 bits) and the MAC products (18 x 16 bits) are a little wider than the 16 x 16 guide, with registers at both ends. The unit has not been placed and routed.
+Synthesis of the MON4 unit alone at the slow corner, with the macros as black boxes (``make synth SYNTH_TOP=pyr_channelizer SYNTH_FLIST="rtl/common/common.f rtl/channelizer/rtl.f"``), meets the 2,778 ps clock by its layout estimate with 2 ps to spare: 118,410 cells, 24,971 of them flops (13,824 for the prototype, 4,096 for the storage of the four input FIFOs), 23,540 µm² of standard cells. The longest path is a MAC partial sum (stage 3 to stage 4). The input path is far from critical. Its longest path then ran from ``rst_n`` through the join to the 64-bit joined-sample count, which the unit no longer has, with 150 ps to spare. The FFT twiddle products (up to 22 x 16 bits) and the MAC products (18 x 16 bits) are a little wider than the 16 x 16 guide, with registers at both ends. The unit has not been placed and routed.
 
 Unknown words after the channelizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

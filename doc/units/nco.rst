@@ -10,7 +10,7 @@ Carrier recovery removes each carrier's residual frequency before timing recover
    sched_nco_strobe --+-> estimate hold -> loop update (A..D) --+
    est_nco_freq ------+                                         +-> nco_freq_now
 
-A word enters, reads its carrier's phase and advances it by the word in force in the same cycle, and leaves 8 cycles later. The loop is updated only at the carrier's guard strobes, from at most one held estimate, so the frequency changes between words and the phase never jumps.
+A word enters, reads its carrier's phase and advances it by the word in force in the same cycle, and leaves 8 cycles later. The loop is updated only at the carrier's guard strobes, with at most one estimate each, so the frequency changes between words and the phase never jumps.
 
 Ports
 -----
@@ -50,7 +50,7 @@ Ports
    * - ``nco_resamp_valid``, ``nco_resamp_word``
      - out
      - ``carrier_word_t``
-     - derotated words, 8 cycles after their input, ``clipped`` passed through
+     - derotated words, 8 cycles after their input, ``clipped`` and ``frame_tag`` passed through
    * - ``nco_freq_now``
      - out
      - ``[35][32]``
@@ -303,28 +303,38 @@ A run with kp = 7 and ki = 15 (32 frames, settled from slot 192), which the gain
 Estimate timing
 ---------------
 
-The estimate of burst (f, s) is applied at the carrier's strobe that starts slot s + 2, whose ``{frame, slot}`` is ``{f, s} + 2`` as a 25-bit number. The estimate hold keeps one estimate per carrier with its target.
+The estimate of burst (f, s) is applied at the carrier's strobe that starts slot s + 2, whose ``{frame, slot}`` is ``{f, s} + 2`` as a 25-bit number, the estimate's target. The frame number wraps at 2^22, so slot indices are compared modulo 2^25, and a target is ahead of an index when it is 1 to 3 slots after it.
+
+The estimate hold keeps up to two estimates per carrier, each with its target. Two are in flight when the window of slot s + 1 closes, and its estimate arrives, before the strobe that applies the estimate of s. This happens whenever consecutive slots are captured and the window closes before the next guard point, roughly whenever length − pre is below 150 symbols at ``GUARD`` 616. That strobe applies the estimate of s and keeps the one of s + 1 for the next strobe. A third cannot arise in normal operation, because the estimate of s + 2 either comes after the strobe that starts slot s + 2 or, from a window that closes before the slot's midamble, is never sent. A held target is therefore at most two slots ahead of the carrier's last strobe.
+
+The hold takes one strobe and one estimate a cycle and handles them in the order they arrive, an estimate first when both are of one carrier and come in the same cycle. Each sees the effect of all that arrived before it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 45 55
 
    * - case
      - outcome
    * - estimate before its strobe, or in the same cycle
-     - held, applied at the strobe
-   * - estimate after its strobe (the target is not after the last strobe of the carrier)
+     - held, applied at its strobe
+   * - estimate whose target is not ahead of the carrier's last strobe (its strobe has passed, or it is more than 3 slots ahead)
      - dropped, one late pulse
    * - estimate before the carrier's first strobe after a reset
-     - held
-   * - a second estimate while one is held
+     - held, and checked at the first strobe like any held estimate
+   * - estimate while one of the carrier with another target is held
+     - both held, each applied at its own strobe
+   * - estimate with the same target as a held one
      - the new one is held, the old one dropped with a late pulse
-   * - a strobe past the held target, for example after the frame model jumps
-     - held estimate dropped, one late pulse
-   * - a strobe before the held target
+   * - estimate while two of the carrier with other targets are held, also in the cycle of a strobe that would free one
+     - the new one dropped with a late pulse
+   * - strobe at a held target
+     - that estimate applied
+   * - strobe past a held target, or more than 3 slots before it, for example after the frame model jumps or a frame number is loaded
+     - that estimate dropped with a late pulse, for each one held
+   * - strobe 1 to 3 slots before a held target
      - estimate kept
 
-Comparisons of slot indices are modulo 2^25, a being after b when (a − b) mod 2^25 is between 1 and 2^24 − 1, so the frame number wraps freely. The late pulses are counted one a cycle, a few cycles after the event, and at most two arise in one cycle.
+A strobe applies at most one estimate, because the held targets of a carrier always differ. The late pulses are counted one a cycle, a few cycles after the event, and at most three arise in one cycle (an arriving estimate and two held ones that a strobe drops). ``LATE_COUNT`` adds both loops' pulses.
 
 Cycle timing
 ------------
@@ -371,14 +381,16 @@ The testbench (``dv/unit/nco``) drives words, strobes, estimates, settings, clea
    * - ``nco_gear``
      - Pull-in with the recommended gear (ka = 2 for 16 estimates, then kp = 6 and ki = 13) on 12 tone carriers, eight at exactly ±1 kHz and four at ±999 Hz, with each estimate the residual of its slot plus Gaussian noise of 2 Hz rms. At the first boundary after slot 60 a commit moves the base word by 500 Hz on a third of the carriers (acquisition restarts, F is kept), changes the bin on a third (retune, F and R cleared) and changes nothing on a third (no restart). The boundary strobe of the commit also applies an estimate, so the order of restart and update is checked. The residual must be within 10 Hz from slot 24 on and again from 32 slots after the commit, and every word in force matches the model.
    * - ``nco_late``
-     - Directed: estimates early, one cycle before, in the same cycle as and one cycle after their strobe, an old estimate, a replaced estimate, a strobe skipped by a jump of the frame number, an estimate before the first strobe, one held for ten slots, estimates across the frame number wrap, and an estimate meeting another carrier's strobe. The word in force is checked 3 cycles before and 10 cycles after every strobe, so an update one strobe early or late fails.
+     - Directed: estimates early, one cycle before, in the same cycle as and one cycle after their strobe, an old estimate, two estimates of a carrier held at once, a second estimate of one burst, a third estimate while two wait, strobes skipped by jumps of the frame number with one and with two estimates waiting, estimates before the first strobe (one for its own strobe and one far ahead), targets 0 to 4 slots and up to 2^24 ahead of the last strobe, estimates across the frame number wrap, and an estimate meeting another carrier's strobe. Seven carriers take an estimate 2 cycles before to 4 cycles after their own strobe, with the hold empty, with one held and with two held. The word in force is checked 3 cycles before and 10 cycles after every strobe, so an update one strobe early or late fails.
+   * - ``nco_short``
+     - Pull-in of 16 tone carriers (eight with the recommended gear at +900 and −800 Hz, eight with kp = 2 and ki = 5 at +450 and −400 Hz) with every slot captured through a short window: each burst's exact residual arrives before the strobe that ends its own slot, so two estimates of a carrier wait at every strobe. The residual must be within 10 Hz from slot 24 on, no estimate may be late, and every word in force matches the model.
    * - ``nco_reset``, ``nco_reset_ant1``
      - Random traffic with three ``rst_n`` pulses of 1 to 5 cycles and three clears in mid-stream, words in flight at each, and a word in the first cycle after each release. Words before a reset may be lost only as the 8-cycle latency implies.
 
 The bound checkers assert input ranges, the fixed latency and tags of every word, zero absent antennas, no word after a clear, quiet outputs in reset, that a carrier's word in force changes only 7 cycles after its strobe or after a clear, the strobe spacing and the gap between a strobe and its carrier's next word.
 
-Until the prototype is written after power-up, the words of carriers out of use are unknown in a four-state run (channelizer document, Unknown state), and they pass through the NCO like any other. The checker therefore compares the clip flag with ``===``. It requires the output valid to be known in every cycle, the carrier number of every output word to be known, and the output word to be known whenever its input word was. A carrier in use has known input words, so an unknown that the NCO adds to it fails the run. The checker of the estimate hold asserts that a held estimate always waits for a strobe still to come, that every strobe makes an apply three cycles later, and the bounds of the late pulse counter.
+Until the prototype is written after power-up, the words of carriers out of use are unknown in a four-state run (channelizer document, Unknown state), and they pass through the NCO like any other. The checker therefore compares the clip flag with ``===``. It requires the output valid to be known in every cycle, the carrier number of every output word to be known, and the output word to be known whenever its input word was. A carrier in use has known input words, so an unknown that the NCO adds to it fails the run. The checker of the estimate hold asserts that after a carrier's first strobe every held target is 1 to 3 slots ahead of its last strobe, that the two targets of a carrier differ, that every strobe makes an apply three cycles later, that an arriving estimate is dropped for one reason at most, and the bound of the late pulse counter.
 
 We have not tested strobes or estimates for carrier numbers 35 to 63 (the checker flags them) or a word within 6 cycles of its carrier's strobe (defined above, flagged by the checker).
 
-Synthesis of the MON4 unit alone (``make synth`` with ``SYNTH_TOP`` set to ``pyr_nco`` and the common and NCO file lists) at the slow corner meets the 2,778 ps clock by its layout estimate with 8 ps to spare: 46,651 cells, 10,630 of them flops, 7,435 µm². Before the acquisition gear it had 125 ps to spare with 42,179 cells and 9,748 flops. The longest path now runs from the estimate hold's carrier number through the per-carrier read and the gear decision (the base compare and n < Na) to the selected proportional term, so the gear decision is the first thing to move a stage later if the margin is needed. The per-carrier state is held in flops (35 x 32 bits each for the phase, word in force, F and R, and 26 bits of loop settings and a 7-bit count). The unit has not been placed and routed.
+Synthesis of the MON4 unit alone (``make synth`` with ``SYNTH_TOP`` set to ``pyr_nco`` and the common and NCO file lists) at the slow corner meets the 2,778 ps clock by its layout estimate with 8 ps to spare: 46,651 cells, 10,630 of them flops, 7,435 µm². Before the acquisition gear it had 125 ps to spare with 42,179 cells and 9,748 flops. The longest path now runs from the estimate hold's carrier number through the per-carrier read and the gear decision (the base compare and n < Na) to the selected proportional term, so the gear decision is the first thing to move a stage later if the margin is needed. The per-carrier state is held in flops (35 x 32 bits each for the phase, word in force, F and R, and 26 bits of loop settings and a 7-bit count). These figures are of the hold with one estimate per carrier. The second entry adds 58 flops per carrier (target, error and valid), about 2,000 in all, and a second target compare on the strobe path. The unit has not been placed and routed.

@@ -52,7 +52,7 @@ Ports
    * - ``resamp_sched_valid``, ``resamp_sched_word``
      - out
      - ``carrier_word_t``
-     - 2 sps words, at most one a cycle, in input order
+     - 2 sps words, at most one a cycle, in input order, each with the ``frame_tag`` of the input word it is made on
    * - ``resamp_regs_late``
      - out
      -
@@ -68,7 +68,7 @@ Each carrier keeps a position P (0 ≤ P < 1040) from the start of its current i
 
 With L at most 64 a step is between 576 and 960 units, so every word makes one or two outputs. A correction that carries the position across an input sample makes one more or one fewer output, as it must. After n inputs without corrections a carrier has made exactly ceil(65 n / 48) outputs. Values of ``timing_ramp_max`` above 64 act as 64.
 
-The words wait in a queue of 24, and the sequencer takes one every second cycle, one cycle for each possible output. A frame of 35 back-to-back words leaves at most 18 waiting, and the queue is empty again about 70 cycles after the frame. Outputs of one carrier keep their order, and words of different carriers leave in the order their inputs came.
+The words wait in a queue of 24, and the sequencer takes one every second cycle, one cycle for each possible output. Every output carries the ``frame_tag`` of the word it is made on, the newest of its four taps (interface document, Record format). A frame of 35 back-to-back words leaves at most 18 waiting, and the queue is empty again about 70 cycles after the frame. Outputs of one carrier keep their order, and words of different carriers leave in the order their inputs came.
 
 Interpolation
 -------------
@@ -104,7 +104,7 @@ The last three words of each carrier are held in a ``pyr_ram_1r1w`` of 35 entrie
 Timing loop
 -----------
 
-The estimate of burst (f, s) is applied at the carrier's strobe that starts slot s + 2. The hold and its rules for early, late, replaced and skipped estimates are those of carrier recovery (see Carrier recovery, Estimate timing), with a 16-bit error. Every strobe then sets the carrier's ramp:
+The estimate of burst (f, s) is applied at the carrier's strobe that starts slot s + 2. The hold, with up to two estimates per carrier, and its rules for early, late, replaced, surplus and skipped estimates are those of carrier recovery (see Carrier recovery, Estimate timing), with a 16-bit error. Every strobe then sets the carrier's ramp:
 
 - R ← C if an estimate is applied, else 0, with C = e if ``timing_gain_shift`` is 0 and round(e / 2^g) otherwise
 - n ← floor((625 − ``guard_point``) / 2), or 0 when ``guard_point`` is 625 or more
@@ -165,7 +165,9 @@ Beyond the bit-exact comparison, the testbench makes three checks of its own on 
    * - ``resampler_ramp``
      - Gain shift 1, ramp limit 16, guard point 596, offsets of ±300/256 to ±845/256, so the phase crosses input samples and the output count changes by up to three. Same checks, converged from slot 20.
    * - ``resampler_late``
-     - Directed estimate timing as for carrier recovery (early, same cycle, one cycle late, old, replaced, skipped strobe, before the first strobe, held for ten slots, across the frame number wrap), with gain shift 0 and ramp limit 64, so each applied estimate shows in the tone's sampling instants and in the bit-exact words.
+     - Directed estimate timing as for carrier recovery (early, same cycle, one cycle late, old, two held at once, a second estimate of one burst, a third while two wait, skipped strobes with one and two waiting, before the first strobe, targets 0 to 4 slots and far ahead, across the frame number wrap, and estimates 2 cycles before to 4 cycles after their strobe with 0, 1 and 2 held), with gain shift 0 and ramp limit 64, so each applied estimate shows in the tone's sampling instants and in the bit-exact words.
+   * - ``resampler_short``
+     - Register defaults, eight tone carriers late or early by 45/256 to 128/256 sample, with each burst's estimate arriving before the strobe that ends its own slot, as with a short window, so two estimates of a carrier wait at every strobe. Same checks as ``resampler_loop``, converged from slot 13, and no late estimate.
    * - ``resampler_reset``, ``resampler_reset_ant1``
      - All 35 carriers with random estimates, ramp limit 100 (acts as 64), three ``rst_n`` pulses and three clears in mid-frame with words in the queue, and a word in the first cycle after each release.
 

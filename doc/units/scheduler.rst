@@ -44,11 +44,11 @@ Ports
    * - ``resamp_sched_valid``, ``resamp_sched_word``
      - in
      - ``carrier_word_t``
-     - resampled stream, at most one word a cycle, 2 quarter symbols a word
-   * - ``chan_sched_input_count``
+     - resampled stream, at most one word a cycle, 2 quarter symbols a word, ``frame_tag`` the bank frame mod 8
+   * - ``chan_sched_frame_count``
      - in
-     - 64 bits
-     - input sample count, sampled for the timestamp
+     - 59 bits
+     - bank frames the channelizer has scanned, for the timestamp
    * - ``nco_sched_freq_now``
      - in
      - [35][32]
@@ -273,7 +273,7 @@ Closed windows enter a queue of region numbers in close order, and two windows c
    * - ``length``, ``nominal``, ``half_sample``, ``guard_open``, ``guard_close``
      - geometry above
    * - ``timestamp``
-     - ``chan_sched_input_count`` in the cycle in which the burst memory writes sample 0, 8 cycles after its word is on ``resamp_sched_word``
+     - 32 m + 31 for the bank frame m of the word of sample 0. In the cycle in which the burst memory writes sample 0, 8 cycles after its word is on ``resamp_sched_word``, m = F − ((F − tag) mod 8), with F = ``chan_sched_frame_count`` and tag the word's ``frame_tag``, which is exact while F is less than 8 frames ahead of the word (at most 2 in the system)
    * - ``gain``, ``clip_count``, ``power``
      - gain in force, clipped words and mean power over samples ``guard_open`` to ``guard_close - 1``
    * - ``nco_freq``
@@ -309,7 +309,7 @@ Latency and cycle counts
      - t + 7
    * - ``sched_regs_stall`` after the last word entered S1 in cycle t + 1
      - t + 2050
-   * - burst memory write of the word, timestamp sample
+   * - burst memory write of the word, frame count sampled for the timestamp
      - t + 8
    * - finalization of a closed window
      - 54 cycles, windows one after another
@@ -328,12 +328,12 @@ Resets
 Checkers
 --------
 
-The bound checkers assert the job and read handshakes, the fixed read latency, the round-robin bound, one access per single-port buffer and cycle, the queue bound, legal region state changes, that windows open in slot order and never twice for one (frame, slot), at most one strobe point per word and timing, that no strobe kind repeats a (frame, slot) and strobes of one cycle name one carrier, that commits are taken only when pending and never twice in one frame, and that a region's stall flag is set only while it is open. ``pyr_scheduler_chk`` keeps its own view of every region (free, capturing, queued, handed to the back end) and counts a write to a region that is not capturing, a release of a region that is not handed out, or a read of such a region. Every captured region is thus released exactly once, never while free and never written while busy. The same rule is also stated against the design's region state in the one-expression form that SymbiYosys takes, for example ``assert property (@(posedge clk) !rst_n || !sync_sched_release_valid || (win_region_state[buffer][carrier] == REGION_BUSY))``. With ``+sched_chk_expect_faults`` the checker counts these faults without an error, for the test that provokes them.
+The bound checkers assert the job and read handshakes, that the word of every window's sample 0 is at most 2 frames behind the frame count and no older than the last reset, the fixed read latency, the round-robin bound, one access per single-port buffer and cycle, the queue bound, legal region state changes, that windows open in slot order and never twice for one (frame, slot), at most one strobe point per word and timing, that no strobe kind repeats a (frame, slot) and strobes of one cycle name one carrier, that commits are taken only when pending and never twice in one frame, and that a region's stall flag is set only while it is open. ``pyr_scheduler_chk`` keeps its own view of every region (free, capturing, queued, handed to the back end) and counts a write to a region that is not capturing, a release of a region that is not handed out, or a read of such a region. Every captured region is thus released exactly once, never while free and never written while busy. The same rule is also stated against the design's region state in the one-expression form that SymbiYosys takes, for example ``assert property (@(posedge clk) !rst_n || !sync_sched_release_valid || (win_region_state[buffer][carrier] == REGION_BUSY))``. With ``+sched_chk_expect_faults`` the checker counts these faults without an error, for the test that provokes them.
 
 Verification
 ------------
 
-The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words, register writes, holds and resets, and models the register block (a take copies the shadow set at its edge) and the back end: sync, estimator and loader stages that take jobs with random ready, read the windows through their own clients with random gaps, and return tokens from sync (no-burst jobs) or the loader. ``gen_sched.py`` builds each case with the transaction model ``sched_model.py``, written from this page, and writes the expected take, strobe, drop, acquire and FRAME_NOW of every word, every job descriptor with its stall flag, the stall pulses and the event counts. The stimulus is stamped in cycles, so the model follows the gap counter exactly. The testbench checks each of them at its stated latency, compares every sample read back with the word written, and checks each read response's cycle. It drives an input count and an NCO word in force that change every cycle, so the cycle in which each window samples them is checked too. Words come faster than in the system (4.75 times with 35 carriers, more with fewer), and the testbench's back end releases fast enough for that, so the release budget is met in scaled time.
+The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words, register writes, holds and resets, and models the register block (a take copies the shadow set at its edge) and the back end: sync, estimator and loader stages that take jobs with random ready, read the windows through their own clients with random gaps, and return tokens from sync (no-burst jobs) or the loader. ``gen_sched.py`` builds each case with the transaction model ``sched_model.py``, written from this page, and writes the expected take, strobe, drop, acquire and FRAME_NOW of every word, every job descriptor with its stall flag, the stall pulses and the event counts. The stimulus is stamped in cycles, so the model follows the gap counter exactly. The testbench checks each of them at its stated latency, compares every sample read back with the word written, and checks each read response's cycle. It drives an NCO word in force that changes every cycle and a frame count that steps every 32 cycles, and tags every second word with the frame before the count, so the cycle in which each window samples them, and the frame behind every timestamp, are checked too. Words come faster than in the system (4.75 times with 35 carriers, more with fewer), and the testbench's back end releases fast enough for that, so the release budget is met in scaled time.
 
 .. list-table::
    :header-rows: 1
@@ -361,6 +361,8 @@ The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words,
      - Seven carriers with traffic on every slot, whose words never stop. Carriers disabled with the window of slot 7 open, which finishes with its job, and enabled again after one frame (the enable written as soon as the disable is taken) and after three frames, with every window after the enable at the position it has in a run without the disable. A disable combined with an early move decided in slot 3 with its window open (the skipped windows counted) and an enable combined with an early move (nothing counted), two carriers disabled together, a disable that also retunes the bin, and three disable and enable cycles on one carrier. Nothing else is counted as suppressed.
    * - ``scheduler_front_disable``
      - Reorder buffer and scheduler back to back: 34 windows of four carriers read back sample by sample against the bins they opened on, three of them disabled with the window of slot 7 open (below).
+   * - ``scheduler_chain``
+     - MON1 channelizer, carrier and timing recovery and scheduler in a chain, eight carriers at offsets 100 to 4,999 with every slot captured, antenna valid held high (one joined sample every 4 cycles) except for four gaps of 6,000 cycles, 440,000 cycles. Every job's timestamp must be 32 floor(48 n / 65) + 31, for n the output sample of window sample 0 by the frame model and the loops idle, and no slot of a carrier may be missing.
    * - ``scheduler_geometry``
      - ``ENABLE`` low for 120 to 1,500 cycles around changes of ``WINDOW.pre`` (31 to 7 and back, 20 to 0) and ``GUARD`` (616 to 24 and back) that move D, the opening points and the strobe points past carriers in both directions, a change with a pending commit, and one change with ``ENABLE`` high. One decision per frame, no repeated window or strobe, and only the late windows that were due counted as suppressed.
    * - ``scheduler_stall``
