@@ -5,7 +5,6 @@ module pyr_loop_hold_chk
     localparam int unsigned IndexW = FrameW + SlotW,
     localparam int unsigned Depth = 2,
     localparam int unsigned OwedW = 7,
-    localparam int unsigned DroppedW = 2,
     localparam int unsigned OwedMax = Depth * NumCarriers + 4,
     localparam int unsigned HoldAhead = 3
 ) (
@@ -15,7 +14,9 @@ module pyr_loop_hold_chk
     input logic                                           strobe_valid,
     input logic                                           apply_valid,
     input logic [      OwedW-1:0]                         owed_q,
-    input logic [   DroppedW-1:0]                         dropped_q,
+    input logic                                           est_late,
+    input logic                                           est_replace,
+    input logic                                           est_reject,
     input logic [NumCarriers-1:0]                         seen_q,
     input logic [NumCarriers-1:0][IndexW-1:0]             last_q,
     input logic [NumCarriers-1:0][ Depth-1:0]             pend_valid_q,
@@ -27,9 +28,13 @@ module pyr_loop_hold_chk
   assert property (@(posedge clk) disable iff (!rst_n) owed_q <= OwedW'(OwedMax))
   else $error("pyr_loop_hold: %0d late pulses owed", owed_q);
 
-  a_dropped_range :
-  assert property (@(posedge clk) disable iff (!rst_n) dropped_q <= DroppedW'(3))
-  else $error("pyr_loop_hold: %0d estimates dropped in one cycle", dropped_q);
+  // An arriving estimate is dropped for one reason at most, so with the two that a
+  // strobe can drop, the drops of a cycle fit the two-bit count.
+  a_one_arrival_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {est_late, est_replace, est_reject}
+  ))
+  else $error("pyr_loop_hold: an arriving estimate dropped twice");
 
   // APPLY
   a_apply_follows_strobe :
@@ -70,7 +75,9 @@ bind pyr_loop_hold pyr_loop_hold_chk u_pyr_loop_hold_chk (
     .strobe_valid (strobe_valid),
     .apply_valid  (apply_valid),
     .owed_q       (owed_q),
-    .dropped_q    (dropped_q),
+    .est_late     (est_late),
+    .est_replace  (est_replace),
+    .est_reject   (est_reject),
     .seen_q       (seen_q),
     .last_q       (last_q),
     .pend_valid_q (pend_valid_q),

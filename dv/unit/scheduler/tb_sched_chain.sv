@@ -1,12 +1,22 @@
-module tb_sched_chain;
+module tb_sched_chain
   import pyr_pkg::*;
+#(
+    parameter int unsigned NumAnt = 1
+);
 
-  localparam int unsigned NumAnt = 1;
+  // The full input rate is one joined sample every 4 cycles in MON1 and every 11.9 in
+  // MON4, so the run and its gaps scale with the build.
+  localparam longint Scale = (NumAnt == 1) ? 1 : 3;
   localparam int NumUsed = 8;
-  localparam longint RunCycles = 440_000;
+  localparam longint RunCycles = 440_000 * Scale;
   localparam longint GapCycles = 6_000;
   localparam int NumGaps = 4;
-  localparam longint GapStart[NumGaps] = '{40_000, 97_000, 171_000, 250_000};
+  localparam longint GapStart[NumGaps] = '{
+      40_000 * Scale,
+      97_000 * Scale,
+      171_000 * Scale,
+      250_000 * Scale
+  };
   localparam int MinJobsPerCarrier = 5;
 
   // CLOCK AND RESET
@@ -66,10 +76,14 @@ module tb_sched_chain;
   always @(posedge clk) begin
     if (!rst_n) begin
       ant_data <= '0;
-    end else if (ant_valid[0] && ant_ready[0]) begin
-      accepted++;
-      ant_data[0].i <= InIqW'($urandom_range(0, 65535));
-      ant_data[0].q <= InIqW'($urandom_range(0, 65535));
+    end else begin
+      if (ant_valid[0] && ant_ready[0]) accepted++;
+      for (int a = 0; a < int'(NumAnt); a++) begin
+        if (ant_valid[a] && ant_ready[a]) begin
+          ant_data[a].i <= InIqW'($urandom_range(0, 65535));
+          ant_data[a].q <= InIqW'($urandom_range(0, 65535));
+        end
+      end
     end
   end
 

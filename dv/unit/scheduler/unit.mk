@@ -33,10 +33,11 @@ scheduler-front-gen-%:
 
 $(eval $(call vl_test,scheduler_front_disable,tb_sched_front,$(SCHED_FRONT_FLISTS),+verilator+error+limit+100,scheduler-front-gen-disable))
 
-# Channelizer, carrier and timing recovery and scheduler in a chain, MON1 at the full
-# input rate with gaps, for the timestamps
+# Channelizer, carrier and timing recovery and scheduler in a chain at the full input
+# rate with gaps, for the timestamps
 SCHED_CHAIN_FLISTS := rtl/common/common.f rtl/common/sim.f rtl/common/chk.f rtl/channelizer/rtl.f \
   rtl/channelizer/chk.f rtl/nco/rtl.f rtl/nco/chk.f rtl/resampler/rtl.f rtl/resampler/chk.f \
   rtl/scheduler/rtl.f rtl/scheduler/chk.f dv/unit/scheduler/chain.f
 
 $(eval $(call vl_test,scheduler_chain,tb_sched_chain,$(SCHED_CHAIN_FLISTS),,))
+$(eval $(call vl_test,scheduler_chain4,tb_sched_chain_mon4,$(SCHED_CHAIN_FLISTS),,))
