@@ -29,7 +29,7 @@ Unit tests
      - ``resampler_farrow``, ``resampler_loop``, ``resampler_ramp``, ``resampler_late``, ``resampler_short``, ``resampler_reset`` and one-antenna runs
      - bit-exact interpolation, exactly 65 outputs per 48 inputs, loop convergence and the ramp bound in the guard period (DR-3), two estimates of a carrier held at once (FRONT-R1 to FRONT-R3), every output with the frame tag of its newest tap
    * - scheduler
-     - ``scheduler_{frame,aligned,backlog,commit,agc,mon1,reset,release_fault}``, ``scheduler_chain``
+     - ``scheduler_{frame,aligned,backlog,commit,agc,mon1,reset,release_fault}``, ``scheduler_chain``, ``scheduler_chain4``
      - quarter-symbol slot starts, all carriers aligned without a drop (DR-9), a backlog that drops exactly what it counts, releases of no-burst jobs (DR-5), commits and ±100 quarter-symbol moves (DR-6, R2-5), strobes at quarter symbol 616 and power between strobes (R2-2, R2-6), release faults caught by the checker, the timestamp of every window from the bank frame of its first sample with the front end at the full input rate and with gaps (FRONT-R9)
    * - sync
      - ``sync_derot``, ``sync_exact_{a4,a1}``, ``sync_corner_{a4,a1}``, ``sync_rate_single_{a4,a1}``, ``sync_rate_multi_{a4,a1}``, ``sync_cochannel_{a4,a1}``, ``sync_reset_{a4,a1}``, ``sync_reset_a4_4state``, ``sync_cycles_a4``

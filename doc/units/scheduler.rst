@@ -361,8 +361,8 @@ The testbench (``dv/unit/scheduler``) replays a cycle-stamped stimulus of words,
      - Seven carriers with traffic on every slot, whose words never stop. Carriers disabled with the window of slot 7 open, which finishes with its job, and enabled again after one frame (the enable written as soon as the disable is taken) and after three frames, with every window after the enable at the position it has in a run without the disable. A disable combined with an early move decided in slot 3 with its window open (the skipped windows counted) and an enable combined with an early move (nothing counted), two carriers disabled together, a disable that also retunes the bin, and three disable and enable cycles on one carrier. Nothing else is counted as suppressed.
    * - ``scheduler_front_disable``
      - Reorder buffer and scheduler back to back: 34 windows of four carriers read back sample by sample against the bins they opened on, three of them disabled with the window of slot 7 open (below).
-   * - ``scheduler_chain``
-     - MON1 channelizer, carrier and timing recovery and scheduler in a chain, eight carriers at offsets 100 to 4,999 with every slot captured, antenna valid held high (one joined sample every 4 cycles) except for four gaps of 6,000 cycles, 440,000 cycles. Every job's timestamp must be 32 floor(48 n / 65) + 31, for n the output sample of window sample 0 by the frame model and the loops idle, and no slot of a carrier may be missing.
+   * - ``scheduler_chain``, ``scheduler_chain4``
+     - Channelizer, carrier and timing recovery and scheduler in a chain (MON1 and MON4), eight carriers at offsets 100 to 4,999 with every slot captured, antenna valid held high (one joined sample every 4 cycles in MON1 and 12 in MON4) except for four gaps of 6,000 cycles, 440,000 cycles in MON1 and three times that in MON4. Every job's timestamp must be 32 floor(48 n / 65) + 31, for n the output sample of window sample 0 by the frame model and the loops idle, and no slot of a carrier may be missing.
    * - ``scheduler_geometry``
      - ``ENABLE`` low for 120 to 1,500 cycles around changes of ``WINDOW.pre`` (31 to 7 and back, 20 to 0) and ``GUARD`` (616 to 24 and back) that move D, the opening points and the strobe points past carriers in both directions, a change with a pending commit, and one change with ``ENABLE`` high. One decision per frame, no repeated window or strobe, and only the late windows that were due counted as suppressed.
    * - ``scheduler_stall``
