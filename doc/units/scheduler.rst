@@ -273,7 +273,7 @@ Closed windows enter a queue of region numbers in close order, and two windows c
    * - ``length``, ``nominal``, ``half_sample``, ``guard_open``, ``guard_close``
      - geometry above
    * - ``timestamp``
-     - 32 m + 31 for the bank frame m of the word of sample 0. In the cycle in which the burst memory writes sample 0, 8 cycles after its word is on ``resamp_sched_word``, m = F − ((F − tag) mod 8), with F = ``chan_sched_frame_count`` and tag the word's ``frame_tag``, which is exact while F is less than 8 frames ahead of the word (at most 2 in the system)
+     - 32 m + 31 for the bank frame m of the word of sample 0, m = F − ((F − tag) mod 8) with tag the word's ``frame_tag`` and F the registered ``chan_sched_frame_count`` 7 cycles after the word is on ``resamp_sched_word``. This is exact while F is less than 8 frames ahead of the word (at most 2 in the system). The unit forms it without a wide subtraction: the low bits of m are the tag, and the upper bits are F's, or the ones F had before they last changed when F's low bits are below the tag.
    * - ``gain``, ``clip_count``, ``power``
      - gain in force, clipped words and mean power over samples ``guard_open`` to ``guard_close - 1``
    * - ``nco_freq``
@@ -309,7 +309,9 @@ Latency and cycle counts
      - t + 7
    * - ``sched_regs_stall`` after the last word entered S1 in cycle t + 1
      - t + 2050
-   * - burst memory write of the word, frame count sampled for the timestamp
+   * - frame count taken for the timestamp (registered a cycle before)
+     - t + 7
+   * - burst memory write of the word
      - t + 8
    * - finalization of a closed window
      - 54 cycles, windows one after another

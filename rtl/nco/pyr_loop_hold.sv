@@ -26,17 +26,22 @@ module pyr_loop_hold
 
   localparam logic [IndexW-1:0] ApplyDelay = IndexW'(2);  // slots from the burst to its strobe
   localparam int unsigned Depth = 2;  // estimates held per carrier
-  localparam logic [IndexW-1:0] HoldAhead = IndexW'(3);  // slots a held target may lead
+  localparam int unsigned AheadSlots = 3;  // slots a held target may lead the last strobe
   localparam int unsigned DroppedW = 2;
   localparam int unsigned OwedW = 7;
 
-  // Index a is ahead of index b when a - b is 1 to HoldAhead. A held target is never
-  // further ahead than that, so a target outside the range is dropped as late, also one
-  // left from before a frame number load.
-  function automatic logic index_ahead(input logic [IndexW-1:0] a, input logic [IndexW-1:0] b);
-    logic [IndexW-1:0] diff;
-    diff = a - b;
-    return (diff != '0) && (diff <= HoldAhead);
+  // A target is ahead of an index when it is 1 to AheadSlots slots after it. A held target
+  // is never further ahead than that, so a target outside the range is dropped as late,
+  // also one left from before a frame number load. The range is compared against
+  // registered sums, so that no subtraction sits on the strobe path.
+  function automatic logic in_range(input logic [IndexW-1:0] value,
+                                    input logic [AheadSlots-1:0][IndexW-1:0] range);
+    logic found;
+    found = 1'b0;
+    for (int unsigned k = 0; k < AheadSlots; k++) begin
+      found |= (value == range[k]);
+    end
+    return found;
   endfunction
 
   // PER-CARRIER STATE
@@ -54,6 +59,7 @@ module pyr_loop_hold
   logic                                           est_valid_q1;
   logic [   CarrierW-1:0]                         est_carrier_q1;
   logic [     IndexW-1:0]                         est_target_q1;
+  logic [ AheadSlots-1:0][IndexW-1:0]             est_behind_q1;  // target less 1 to 3
   logic [       ErrW-1:0]                         est_error_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -81,7 +87,10 @@ module pyr_loop_hold
     if (est_valid) begin
       est_carrier_q1 <= est_carrier;
       est_target_q1  <= est_index + ApplyDelay;
-      est_error_q1   <= est_error;
+      for (int unsigned k = 0; k < AheadSlots; k++) begin
+        est_behind_q1[k] <= est_index + ApplyDelay - IndexW'(k + 1);
+      end
+      est_error_q1 <= est_error;
     end
   end
 
@@ -90,22 +99,23 @@ module pyr_loop_hold
   // being decided now, which entered a cycle before it. Both take one Q1 to Q2 step,
   // so an estimate and a strobe that arrive in the same cycle meet in Q2, and the
   // estimate is still on time.
-  logic                strobe_valid_q2;
-  logic [CarrierW-1:0] strobe_carrier_q2;
-  logic [  IndexW-1:0] strobe_index_q2;
-  logic                strobe_boundary_q2;
-  logic                est_valid_q2;
-  logic [CarrierW-1:0] est_carrier_q2;
-  logic [  IndexW-1:0] est_target_q2;
-  logic [    ErrW-1:0] est_error_q2;
-  logic                est_late_q2;
-  logic                late_by_state;
-  logic                late_by_strobe;
+  logic                              strobe_valid_q2;
+  logic [  CarrierW-1:0]             strobe_carrier_q2;
+  logic [    IndexW-1:0]             strobe_index_q2;
+  logic [AheadSlots-1:0][IndexW-1:0] strobe_ahead_q2;  // index plus 1 to 3
+  logic                              strobe_boundary_q2;
+  logic                              est_valid_q2;
+  logic [  CarrierW-1:0]             est_carrier_q2;
+  logic [    IndexW-1:0]             est_target_q2;
+  logic [      ErrW-1:0]             est_error_q2;
+  logic                              est_late_q2;
+  logic                              late_by_state;
+  logic                              late_by_strobe;
 
   // Per-carrier reads are decoded over the 35 carriers, so every carrier number has a
   // defined value.
-  logic                est_seen_q1;
-  logic [  IndexW-1:0] est_last_q1;
+  logic                              est_seen_q1;
+  logic [    IndexW-1:0]             est_last_q1;
 
   always_comb begin
     est_seen_q1 = 1'b0;
@@ -118,9 +128,9 @@ module pyr_loop_hold
     end
   end
 
-  assign late_by_state = est_seen_q1 && !index_ahead(est_target_q1, est_last_q1);
-  assign late_by_strobe = strobe_valid_q2 && (strobe_carrier_q2 == est_carrier_q1) && !index_ahead(
-      est_target_q1, strobe_index_q2
+  assign late_by_state = est_seen_q1 && !in_range(est_last_q1, est_behind_q1);
+  assign late_by_strobe = strobe_valid_q2 && (strobe_carrier_q2 == est_carrier_q1) && !in_range(
+      est_target_q1, strobe_ahead_q2
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -138,8 +148,11 @@ module pyr_loop_hold
 
   always_ff @(posedge clk) begin
     if (strobe_valid_q1) begin
-      strobe_carrier_q2  <= strobe_carrier_q1;
-      strobe_index_q2    <= strobe_index_q1;
+      strobe_carrier_q2 <= strobe_carrier_q1;
+      strobe_index_q2   <= strobe_index_q1;
+      for (int unsigned k = 0; k < AheadSlots; k++) begin
+        strobe_ahead_q2[k] <= strobe_index_q1 + IndexW'(k + 1);
+      end
       strobe_boundary_q2 <= strobe_boundary_q1;
     end
   end
@@ -229,11 +242,11 @@ module pyr_loop_hold
 
   for (genvar k = 0; k < Depth; k++) begin : g_compare
     assign stored_hit[k]   = (stored_target[k] == strobe_index_q2);
-    assign stored_stale[k] = !index_ahead(stored_target[k], strobe_index_q2);
+    assign stored_stale[k] = !in_range(stored_target[k], strobe_ahead_q2);
   end
 
   assign bypass_hit = (est_target_q2 == strobe_index_q2);
-  assign bypass_stale = !index_ahead(est_target_q2, strobe_index_q2);
+  assign bypass_stale = !in_range(est_target_q2, strobe_ahead_q2);
 
   assign bypass = est_insert && strobe_valid_q2 && (est_carrier_q2 == strobe_carrier_q2);
 

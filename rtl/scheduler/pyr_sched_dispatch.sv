@@ -41,14 +41,38 @@ module pyr_sched_dispatch
     return (ptr == PtrW'(QueueDepth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
+  // FRAME COUNT
+  // A registered copy of the scanned-frame count, and the upper bits it had before they
+  // last changed. The count steps by one at most every 128 cycles, so the upper bits
+  // of a frame up to seven behind it are either its own or the ones before.
+  localparam int unsigned FrameHighW = BankFrameW - FrameTagW;
+
+  logic [BankFrameW-1:0] frame_count_q;
+  logic [FrameHighW-1:0] frame_high_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_count_q       <= '0;
+      frame_high_before_q <= '0;
+    end else if (chan_sched_frame_count != frame_count_q) begin
+      frame_count_q <= chan_sched_frame_count;
+      if (chan_sched_frame_count[BankFrameW-1:FrameTagW] != frame_count_q[BankFrameW-1:FrameTagW]) begin
+        frame_high_before_q <= frame_count_q[BankFrameW-1:FrameTagW];
+      end
+    end
+  end
+
   // S8 CONTEXT WRITE
   // The timestamp names the newest joined sample of the bank frame that made window
-  // sample 0. The frame comes back from its tag and the count of scanned frames, which
-  // is at most two frames ahead of a word in the burst memory write.
+  // sample 0. The frame is the word's tag under the count's upper bits, or under the
+  // ones before when the count's low bits have wrapped past the tag. The count is taken
+  // with the word in S7 and is at most two frames ahead of it.
   logic                             open_s8;
   region_t                          open_region_s8;
   window_context_t                  open_context_s8;
   logic            [ FrameTagW-1:0] open_frame_tag_s8;
+  logic            [BankFrameW-1:0] open_frame_count_s8;
+  logic            [FrameHighW-1:0] open_frame_high_before_s8;
   logic            [ FrameTagW-1:0] open_frame_lag_s8;
   logic            [BankFrameW-1:0] open_frame_s8;
   window_context_t                  context_write;
@@ -65,14 +89,19 @@ module pyr_sched_dispatch
 
   always_ff @(posedge clk) begin
     if (win_disp_open_s7) begin
-      open_region_s8    <= win_disp_open_region_s7;
-      open_context_s8   <= win_disp_open_context_s7;
-      open_frame_tag_s8 <= data_frame_tag_s7;
+      open_region_s8            <= win_disp_open_region_s7;
+      open_context_s8           <= win_disp_open_context_s7;
+      open_frame_tag_s8         <= data_frame_tag_s7;
+      open_frame_count_s8       <= frame_count_q;
+      open_frame_high_before_s8 <= frame_high_before_q;
     end
   end
 
-  assign open_frame_lag_s8 = chan_sched_frame_count[FrameTagW-1:0] - open_frame_tag_s8;
-  assign open_frame_s8 = chan_sched_frame_count - BankFrameW'(open_frame_lag_s8);
+  assign open_frame_lag_s8 = open_frame_count_s8[FrameTagW-1:0] - open_frame_tag_s8;
+  assign open_frame_s8[FrameTagW-1:0] = open_frame_tag_s8;
+  assign open_frame_s8[BankFrameW-1:FrameTagW] =
+      (open_frame_count_s8[FrameTagW-1:0] < open_frame_tag_s8) ?
+      open_frame_high_before_s8 : open_frame_count_s8[BankFrameW-1:FrameTagW];
 
   always_comb begin
     context_write           = open_context_s8;

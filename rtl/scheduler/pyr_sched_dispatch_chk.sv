@@ -23,7 +23,7 @@ module pyr_sched_dispatch_chk
     input logic    [RegionIndexW:0] disp_queue_count,
     input logic                     open_s8,
     input logic    [ FrameTagW-1:0] open_frame_lag_s8,
-    input logic    [BankFrameW-1:0] chan_sched_frame_count
+    input logic    [BankFrameW-1:0] open_frame_count_s8
 );
 
   localparam int unsigned CountW = RegionIndexW + 1;
@@ -43,7 +43,7 @@ module pyr_sched_dispatch_chk
   // A soft reset clears the whole front end with the count, so no word is older than it.
   a_frame_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
-                   open_s8 |-> BankFrameW'(open_frame_lag_s8) <= chan_sched_frame_count)
+                   open_s8 |-> BankFrameW'(open_frame_lag_s8) <= open_frame_count_s8)
   else $error("pyr_sched_dispatch: window sample 0 from a frame before the reset");
 
   a_no_overflow :
@@ -166,5 +166,5 @@ bind pyr_sched_dispatch pyr_sched_dispatch_chk u_sched_dispatch_chk (
     .disp_queue_count         (disp_queue_count),
     .open_s8                  (open_s8),
     .open_frame_lag_s8        (open_frame_lag_s8),
-    .chan_sched_frame_count   (chan_sched_frame_count)
+    .open_frame_count_s8      (open_frame_count_s8)
 );
