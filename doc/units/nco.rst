@@ -393,4 +393,4 @@ Until the prototype is written after power-up, the words of carriers out of use 
 
 We have not tested strobes or estimates for carrier numbers 35 to 63 (the checker flags them) or a word within 6 cycles of its carrier's strobe (defined above, flagged by the checker).
 
-Synthesis of the MON4 unit alone (``make synth`` with ``SYNTH_TOP`` set to ``pyr_nco`` and the common and NCO file lists) at the slow corner meets the 2,778 ps clock by its layout estimate with 8 ps to spare: 46,651 cells, 10,630 of them flops, 7,435 µm². Before the acquisition gear it had 125 ps to spare with 42,179 cells and 9,748 flops. The longest path now runs from the estimate hold's carrier number through the per-carrier read and the gear decision (the base compare and n < Na) to the selected proportional term, so the gear decision is the first thing to move a stage later if the margin is needed. The per-carrier state is held in flops (35 x 32 bits each for the phase, word in force, F and R, and 26 bits of loop settings and a 7-bit count). These figures are of the hold with one estimate per carrier. The second entry adds 58 flops per carrier (target, error and valid), about 2,000 in all, and a second target compare on the strobe path. The unit has not been placed and routed.
+Synthesis of the MON4 unit alone (``make synth`` with ``SYNTH_TOP`` set to ``pyr_nco`` and the common and NCO file lists) at the slow corner meets the 2,778 ps clock by its layout estimate with 8 ps to spare: 46,651 cells, 10,630 of them flops, 7,435 µm². Before the acquisition gear it had 125 ps to spare with 42,179 cells and 9,748 flops. The longest path now runs from the estimate hold's carrier number through the per-carrier read and the gear decision (the base compare and n < Na) to the selected proportional term, so the gear decision is the first thing to move a stage later if the margin is needed. The per-carrier state is held in flops (35 x 32 bits each for the phase, word in force, F and R, and 26 bits of loop settings and a 7-bit count). These figures are of the hold with one estimate per carrier. The second entry adds 58 flops per carrier (target, error and valid), about 2,000 in all. The hold alone with the two entries (``pyr_loop_hold``, 32-bit error) has 21,012 cells, 5,355 of them flops, and meets the clock by its layout estimate with 272 ps to spare. Its target range is compared against sums registered a stage earlier, because a 25-bit subtraction there left 4 ps. The unit has not been placed and routed.
