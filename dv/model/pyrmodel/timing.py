@@ -112,6 +112,15 @@ class TimingLoop:
         span = self.window * self.limit
         return max(-span, min(span, round_shift(estimate_code, self.shift)))
 
+    def phase_after(self, count):
+        """Grid phase after the next count outputs, without moving the loop."""
+        phase, remaining, steps = self.phase, self.remaining, self.steps
+        for _ in range(min(count, steps)):
+            step = max(-self.limit, min(self.limit, remaining))
+            phase += step
+            remaining -= step
+        return phase
+
     def advance(self, count):
         """Grid phase (1/256 sample) of each of the next count outputs, ramp applied."""
         out = np.empty(count, dtype=np.int64)

@@ -140,7 +140,10 @@ class CarrierChain:
         applies a strobe from its next word, and the word k that makes an output
         stands between frames k - 2 and k - 1."""
         sample = framing.strobe_sample(q)
-        pos = self.START + (sample + self.tloop.phase / float(P.TIME_FRAC)) * timing.STEP
+        # A window that closes before this strobe leaves the last strobe's ramp still to
+        # run here, so the phase is taken at the strobe's own output.
+        phase = self.tloop.phase_after(sample - self.n + 1) if sample >= self.n else self.tloop.phase
+        pos = self.START + (sample + phase / float(P.TIME_FRAC)) * timing.STEP
         return int(math.floor(pos)) + 3
 
     # STROBES
