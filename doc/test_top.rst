@@ -286,8 +286,8 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
      - pass
      - 33 records, 3,079 checks, flags, NCO words and burst positions as the model's, two marginal no-burst decisions on weak bursts taken the other way
    * - ``top_shortwindow``
-     - fail (known issues)
-     - 21 records, 52 errors in 2,777 checks. Every ``nco_freq`` and ``NCO_NOW`` is ``SET_NCO`` (the first difference is carrier 8, frame 640, slot 2, 0x00000000 where the rebuilt word is 0x00183064), the timing stays at the bursts' offsets, and ``LATE_COUNT`` reads 38. The in-step timestamps are 37 to 39 samples past the model's. 505,372 cycles in the four-state simulator, 24 s of processor time with the generator.
+     - pass
+     - 21 records, all field by field, 2,867 checks, ``LATE_COUNT`` 0, block and model 262 bit errors each in 2,436 bits (the 140-symbol window cuts the burst's tail), 505,372 cycles in the four-state simulator
    * - ``top_fastinput``
      - fail (known issues)
      - 45 records, all field by field and equal to the model's but for the timestamps, 58 errors in 3,939 checks. The timestamps are 33 to 65 samples past the model's bank frame, and a window that starts just before a gap gets 1 to 21, so the step from the carrier's last record is off by up to 64 (carrier 30, slot 0 to 1, 7,456 where 7,392 is right). 399,089 cycles in the four-state simulator, 22 s of processor time with the generator.
