@@ -24,8 +24,6 @@ Failing tests
      - The same case with one antenna is flagged in 56.1 % of 800 pairs, because the two bursts' cross term hides the weaker peak and the far floor holds 3/16 of the stronger one, and 21.5 % of the pairs are found empty by the channel estimator.
    * - ``mon4_detect``
      - The block flags 2 of the case's 244 detection-target bursts ambiguous, where the case allows 1 (0.5 % rounded down), and the model flags the same two. The ambiguity rule flags 0.30 % of 20,000 such bursts in the model (``make sync-ambiguity-study``), at which 2 or more flags in 244 bursts come with a chance of about 17 %, and the longer ``mon4_detect_long`` (``make regress``) flags 3 of 1,012 (0.30 %) within its limit of 5. A case of 244 bursts cannot tell a rule at 0.3 % from one at the limit, so this one fails on its fixed seed.
-   * - ``top_fastinput``
-     - At the front end's full rate the timestamp is taken from the live input count when the burst memory writes sample 0, so it counts the samples that the front end holds and has not yet turned into words. It runs 0 to 65 samples past the model's bank frame depending on the carrier and on how long before the window the input last paused, and the step between a carrier's records is off by up to 64 samples.
 
 Missed targets and weaknesses
 -----------------------------

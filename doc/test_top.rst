@@ -289,8 +289,8 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
      - pass
      - 21 records, all field by field, 2,867 checks, ``LATE_COUNT`` 0, block and model 262 bit errors each in 2,436 bits (the 140-symbol window cuts the burst's tail), 505,372 cycles in the four-state simulator
    * - ``top_fastinput``
-     - fail (known issues)
-     - 45 records, all field by field and equal to the model's but for the timestamps, 58 errors in 3,939 checks. The timestamps are 33 to 65 samples past the model's bank frame, and a window that starts just before a gap gets 1 to 21, so the step from the carrier's last record is off by up to 64 (carrier 30, slot 0 to 1, 7,456 where 7,392 is right). 399,089 cycles in the four-state simulator, 22 s of processor time with the generator.
+     - pass
+     - 45 records, all field by field, 3,939 checks, every timestamp and every step from the carrier's last record equal to the model's, no bit error in 10,556 bits, 399,089 cycles in the four-state simulator
 
 The machine ran at a load of about 21 on its 8 cores, and the tests took 8 to 20 minutes each, two at a time. ``top_agc`` passed the 900 s limit of the test script once under that load, so the runs after it were made with ``TEST_TIMEOUT`` 2700. The build takes 5 to 8 minutes with two jobs under the same load.
 
