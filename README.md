@@ -32,13 +32,13 @@ The units themselves take the antenna count as a parameter and are tested with o
 
 - One AXI4-Stream handshake and a 32-sample FIFO per antenna, with samples joined by index behind the FIFOs, so sources up to 32 samples apart stay aligned sample for sample; `STATUS.ANT_FULL` shows which antennas wait.
 - 64-bin 2x-oversampled polyphase filter bank with a loadable 768-tap prototype, radix-2^2 streaming FFT, 35 selectable bins and per-(carrier, slot) AGC switched at guard strobes.
-- 35 NCO contexts with a second-order frequency loop and a per-carrier acquisition gear (a programmable number of estimates at a larger gain, restarted on a retune), and a cubic Farrow resampler at exactly 65/48 with a per-carrier timing loop applied as a bounded ramp in the guard period.
+- 35 NCO contexts with a second-order frequency loop and a per-carrier acquisition gear (a programmable number of estimates at a larger gain, restarted on a retune), and a cubic Farrow resampler at exactly 65/48 with a per-carrier timing loop applied as a bounded ramp in the guard period. Both loops hold up to two estimates per carrier, each until its own guard strobe, so windows that close early lose none.
 - Quarter-symbol TDMA frame model per carrier, capture windows up to 188 symbols into double-buffered burst memory, frame-boundary commits of shadowed settings, drops counted when the back end falls behind. A disabled carrier keeps its frame phase and finishes its last window with a record. Input stalls of 2,048 cycles or more are counted, flagged in every record whose window spans one, and raise a status bit and an interrupt.
-- Blind TSC and modulation detection by a sign-only sliding correlator over 46 lags, decided on lag energy above a noise floor, with sub-sample timing from a parabola on log energy and same-midamble ambiguity decisions. The sync unit screens out empty windows loosely, and the channel estimator decides presence on the strongest window energy against both the region energy and the residual of its LS fit.
-- Least-squares channel estimate of up to 7 taps per T/2 stream from a loadable pseudo-inverse, residual covariance, SNR, C/I and a per-burst frequency estimate refined three times, unbiased within ±5 kHz.
+- Blind TSC and modulation detection by a sign-only sliding correlator over 46 lags, decided on lag energy above a noise floor, with sub-sample timing from a parabola on log energy and same-midamble ambiguity decisions against a far floor that holds 3/16 of the peak lag. The sync unit screens out empty windows loosely, and the channel estimator decides presence on the strongest window energy against both the region energy and the residual of its LS fit.
+- Least-squares channel estimate of up to 7 taps per T/2 stream from a loadable pseudo-inverse, residual covariance under one block exponent per burst, SNR, C/I and a per-burst frequency estimate refined three times, unbiased within ±5 kHz.
 - MON4 space-time combiner: inverse QR-RLS over 4 antennas x 2 T/2 taps with Givens rotations from prefix sums (17 cycles per update), trained on a reference built from the whitened antenna channels and continued decision-directed over both halves.
 - MMSE-DFE prefilter per burst half, solved by Cholesky, and a DDFSE equalizer (8 states for 8PSK, 2 for GMSK) with max-log soft output relative to the decision, so no soft-bit sign contradicts it.
-- Records with 6-bit soft bits, timing, frequency, SNR, C/I, EVM, training errors, power and a 64-bit timestamp, sent as AXI4-Stream (MON1) or written by a 128-bit AXI4 master into four descriptor rings with overrun counts and error stop (MON4). Register map, record format, rings and resets are in `doc/interface.rst`.
+- Records with 6-bit soft bits, timing, frequency, SNR, C/I, EVM, training errors, power and a 64-bit timestamp naming the last input sample of the bank frame that made the window's first sample, sent as AXI4-Stream (MON1) or written by a 128-bit AXI4 master into four descriptor rings with overrun counts and error stop (MON4). Register map, record format, rings and resets are in `doc/interface.rst`.
 
 ## Measured results
 
@@ -50,13 +50,16 @@ Figures below were measured by the make target named with them, on this tree unl
 | sync cycles per burst, 4 antennas | 2,144 at most | 4,000 | `make test-sync_cycles_a4` |
 | channel estimator cycles, 4 antennas, L = 7, with the presence decision | 1,096 (1,236 under memory contention) | 4,000 | `make test-chanest_freq4`, `make test-chanest_budget4` |
 | prefilter cycles per burst | 1,770 | 4,000 | `make test-prefilter_bursts` |
-| timing, modulation and TSC right at Eb/N0 3 dB, single path, after the channel estimator's presence decision | MON4 20,000 of 20,000 (95 % lower bound 99.985 %), MON1 99.29 % of 20,000 (95 % bounds 99.18 to 99.38 %, missed), with the sync testbench's random midamble sets (autocorrelation sidelobes at most 4 up to 14 symbols, cross-correlations at most 9) | 99.5 % | `make sync-rates` (commit 2e34524, whose sync unit and channel estimator are unchanged since) |
+| timing, modulation and TSC right at Eb/N0 3 dB, single path, after the channel estimator's presence decision | MON4 20,000 of 20,000 (95 % lower bound 99.985 %), MON1 99.29 % of 20,000 (95 % bounds 99.18 to 99.38 %, missed), with the sync testbench's random midamble sets (autocorrelation sidelobes at most 4 up to 14 symbols, cross-correlations at most 9) | 99.5 % | `make sync-rates` (commit 2e34524; not rerun after the ambiguity rule and the covariance format changed, which leave the 1,000-burst rates of `sync_rate_*` as they were) |
 | same, multipath profiles (measured beside the target, modulation and TSC) | MON4 98.78 % (urban6) to 100 %, MON1 83.40 % (urban6) to 99.03 % of 4,000 each, same midamble sets | 99.5 % | `make sync-rates` |
 | empty windows reported as bursts | MON4 0.24 %, MON1 0.40 % of 20,000 | 1 % at most | `make sync-rates` |
+| MON4 top level, detection-target bursts flagged ambiguous | project's midambles 2 of 244 (case limit 1, listed) and 3 of 1,012; a random set 0 of 244 and 2 of 1,012 | 0.5 % at most | `make test-mon4_detect`, `make test-mon4_detect_random`, `make regress` (`mon4_detect_long`, `mon4_detect_random_long`) |
 | same-midamble interferer 8 to 16 symbols away flagged ambiguous | MON4 98.1 %, MON1 56.1 % of 800 (missed) | 99.5 % | `make test-sync_cochannel_a4`, `make test-sync_cochannel_a1` |
 | bursts of the detection target flagged ambiguous, after the channel estimator's presence decision | project's midambles MON4 0.17 %, MON1 0.20 % of 3,000, a random set 0.07 % and 0.13 % (model, project's set, 20,000 per build: 0.30 % and 0.29 %) | 0.5 % at most | `make test-sync_target_a4`, `make test-sync_target_a1`, `make sync-ambiguity-study` |
 | all 35 carriers aligned, every slot captured | 0 drops over 3 frames (scheduler alone) | no drop | `make test-scheduler_aligned` |
 | MON4 top level, all 35 carriers aligned, every slot busy for one frame, four rings | 280 records, 38 bit errors against the model's 40 (limit 83) | no drop | `make test-mon4_aligned_frame` (the two-frame `make test-mon4_aligned` is in `make regress` and was not rerun on this tree) |
+| MON1 loops with consecutive slots through a 140-symbol window, full-rate input | 21 records equal to the model's, `LATE_COUNT` 0 | every estimate applied | `make test-top_shortwindow` |
+| MON1 timestamps at full-rate input with four 6,000-cycle gaps | every one of 45 timestamps and steps equal to the model's bank frame | exact in step | `make test-top_fastinput` |
 | input stalls at the top level | MON1: gaps counted, in `STATUS`, `IRQ_STATUS` and `irq`, records flagged as the model flags them, a short gap not counted; MON4: one antenna's `tvalid` held low for 5,000 cycles, then two for 20,000, each seen in `STATUS` 2,495 cycles into the gap, 12 records as the model's | as specified | `make test-top_stall`, `make test-mon4_stall` |
 | MON4 with every antenna's `tvalid` staggered at random, within the FIFO bound and beyond it, and `rst_n` and soft resets under it | 14 and 24 records equal to the model's, `tready` low on an antenna 32 samples ahead, `STATUS.ANT_FULL` as the FIFO levels | records as the model's | `make test-mon4_skew`, `make test-mon4_skew_reset` |
 | MON4 top level, all 35 carriers at Eb/N0 3 dB: timing, modulation and TSC right, carriers without a neighbour bin | with the project's own eight midambles (aperiodic autocorrelation sidelobes up to 10 within 14 symbols, cross-correlations up to 17): 862 of 862 (95 % lower bound 99.65 %), 298 of 298 beside a neighbour, model the same; one record check of 206,990 fails (carrier 27, frame 31, slot 0, training errors) | 99.5 % | `make top-rates-mon4` (commit 2e34524) |
@@ -69,7 +72,8 @@ Figures below were measured by the make target named with them, on this tree unl
 | MON4 top-level bit errors against the model, loop held, GMSK 5 dB and 8PSK 12.5 dB, corrected scene | GMSK 97 against 88, 8PSK 195 against 204 (88 records field by field) | sign-flip chance above 0.001 | `make test-mon4_ber` (in `make regress`) |
 | MON4 back-end BER at 1e-2 against the model | GMSK multipath +0.00 dB, 8PSK multipath −0.05 dB, 8PSK flat +0.01 dB; earlier tree | 0.3 dB | `make ber` |
 | 8PSK flat BER above AWGN theory with the 6.02 dB array gain | block 3.63 dB, model 3.62 dB (the measured ladder's budget, not a target); earlier tree | none stated | `make ber`, `make ber-ladder` |
-| combiner SINR against Wiener, two-wave case, λ = 1 (GMSK 10/20 dB, 8PSK 10/20 dB), narrowed words | 0.22 / 0.23 / 0.38 / 0.22 dB | 0.5 dB | `make test-combiner_two_wave` |
+| combiner SINR against Wiener, two-wave case, λ = 1 (GMSK 10/20 dB, 8PSK 10/20 dB), narrowed words | 0.25 / 0.23 / 0.48 / 0.22 dB on 48 bursts (the model on 256: 0.24 / 0.23 / 0.38 / 0.24) | 0.5 dB | `make test-combiner_two_wave` |
+| MON4 top level, two-wave case at Es/N0 20 dB, co-channel burst from −40° at C/I 0 and −6 dB, AGC at its target and off at a fixed gain near full scale | no bit error in the 3,016 and 8,236 bits of the bursts detected as sent (12 of 24 and 37 of 45; sync takes most C/I −6 dB bursts wrongly, as the model does) | essentially none | `make test-mon4_two_wave_agc`, `make test-mon4_two_wave_fixed` |
 | combiner at λ = 0xE000, the lower end of the register's range, two-wave case | every cell within 0.01 dB of the fixed-point model, invariants held | 0.1 dB of the model | `make test-combiner_lambda_low` |
 | combiner cycles per job in a stream | 3,892 at most | 4,000 | `make test-comb_stage` |
 | combiner cycles for the first job into an empty stage | 4,466 (4,484 for GMSK, L = 5) | 4,500 | `make test-combiner_flow`, `make test-comb_stage` |
