@@ -30,6 +30,7 @@ Missed targets and weaknesses
 
 - **MON1 detection at the top level.** With the project's own eight midambles (aperiodic autocorrelation sidelobes up to 10 within 14 symbols, cross-correlations up to 17), ``make top-rates`` gets 2,095 of 2,106 bursts right on carriers without a neighbour bin (99.48 %, 95 % bounds 99.14 to 99.71 %), so the 99.5 % target is missed (earlier tree, before the per-antenna input FIFOs, which change nothing for one antenna in step). The model has the same figure on the same bursts. All 11 misses are GMSK bursts at one antenna (8 timing only, 2 found empty, 1 with modulation, TSC and timing wrong). Beside an equal-power neighbour 692 of 729 are right (94.92 %). A narrower prototype of the same length (120 kHz) raised that to 98.41 % in the model but raised the clear carriers' 8PSK BER at 10 dB from 1.23 % to 1.42 %, so the reference prototype was kept. ``make top-rates-mon4`` gets 862 of 862 on clear carriers (lower bound 99.65 %) and 298 of 298 beside a neighbour.
 - **Record check of the MON4 rates run.** ``make top-rates-mon4`` fails one check of 206,990: carrier 27, frame 31, slot 0, an 8PSK burst (TSC 6) with 10 training errors where the model has 0 (tolerance 2), EVM −5.9 dB against −9.75 dB and 131 bit errors against the model's 81. SNR, C/I, noise, timing and frequency error match exactly. The loaded samples have not been compared, so the cause is not known and the release has an unexplained record mismatch. ``make top-rates`` now passes every check (143,248 over 2,835 records), the earlier gain mismatch included.
+- **LS placement on a channel with a weak lead path.** On the late5 profile (a −10 dB path 5 symbols before the 0 dB path) 8PSK at Es/N0 30 dB loses bits in the model wherever the main path lies within the search, although the 7-symbol estimate can hold both paths. Sync places the LS window on the largest plain lag energy, which can take the main path and its sidelobes and leave the weak lead out. In ``make sync-late5-study`` (one antenna, 200 bursts, main path within about ±3 symbols) the unit's placement gives a BER of 3.05 % with 51 bursts in error and 53 with an estimated SNR below 15 dB (lowest 6.4 dB), 9 taps placed by the same rule give 4.12 %, and the placement with the best LS residual gives no error (SNR 18.4 dB or more). MON4 makes no bit error on the same bursts, but its SNR falls as low as 7.7 dB. This is a defect of the placement rule, not a limit of the 7-tap span, and a change of the rule has not been studied or reviewed. With the main path anywhere within ±8 symbols, a lead path before the correlator's first lag is outside the search region altogether.
 - **Same-midamble interferer closer than 7 symbols.** It is never flagged ambiguous. It shows only in the training errors and the EVM.
 - **Ambiguity limit and the loaded midambles.** The limit of 0.5 % of the detection target's bursts flagged ambiguous is met on sets whose far response is at most 0.20 of the peak (sync document, Ambiguity rule), which the project's own set meets at 0.188. A set outside it, for example one with aperiodic sidelobes of 12 to 14 at 8 symbols, is flagged far above the limit, and no test loads one. GMSK alone is flagged on 0.45 % (MON4) and 0.51 % (MON1) of the project set's target bursts in the model, and one multipath profile on up to 0.65 % (MON4).
 - **Combiner area.** The combiner alone is 443,841 cells at 360 MHz (``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f``), 1.48 times the 300,000 cells aimed at. Narrowing the recursion's words to the error budget took it from 498,767. The next step is the reference unit's work store, behind 108-to-1 read multiplexers, to which synthesis attributes about half of the combiner's word-level gates. The breakdown and the steps left are in the synthesis notes.
@@ -37,6 +38,9 @@ Missed targets and weaknesses
 - **MON4 timing in the combiner's reference unit.** ``make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4`` missed the clock by 221 ps from a lane address of the reference unit through its 108-to-1 work store read and the normalizing shift. The sequencer now registers each address decoded to a one-hot select, and the same run meets the clock with 78 ps to spare, with no path of the reference unit among the 20 it lists. The cycle counts did not change (393 for the reference, at most 3,892 per job in a stream and 4,419 to 4,484 for a first job into an empty stage, ``make test-comb_ref_cycles`` and ``make test-comb_stage``). The margin rests on one run, and MON4 has not been placed and routed.
 - **Combiner recursion near λ's lower limit.** The ``COMBINER`` register holds a write below 0xE000 (0.875) at 0xE000. Below about 0xDC00 unexcited directions saturate the factor and the fixed-point recursion departs from double precision (19.5 dB worst burst at 0xC800, 0.92 dB at 0xD800, ``make comb-rls-lambda-range``), and at 0xE000 it is within 0.02 dB (``combiner_lambda_low``).
 - **Combiner with a strong interferer.** No combiner test has a co-channel interferer 10 dB or more above the desired signal, because sync locks onto the stronger burst in the generator.
+- **Detection under a stronger co-channel burst.** With a burst of random symbols from −40° at C/I −6 dB, sync takes the wrong TSC or modulation on 11 of 16 bursts in ``mon4_two_wave_agc`` and 8 of 15 in ``mon4_two_wave_fixed``, in the block and in the model alike, so those bursts are lost before the combiner. At C/I 0 dB it errs on 1 of 38. The requirements set no figure for detection under a stronger interferer.
+- **Interferer above the burst in the combiner model.** In the channel estimator's covariance study, with the interferer 6 dB above the burst, single bursts can lose up to 16 dB of SINR in the model's combiner whatever the form of the covariance (``dv/unit/combiner/cov_range_study.py``). The mean over a cell stays within the target but for the cell at −50 dBFS and SNR 20 dB (0.70 dB, one burst that both forms lose).
+- **Saturated covariance mantissa.** No test builds a job whose largest residual sum rounds up to a saturated mantissa, so that corner of the rule in the channel estimator document rests on reasoning.
 - **Combiner at low SNR.** The two-wave SINR loss rises to 1.1 to 1.5 dB for 8PSK at 0 to 5 dB SNR, from decision errors in the decision-directed halves. The target applies at 10 and 20 dB.
 - **Equalizer cycles on lopsided layouts.** A layout whose longer half has 97 to 122 data symbols takes up to 3,504 cycles (``equalizer_lopsided``), above the 3,000-cycle target. The target is met for a longer half of at most 96 symbols, which includes the normal burst.
 - **BER against AWGN theory.** On the back-end chain (``make ber``) 8PSK on a flat channel reaches 1e-2 at 4.90 dB, 3.63 dB above single-antenna AWGN theory with the 6.02 dB array gain (the model is 3.62 dB above). The measured ladder (``make ber-ladder``) puts 0.83 dB on the pulse, 0.40 dB on the DDFSE front end, 1.34 dB on the LS channel estimate and 0.96 dB net on the combiner. Tap thresholding and a decision-directed re-estimate of the channel each gained about 0.4 to 1 dB in single model runs and are not in the units.
