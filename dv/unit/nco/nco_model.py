@@ -1,14 +1,13 @@
 import math
 
+from hold_model import HOLD_DEPTH, INDEX_MOD, hold_insert, hold_strobe, index_ahead  # noqa: F401
+
 NUM_CARRIERS = 35
 MAX_ANT = 4
 NCO_BITS = 32
 NCO_MOD = 1 << NCO_BITS
-INDEX_MOD = 1 << 25  # {frame, slot}
 LATENCY = 8
 COUNT_MAX = (1 << 7) - 1  # acquisition count
-HOLD_DEPTH = 2  # estimates held per carrier
-HOLD_AHEAD = 3  # slots a held target may lead the last strobe
 PHASE_BITS = 13
 AMPLITUDE = 32767
 IQ_MAX = 2047
@@ -23,38 +22,6 @@ def signed32(value):
 def round_shift(value, shift):
     """value / 2^shift rounded half up, value a signed integer."""
     return (value + (1 << (shift - 1))) >> shift
-
-
-def index_ahead(a, b):
-    """a is 1 to HOLD_AHEAD slots after b, the range of a held target."""
-    return 1 <= (a - b) % INDEX_MOD <= HOLD_AHEAD
-
-
-def hold_insert(held, target, error):
-    """Adds an on-time estimate to a carrier's hold; returns the estimates dropped.
-    One with the same target is replaced, and a third estimate is dropped."""
-    for n, (t, _e) in enumerate(held):
-        if t == target:
-            held[n] = (target, error)
-            return 1
-    if len(held) < HOLD_DEPTH:
-        held.append((target, error))
-        return 0
-    return 1
-
-
-def hold_strobe(held, index):
-    """Strobe starting slot index; returns the applied error or None and the drops."""
-    hit = None
-    dropped = 0
-    for t, e in list(held):
-        if t == index:
-            hit = e
-            held.remove((t, e))
-        elif not index_ahead(t, index):
-            dropped += 1
-            held.remove((t, e))
-    return hit, dropped
 
 
 def trig(phase):
