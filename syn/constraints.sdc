@@ -14,29 +14,32 @@ set_clock_transition 20.0 [get_clocks clk]
 # budgets count from a virtual clock that reaches those registers with the
 # tree's insertion delay. The figures are the earliest and latest arrivals at
 # register clock pins of the loader's tree, from the clock tree stage of
-# make pnr-loader at RTL commit fb281f6: 172 to 207 ps at the fast corner and
-# 302 to 332 ps at the slow one.
+# make pnr-loader at RTL commit fb281f6.
 #
-# One latency serves both corners, and the timer takes the minimum for every
-# early arrival and the maximum for every late one. The fast figures are used
-# because hold binds at the fast corner, where they time the inputs and the
-# outputs exactly. At the slow corner input hold is then pessimistic and input
-# setup optimistic by up to 130 ps. A slow maximum would instead miss output
-# hold at the fast corner by that much on every registered output.
+# The timer takes one latency range for every check of a mode, so each corner
+# is timed in a mode of its own with its own range. neighbour_corner names the
+# corner (WC or BC), and the layout sets it for each mode. Without it the slow
+# range holds, which is the one that synthesis, timing the slow corner, needs.
 #
 # The latency is a source latency because the flow marks every clock propagated
 # after the clock tree, and a virtual clock's network latency then counts as zero.
-set tree_latency_min 172.0
-set tree_latency_max 207.0
+set tree_latency {WC {302.0 332.0} BC {172.0 207.0}}
+if {[info exists ::neighbour_corner]} {
+  set tree_corner $::neighbour_corner
+} else {
+  set tree_corner WC
+}
+set tree_latency_min [lindex [dict get $tree_latency $tree_corner] 0]
+set tree_latency_max [lindex [dict get $tree_latency $tree_corner] 1]
 create_clock -name clk_neighbour -period $clk_period
 set_clock_latency -source -min $tree_latency_min [get_clocks clk_neighbour]
 set_clock_latency -source -max $tree_latency_max [get_clocks clk_neighbour]
 set_clock_uncertainty -setup 60.0 [get_clocks clk_neighbour]
 set_clock_uncertainty -hold 15.0 [get_clocks clk_neighbour]
 
-# Until the tree is built the block's own registers take the latest slow-corner
+# Until the tree is built the block's own registers take the corner's latest
 # arrival as an ideal latency, which the propagated clock replaces after the tree.
-set_clock_latency 332.0 [get_clocks clk]
+set_clock_latency $tree_latency_max [get_clocks clk]
 
 # PORT BUDGETS
 # Each neighbour takes 30% of the period, and the block keeps the rest. The

@@ -10,11 +10,18 @@ export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(ROOT)/syn/constraints.sdc
 
 # CORNERS
-# Setup and hold are reported at both corners. Optimization times the slow one.
+# Each corner is timed in its own scene and mode (scenes.tcl), because the port
+# budgets take a different insertion delay at each corner. CORNERS stays unset,
+# so that every stage reads the libraries of both corners together, the slow
+# ones first. A cell links to the first library that has it, and the fast
+# libraries give some XOR and XNOR cells an arc that the slow ones lack, which
+# the slow scene would otherwise time with fast tables. Repair and sign-off
+# time both scenes.
 export CORNER       = WC
-export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+override export LIB_FILES = $(WC_NLDM_LIB_FILES) $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export LAYER_PARASITICS_FILE = $(ROOT)/syn/pnr/scenes.tcl
 
 # MACROS
 # The platform has one Liberty view of each fakeram and fakeregfile macro, and

@@ -1,8 +1,8 @@
-# Hold is repaired a second time with room for more buffers. Where wide input
-# ports feed registers directly (the selector and the burst loader), the port
-# delays carry the fast corner's insertion delay, so at the slow corner those
-# registers sit up to 130 ps further down the tree than the launch. The first
-# pass stops at its limit of 20% of the instances there.
+# Hold is repaired a second time with room for more buffers. Where wide ports
+# meet registers directly (the selector and the burst loader), a unit's own
+# tree that reaches its registers well before or after the neighbours' range
+# of constraints.sdc needs a hold buffer on nearly every such port bit, and the
+# first pass stops at its limit of 20% of the instances.
 #
 # The platform bars every cell of fractional drive, the hold buffers HB1xp67
 # to HB4xp67 among them. They are allowed for this pass alone, because HB4xp67

@@ -1,8 +1,9 @@
 # Sign-off figures of the routed unit, one "name value" a line, at each corner.
 set summary [open $::env(REPORTS_DIR)/signoff.txt w]
+set corners [lmap scene [get_scenes] {get_name $scene}]
 
 # SLACK BY CORNER
-foreach corner $::env(CORNERS) {
+foreach corner $corners {
   foreach {kind delay} {setup max hold min} {
     set report $::env(REPORTS_DIR)/signoff_${corner}_${kind}.rpt
     report_checks -path_delay $delay -corner $corner -group_path_count 5 -sort_by_slack \
@@ -16,8 +17,9 @@ foreach corner $::env(CORNERS) {
 
 # PORT PATHS AND CLOCK TREE
 # The worst paths from the inputs and to the outputs show the virtual clock's
-# latency that they were timed with, beside the tree's own arrivals.
-foreach corner $::env(CORNERS) {
+# latency that they were timed with at each corner, beside the tree's own
+# arrivals.
+foreach corner $corners {
   set report $::env(REPORTS_DIR)/signoff_${corner}_ports.rpt
   foreach delay {max min} {
     report_checks -path_delay $delay -corner $corner -from [all_inputs -no_clocks] \
