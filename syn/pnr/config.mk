@@ -80,9 +80,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 
 # TIMING
-# Hold is repaired with a small margin at the fast corner, where the early
-# port delays (35 ps in, -15 ps out) bind.
-export HOLD_SLACK_MARGIN  = 10
+# Hold binds at the fast corner, on registered outputs above all, where the
+# neighbour captures at up to 207 ps. The repair aims 30 ps past every hold
+# check, because the extracted wires after routing take up to 31 ps off a
+# path that the estimate after global routing still timed (a faster clock
+# tree, shorter wires to the ports).
+export HOLD_SLACK_MARGIN  = 30
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
 
