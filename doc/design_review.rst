@@ -217,6 +217,36 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - low
      - Corrected in the unit document.
      - Document only
+   * - CHANEST-6
+     - The study of the covariance's form measured the output SINR against the interference covariance, not the combiner's loss against the Wiener solution, so even the exact covariance seemed to miss the 0.5 dB target at SNR 20 dB (0.55 dB). The chosen form's figures and those of an interferer 6 dB above the burst were missing, and the windows were neither rounded to 12 bits nor clipped.
+     - medium
+     - The study was run again with the combiner document's measure, on windows rounded and clipped to 12 bits, through the model's estimator and the estimator's own covariance form. From −50 to −3 dBFS the mean loss is 0.19 to 0.25 dB (GMSK) and 0.25 to 0.43 dB (8PSK), but for one cell (C/I −6 dB, −50 dBFS, SNR 20 dB) where one burst that both forms lose brings the mean to 0.70 dB. At −60 dBFS, where the rounding of the samples dominates, it is 0.27 and 0.46 dB. From −20 to −40 dBFS it equals the former form's, which clips from −12 dBFS up. The figures are in the channel estimator's document. The loading stays tr/32. The claim of more resolution than a block exponent on the averages is limited to the levels where that exponent would be 0.
+     - The study in the channel estimator's document (Covariance range), ``combiner_two_wave`` (the estimator's form through the RTL at one level)
+   * - CHANEST-7
+     - A mantissa that saturates (a sum of 2\ :sup:`15+k` − 1) is almost one step from its sum, not at most half a step as the semidefinite argument said.
+     - low
+     - Stated as at most half a step, or less than one step for a part that saturated. The pivot bound holds with either.
+     - ``chanest_range4``, ``chanest_range1`` (every mantissa exact against the model). No test builds a sum of exactly 2\ :sup:`15+k` − 1.
+   * - CHANEST-8
+     - A noiseless window leaves a residual of 0, so every entry is 0, and the section said only an impossible covariance reaches the reference unit's pivot floor.
+     - low
+     - No design change. The reference unit loads a zero trace with 1/2, so A = I/2 and the whitening is the identity, as its document states. The sentence is corrected, and the channel estimator's special cases name the zero residual.
+     - ``comb_ref_main`` (zero covariance), ``chanest_mon4`` and ``chanest_mon1`` (zero windows)
+   * - CHANEST-9
+     - It was not stated whether a job found empty keeps its mantissas or only loses its exponent.
+     - low
+     - A no-burst job of either kind leaves with all entries and ``cov_exp`` at 0, forced at the output after the rounding.
+     - Every ``chanest_*`` test (floor result of jobs found empty compared exactly), ``pyr_chanest_chk.a_no_burst_result``
+   * - CHANEST-10
+     - It was not stated when the OR of the magnitudes is cleared, so a job cut off by a reset could leave its bits in the next job's exponent.
+     - low
+     - The OR, ``cov_exp`` and the store are cleared when a job is taken, and ``cov_exp`` is registered only after the job's last entry.
+     - ``chanest_reset4``, ``chanest_reset1`` (resets in mid-job, the next job exact against the model)
+   * - CHANEST-11
+     - "The same result as on the mantissas" holds only for a double-precision model, and a bit-exact model of the reference unit would round the scaled input differently.
+     - low
+     - No design change. The reference unit's model is the double-precision ``reference_channel``, and the unit is held to it within 0.4 % of \|h\ :sub:`ref`\| plus 1 LSB per tap, as its document states.
+     - ``comb_ref_range`` (``cov_exp`` 0 to 19), ``comb_ref_main`` (any ``cov_exp``)
    * - SYNC-1
      - On multipath, bursts flagged no-burst were counted as having the right modulation and TSC.
      - high
@@ -287,6 +317,36 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - low
      - The top-level checks accept the other side of the fit test within a factor of 1.41 (1.5 dB). The region tests keep 1.1.
      - ``top_*`` and ``mon4_*`` tests, ``make top-rates``, ``make top-rates-mon4``
+   * - SYNC-15
+     - A set loaded from outside the project whose sequences have far aperiodic sidelobes of 12 to 14 at 8 symbols: a noise-free burst already puts 0.28 to 0.34 of E* on a far lag, above the far floor's 3/16, so clean bursts are flagged far above 0.5 %.
+     - medium
+     - None in the rule. A floor that follows each loaded sequence would need a new register or a per-TSC response computed when the table is written, and a floor high enough for such a set would lose most co-channel pairs. The sync document states the set property that the limit relies on, and the known-issues list names sets outside it.
+     - No test, because the tests load only the project's own and randomly drawn sets. Listed.
+   * - SYNC-16
+     - The set property was stated on the aperiodic autocorrelation (at most 10 from 7 symbols), but the pulse and the half-symbol lags add the neighbouring sidelobes in phase, so a sequence inside that class puts 0.20 of E* on a far lag, above 3/16, before any data.
+     - medium
+     - The property is stated on the shaped response: a noise-free burst of the midamble alone, through the pulse and the receive filter, at every timing offset over one sample, puts at most 0.20 of E* on any lag 7 symbols or more from the peak. The project's set reaches 0.188. The claim rests on the measurements of sets within it, which the sync document gives.
+     - ``sync_target_a4``, ``sync_target_a1`` (the random set is drawn within the property), ``make sync-ambiguity-study``
+   * - SYNC-17
+     - The figures did not show the limit met: 14 flags in 4,000 bursts has a one-sided 95 % upper bound of 0.55 %, and GMSK alone was flagged on 0.61 % with one antenna.
+     - medium
+     - 20,000 bursts per build on the project's set in the model, with the upper bounds, and the GMSK figure given apart. The limit applies to the target's bursts of both modulations together, and the known-issues list gives the GMSK-only figure.
+     - ``make sync-ambiguity-study``, ``sync_target_a4``, ``sync_target_a1``
+   * - SYNC-18
+     - ``ambiguity_ratio`` keeps its bits but now compares against 1/512 of M* above a raised floor, and the register table and header still said Q0.8.
+     - low
+     - The interface document and the header give the comparison, the range 0 to 255/512 and the step.
+     - ``sync_exact_a4``, ``sync_exact_a1`` (random ratios, same-midamble pairs)
+   * - SYNC-19
+     - At ``ambiguity_ratio`` 0, or with M* = 0, the rule reads 0 ≥ 0, and the section did not say whether such a job is ambiguous.
+     - low
+     - Stated: at 0 every job that is not no-burst is ambiguous, and M* = 0 always makes a job no-burst, so it is never ambiguous.
+     - ``sync_ratio_zero_a4``, ``sync_ratio_full_a1``
+   * - SYNC-20
+     - The section gave no widths for T, A and the products, so a saturated slot could be built to saturate in one design and not in another.
+     - low
+     - The fixed-point table gives them: T below 2\ :sup:`29`, T_F 34 bits, A at most 38 bits in 40, both products exact in 49 bits.
+     - ``sync_exact_a4``, ``sync_exact_a1`` (saturated windows)
    * - COMB-1
      - A recursion load of 2P scales with the interferer's power, so a strong interferer swamps the nulling (model: 11 dB from Wiener with the interferer 20 dB above the desired signal at SNR 20 dB).
      - high

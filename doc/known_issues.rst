@@ -13,22 +13,27 @@ Failing tests
    * - test
      - reason
    * - ``sync_rate_single_a1``
-     - One antenna on a single path, after the channel estimator's presence decision, reaches 99.0 % of 1,000 bursts at Eb/N0 3 dB in this test. The long run of ``make sync-rates`` gives 19,857 of 20,000 (99.29 %, 95 % bounds 99.18 to 99.38 %, target 99.5 %), with 23 bursts found empty and 0.40 % of 20,000 empty windows reported as bursts, and 99.05 % at the ±8-symbol edges. The misses are GMSK bursts whose timing lands beyond half a sample. The sync unit's timing fit has a spread of 48.5/256 sample at one antenna, and no estimator from the channel estimator's LS taps did better (``make sync-timing-study``). Two reworks of the detection have not reached the target, so it is missed in this release.
+     - One antenna on a single path, after the channel estimator's presence decision, reaches 99.0 % of 1,000 bursts at Eb/N0 3 dB in this test. With the sync testbench's random midamble sets (sidelobes at most 4 up to 14 symbols, cross-correlations at most 9) the long run of ``make sync-rates`` gives 19,857 of 20,000 (99.29 %, 95 % bounds 99.18 to 99.38 %, target 99.5 %), with 23 bursts found empty and 0.40 % of 20,000 empty windows reported as bursts, and 99.05 % at the ±8-symbol edges. The misses are GMSK bursts whose timing lands beyond half a sample. The sync unit's timing fit has a spread of 48.5/256 sample at one antenna, and no estimator from the channel estimator's LS taps did better (``make sync-timing-study``). Two reworks of the detection have not reached the target, so it is missed in this release.
    * - ``sync_rate_multi_a4``
-     - Four antennas on the multipath profiles reach 99.75 to 100 % of 4,000 bursts each in ``make sync-rates`` (modulation and TSC), but urban6 reaches 98.78 % (95 % bounds 98.45 to 99.05 %), with 23 bursts found empty.
+     - Four antennas on the multipath profiles reach 99.75 to 100 % of 4,000 bursts each in ``make sync-rates`` (modulation and TSC, the same midamble sets), but urban6 reaches 98.78 % (95 % bounds 98.45 to 99.05 %), with 23 bursts found empty.
    * - ``sync_rate_multi_a1``
-     - One antenna on the multipath profiles reaches, in ``make sync-rates`` (4,000 bursts each), 93.85 % on two_path, 83.40 % on urban6, 94.30 % on weak_lead and 99.03 % on late5, mostly bursts found empty by the channel estimator (242, 641, 216 and 37).
+     - One antenna on the multipath profiles reaches, in ``make sync-rates`` (4,000 bursts each, the same midamble sets), 93.85 % on two_path, 83.40 % on urban6, 94.30 % on weak_lead and 99.03 % on late5, mostly bursts found empty by the channel estimator (242, 641, 216 and 37).
    * - ``sync_cochannel_a4``
-     - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.8 % of 800 pairs (target 99.5 %), measured after the channel estimator's presence decision.
+     - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.1 % of 800 pairs (target 99.5 %), measured after the channel estimator's presence decision. The far floor that holds clean bursts under the 0.5 % limit costs about 0.7 points against a floor of the noise alone.
    * - ``sync_cochannel_a1``
-     - The same case with one antenna is flagged in 67.0 % of 800 pairs, because the two bursts' cross term hides the weaker peak, and 16.9 % of the pairs are found empty by the channel estimator.
+     - The same case with one antenna is flagged in 56.1 % of 800 pairs, because the two bursts' cross term hides the weaker peak and the far floor holds 3/16 of the stronger one, and 21.5 % of the pairs are found empty by the channel estimator.
+   * - ``top_shortwindow``
+     - With consecutive slots captured through a window that closes before the guard strobe of its slot, the estimate of slot s + 1 reaches the loop hold before the strobe that applies slot s, and the hold keeps only the newer one. Every estimate is then dropped (``LATE_COUNT`` rises by two a burst), ``nco_freq`` and ``NCO_NOW`` stay at ``SET_NCO``. The resampler's hold drops the timing estimates in the same way, so the bursts stay at their offsets.
+   * - ``top_fastinput``
+     - At the front end's full rate the timestamp is taken from the live input count when the burst memory writes sample 0, so it counts the samples that the front end holds and has not yet turned into words. It runs 0 to 65 samples past the model's bank frame depending on the carrier and on how long before the window the input last paused, and the step between a carrier's records is off by up to 64 samples.
 
 Missed targets and weaknesses
 -----------------------------
 
-- **MON1 detection at the top level.** ``make top-rates`` gets 2,095 of 2,106 bursts right on carriers without a neighbour bin (99.48 %, 95 % bounds 99.14 to 99.71 %), so the 99.5 % target is missed (earlier tree, before the per-antenna input FIFOs, which change nothing for one antenna in step). The model has the same figure on the same bursts. All 11 misses are GMSK bursts at one antenna (8 timing only, 2 found empty, 1 with modulation, TSC and timing wrong). Beside an equal-power neighbour 692 of 729 are right (94.92 %). A narrower prototype of the same length (120 kHz) raised that to 98.41 % in the model but raised the clear carriers' 8PSK BER at 10 dB from 1.23 % to 1.42 %, so the reference prototype was kept. ``make top-rates-mon4`` gets 862 of 862 on clear carriers (lower bound 99.65 %) and 298 of 298 beside a neighbour.
+- **MON1 detection at the top level.** With the project's own eight midambles (aperiodic autocorrelation sidelobes up to 10 within 14 symbols, cross-correlations up to 17), ``make top-rates`` gets 2,095 of 2,106 bursts right on carriers without a neighbour bin (99.48 %, 95 % bounds 99.14 to 99.71 %), so the 99.5 % target is missed (earlier tree, before the per-antenna input FIFOs, which change nothing for one antenna in step). The model has the same figure on the same bursts. All 11 misses are GMSK bursts at one antenna (8 timing only, 2 found empty, 1 with modulation, TSC and timing wrong). Beside an equal-power neighbour 692 of 729 are right (94.92 %). A narrower prototype of the same length (120 kHz) raised that to 98.41 % in the model but raised the clear carriers' 8PSK BER at 10 dB from 1.23 % to 1.42 %, so the reference prototype was kept. ``make top-rates-mon4`` gets 862 of 862 on clear carriers (lower bound 99.65 %) and 298 of 298 beside a neighbour.
 - **Record check of the MON4 rates run.** ``make top-rates-mon4`` fails one check of 206,990: carrier 27, frame 31, slot 0, an 8PSK burst (TSC 6) with 10 training errors where the model has 0 (tolerance 2), EVM −5.9 dB against −9.75 dB and 131 bit errors against the model's 81. SNR, C/I, noise, timing and frequency error match exactly. The loaded samples have not been compared, so the cause is not known and the release has an unexplained record mismatch. ``make top-rates`` now passes every check (143,248 over 2,835 records), the earlier gain mismatch included.
 - **Same-midamble interferer closer than 7 symbols.** It is never flagged ambiguous. It shows only in the training errors and the EVM.
+- **Ambiguity limit and the loaded midambles.** The limit of 0.5 % of the detection target's bursts flagged ambiguous is met on sets whose far response is at most 0.20 of the peak (sync document, Ambiguity rule), which the project's own set meets at 0.188. A set outside it, for example one with aperiodic sidelobes of 12 to 14 at 8 symbols, is flagged far above the limit, and no test loads one. GMSK alone is flagged on 0.45 % (MON4) and 0.51 % (MON1) of the project set's target bursts in the model, and one multipath profile on up to 0.65 % (MON4).
 - **Combiner area.** The combiner alone is 443,841 cells at 360 MHz (``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f``), 1.48 times the 300,000 cells aimed at. Narrowing the recursion's words to the error budget took it from 498,767. The next step is the reference unit's work store, behind 108-to-1 read multiplexers, to which synthesis attributes about half of the combiner's word-level gates. The breakdown and the steps left are in the synthesis notes.
 - **Combiner solver and job banks.** The combiner keeps its own DFE solver and both banks of the channel result in flops. The two solves overlap by about 1,000 cycles in every stage period, and a RAM for the banks would delay the reference of a first job, which has 16 of its 4,500 cycles to spare (combiner document, Solver and job banks).
 - **MON4 timing in the combiner's reference unit.** ``make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4`` missed the clock by 221 ps from a lane address of the reference unit through its 108-to-1 work store read and the normalizing shift. The sequencer now registers each address decoded to a one-hot select, and the same run meets the clock with 78 ps to spare, with no path of the reference unit among the 20 it lists. The cycle counts did not change (393 for the reference, at most 3,892 per job in a stream and 4,419 to 4,484 for a first job into an empty stage, ``make test-comb_ref_cycles`` and ``make test-comb_stage``). The margin rests on one run, and MON4 has not been placed and routed.
@@ -40,7 +45,7 @@ Missed targets and weaknesses
 - **8PSK BER at ±1 kHz.** The model's 8PSK floor on the ``make ber-top`` scene was traced (top-level test note, 8PSK floor in the model, ``make ber-floor``). The scene set profile and modulation from the same parity, so every 8PSK burst was on two_path or weak_lead. With that fixed the double-precision model reaches 1e-2 on the single, two_path and urban6 profiles. weak_lead floors at 8.0e-3 to 1.1e-2 from 3 or 4 of 187 bursts whose TSC blind detection takes wrongly (mostly TSC 7 taken as TSC 5) at every Eb/N0 from 3 to 40 dB. With true timing, modulation and TSC the BER falls to 1.1e-4 or less from 14 dB, and true taps, 11 taps, maximum-ratio combining and a full-state MLSE gain nothing more, so the floor lies in sync's detection over this midamble set and not in the 7-tap or 8-state structure. The detection change has not been studied. The loop's gear costs 0.44 to 0.49 dB against the NCO at the exact offset in the model, within the 0.5 dB allowed.
 - **``make ber-top`` runs.** The operating points were placed again on the corrected scene (GMSK 5.0 dB, 8PSK 12.5 dB). The target has not been run to its end on this tree, so the 0.3 dB target is not measured at the top level with the gear and the corrected scene. Generating one of its cases takes about 28 processor minutes. On the model alone its first case gives settled 8PSK 1.39e-2, 1.14e-2 and 1.27e-2 at 12.0, 12.5 and 13.0 dB, so its 8PSK operating-point rule is expected to fail until the weak_lead detection errors are removed. The last block figures, from the first case of the 6-frame scene before the gear, had GMSK at +0.03 dB (−0.02 to +0.11).
 - **``test-mon4_ber`` reach.** The run (now in ``make regress``) detects a GMSK loss of about 0.6 dB and about 10 % more 8PSK errors, not 0.3 dB. It holds the frequency loop, so the loop's share of the BER is measured only by ``make ber-top``. It takes about 11 minutes. On the corrected scene it passed with GMSK 97 block errors against the model's 88 and 8PSK 195 against 204.
-- **Interferer bursts at the MON4 top.** ``mon4_interferer`` makes 34 bit errors against the model's 28, within the limit of 61. With an earlier model the excess sat on one burst where the decision-directed combiner meets a zero-margin decision, and the model's combiner on the block's loaded burst made 12 errors there against the block's 10.
+- **Interferer bursts at the MON4 top.** ``mon4_interferer`` makes 30 bit errors against the model's 28, within the limit of 61. With an earlier model the excess sat on one burst where the decision-directed combiner meets a zero-margin decision, and the model's combiner on the block's loaded burst made 12 errors there against the block's 10.
 - **Top-level bit-error limit.** The benches apply F m + 3√(F m) with F from model runs at 0.3 dB less SINR (top-level test note). Cases without their own run use F = 1.5, the steepest measured.
 - **Reference model, loops.** Sync and the channel estimator run in the units' integers at the top level, and the model's CORDIC follows the estimator's bit by bit, so both builds compare timing, SNR and ``freq_error`` exactly while a carrier is in step with the model. A record at another gain or with a clipped sample is compared by tolerance, and so is every later record of a carrier whose loops took a different estimate. The MON4 C/I is still held to the CORDIC's bound and the MON4 noise to one step.
 - **AGC step without a clip in the model.** The model's gain step for a slot without a clip is computed in floating-point dB and rounded, not by the integer level and ``floor((err · 2041 + 2^15) / 2^16)`` of the scheduler document, so it can differ by one code in rare cases. No top-level test runs long enough to check a gain after a clipped slot (``top_agc`` runs 1.6 frames).

@@ -66,6 +66,7 @@ package pyr_pkg;
   localparam int unsigned DbW = 16;  // signed, 1/64 dB
   localparam int unsigned EnergyW = 40;
   localparam int unsigned Sigma2W = 32;  // noise power, ChW scale squared
+  localparam int unsigned CovExpW = 5;  // block exponent of the covariance sums
 
   // TYPES: SAMPLES
   typedef enum logic {
@@ -117,7 +118,7 @@ package pyr_pkg;
     logic [15:0]           forget_lambda;  // Q0.16, 1.0 written as 0
     logic [7:0]            soft_scale;  // K of the soft-bit scaling
     logic [7:0]            loop_quality;  // minimum SNR for loop updates, 1/4 dB
-    logic [7:0]            ambiguity_ratio;  // Q0.8 of the best window energy
+    logic [7:0]            ambiguity_ratio;  // far excess against the best window, in 1/512
     logic [7:0]            noburst_ratio;  // Q0.8 of the region energy
     logic [3:0]            timing_gain_shift;
     logic [7:0]            timing_ramp_max;  // 1/256 sample per resampled sample
@@ -207,10 +208,12 @@ package pyr_pkg;
 
   localparam int unsigned CovEntries = MaxStreams * (MaxStreams + 1) / 2;
 
+  // The exponent sits above the taps, so the other fields keep their bit positions.
   typedef struct packed {
+    logic [CovExpW-1:0]                  cov_exp;  // covariance = mantissa * 2^cov_exp
     taps_t [MaxStreams-1:0]              h;  // stream = 2 * antenna + phase
     logic [MaxStreams-1:0][Sigma2W-1:0]  noise;  // residual power per stream
-    ch_iq_t [CovEntries-1:0]             covariance;  // upper triangle, row major
+    ch_iq_t [CovEntries-1:0]             covariance;  // sums over N, upper triangle, row major
     logic signed [DbW-1:0]               snr_db;
     logic signed [DbW-1:0]               cir_db;
     logic signed [NcoW-1:0]              freq_error;
