@@ -5,8 +5,10 @@ set clk_period 2778.0
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Room for clock skew and jitter, which synthesis does not see.
-set_clock_uncertainty -setup 60.0 [get_clocks clk]
-set_clock_uncertainty -hold 15.0 [get_clocks clk]
+set setup_uncertainty 60.0
+set hold_uncertainty 15.0
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 set_clock_transition 20.0 [get_clocks clk]
 
 # CLOCK TREE INSERTION DELAY
@@ -34,8 +36,8 @@ set tree_latency_max [lindex [dict get $tree_latency $tree_corner] 1]
 create_clock -name clk_neighbour -period $clk_period
 set_clock_latency -source -min $tree_latency_min [get_clocks clk_neighbour]
 set_clock_latency -source -max $tree_latency_max [get_clocks clk_neighbour]
-set_clock_uncertainty -setup 60.0 [get_clocks clk_neighbour]
-set_clock_uncertainty -hold 15.0 [get_clocks clk_neighbour]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_neighbour]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_neighbour]
 
 # Until the tree is built the block's own registers take the corner's latest
 # arrival as an ideal latency, which the propagated clock replaces after the tree.

@@ -81,11 +81,12 @@ export CORE_MARGIN       = 2
 
 # TIMING
 # Hold binds at the fast corner, on registered outputs above all, where the
-# neighbour captures at up to 207 ps. The repair aims 30 ps past every hold
-# check, because the extracted wires after routing take up to 31 ps off a
-# path that the estimate after global routing still timed (a faster clock
-# tree, shorter wires to the ports).
-export HOLD_SLACK_MARGIN  = 30
+# neighbour captures at up to 207 ps. The repair aims 10 ps past every hold
+# check, and 50 ps further on registered outputs (scenes.tcl), because the
+# extracted wires after routing took up to 31 ps off such paths in the small
+# units and 50 ps in the loader against the estimate after global routing.
+export HOLD_SLACK_MARGIN  = 10
+export PORT_HOLD_MARGIN   = 50
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
 

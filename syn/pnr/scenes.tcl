@@ -26,6 +26,19 @@ foreach corner {WC BC} {
 }
 unset ::neighbour_corner
 
+# OUTPUT HOLD MARGIN
+# The repair works on estimated wires, which put a unit's own tree later than
+# the extracted one (at BC by 17 ps in the recombination and 47 ps in the
+# loader). Between registers the error falls on both ends of a path, but a
+# registered output is held against the neighbours' fixed edge, so those paths
+# are repaired PORT_HOLD_MARGIN further. signoff.tcl takes the margin off
+# before it times the unit.
+foreach corner {WC BC} {
+  set_mode $corner
+  set_clock_uncertainty -hold [expr {$::hold_uncertainty + $::env(PORT_HOLD_MARGIN)}] \
+    -from [get_clocks clk] -to [get_clocks clk_neighbour]
+}
+
 # SCENES
 # The first scene replaces the session's single scene. Each takes the
 # libraries of its corner, which the flow has read together.
