@@ -4,7 +4,9 @@ set clk_period 2778.0
 # CLOCK
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Room for clock skew and jitter, which synthesis does not see.
+# Room for clock skew and jitter, which synthesis does not see. The layout's
+# hold repair adds a margin to hold_uncertainty on paths to the outputs and
+# takes it off again for sign-off (syn/pnr/scenes.tcl).
 set setup_uncertainty 60.0
 set hold_uncertainty 15.0
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
