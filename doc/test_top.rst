@@ -226,7 +226,7 @@ The stall flag of each record is computed by the generator from the input stall 
 Full-rate input
 ---------------
 
-In ``top_shortwindow`` and ``top_fastinput`` the source offers every sample at once and ``tready`` alone paces the input, which is the front end's full rate (interface document, Antenna inputs). The records are checked as in the other cases, except that a record in step must carry the model's timestamp exactly, and its step from the carrier's last record must equal the model's when that record was in step too. The timestamp names the last joined sample of the bank frame of the window's first sample, so it must not depend on the input rate, on the gaps or on the front end's backlog. The other cases allow a record in step 0 to 24 samples past the model's and 8 samples on the step, and every case allows a record out of step the specification's ±96 and ±40.
+In ``top_shortwindow`` and ``top_fastinput`` the source offers every sample at once and ``tready`` alone paces the input, which is the front end's full rate (interface document, Antenna inputs). The records are checked as in the other cases. In every case a record in step must carry the model's timestamp exactly, and its step from the carrier's last record must equal the model's when that record was in step too, while a record out of step is allowed the specification's ±96 and ±40. The timestamp names the last joined sample of the bank frame of the window's first sample, so here it must not depend on the input rate, on the gaps or on the front end's backlog.
 
 In ``top_shortwindow`` the window of slot s + 1 closes, and its estimates are made, before the strobe that applies the estimates of slot s. The loops must still take every estimate at its own strobe (carrier recovery document, Estimate timing), so ``LATE_COUNT`` must read 0, every ``nco_freq`` must be the word rebuilt from the block's own estimates with the acquisition gear of ``SET_CTRL``, and ``NCO_NOW`` must be that word at the end. The generator refuses the case if a window closes after the strobe that ends its slot, if a carrier misses a slot, or if the model's bursts do not steer the loops.
 

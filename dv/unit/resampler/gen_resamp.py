@@ -9,7 +9,7 @@ import numpy as np
 from resamp_model import (INDEX_MOD, MAX_ANT, NUM_CARRIERS, RAMP_LIMIT, SLOT_QSYM,
                           ResamplerModel, round_shift)
 
-SEEDS = {"farrow": 11, "loop": 22, "ramp": 33, "late": 44, "reset": 55}
+SEEDS = {"farrow": 11, "loop": 22, "ramp": 33, "late": 44, "reset": 55, "short": 66}
 FRAME = 200  # cycles between front-end frames in these tests
 STROBE_OFFSET = 120  # strobe of carrier c at frame cycle STROBE_OFFSET + c
 TONE_FREQ = 1.0 / 16.0  # cycles per input sample
@@ -154,8 +154,10 @@ class Scenario:
                 carrier, clipped = args[0], args[1]
                 samples = [(args[2 + 2 * a], args[3 + 2 * a]) for a in range(MAX_ANT)]
                 first_input.setdefault(carrier, self.word_index.get((cycle, carrier)))
+                # Every output carries the frame tag of the word it is made on, which the
+                # testbench sets to the low bits of the word's cycle.
                 for out in model.word(carrier, clipped, samples):
-                    outputs.append((segment, carrier, first_input[carrier]) + out)
+                    outputs.append((segment, carrier, first_input[carrier]) + out + (cycle % 8,))
             elif kind == "K":
                 # Loop model residual at this point, for the record.
                 args.append(args[1] - model.carriers[args[0]].applied)
@@ -168,7 +170,7 @@ class Scenario:
                 f.write(f"{cycle} {kind} {' '.join(str(a) for a in args)}\n")
         errors = {cls: [0.0, 0.0] for cls in BANDS}
         with open(casedir / "expect.txt", "w") as f:
-            for seg, carrier, start, clipped, out, time_units, full in outputs:
+            for seg, carrier, start, clipped, out, time_units, full, tag in outputs:
                 cls = 0
                 ideal = [0.0] * (2 * MAX_ANT)
                 if carrier in self.signals and full and start is not None:
@@ -182,7 +184,7 @@ class Scenario:
                         errors[cls][1] += abs(x) ** 2
                 flat = " ".join(f"{i} {q}" for i, q in out)
                 ideal_text = " ".join(f"{v:.4f}" for v in ideal)
-                f.write(f"{seg} {carrier} {clipped} {flat} {cls} {ideal_text}\n")
+                f.write(f"{seg} {carrier} {clipped} {flat} {cls} {ideal_text} {tag}\n")
         with open(casedir / "tones.txt", "w") as f:
             for carrier in sorted(self.tones):
                 f.write(f"{carrier} {TONE_FREQ:.10f}\n")
@@ -227,8 +229,10 @@ def scenario_farrow(sc):
     sc.add((frames + 2) * FRAME, "X")
 
 
-def loop_run(sc, gain_shift, ramp_max, guard, delays, slot_frames, slots, converge):
-    """Timing loop driven by the residual of a burst-level model of the loop."""
+def loop_run(sc, gain_shift, ramp_max, guard, delays, slot_frames, slots, converge, early=False):
+    """Timing loop driven by the residual of a burst-level model of the loop. With
+    early set, each burst's estimate arrives before the strobe that ends its own slot,
+    as with a short window, so two estimates of a carrier wait at every strobe."""
     sc.config(2, gain_shift, ramp_max, guard)
     carriers = sorted(delays)
     for c in carriers:
@@ -249,10 +253,14 @@ def loop_run(sc, gain_shift, ramp_max, guard, delays, slot_frames, slots, conver
                 error = delays[c] - applied[c][s - 1]
                 correction = error if gain_shift == 0 else round_shift(error, gain_shift)
                 applied[c].append(applied[c][-1] + max(-reach, min(reach, correction)))
-                when = cycle - int(sc.rng.integers(FRAME, slot_frames * FRAME // 2))
-                sc.estimate(when, c, index[c] - 2, error)
+                if not early:
+                    when = cycle - int(sc.rng.integers(FRAME, slot_frames * FRAME // 2))
+                    sc.estimate(when, c, index[c] - 2, error)
             else:
                 applied[c].append(applied[c][-1])
+            if early and s + 1 < slots:
+                when = cycle - int(sc.rng.integers(FRAME, slot_frames * FRAME // 2))
+                sc.estimate(when, c, index[c] - 1, delays[c] - applied[c][s])
             sc.strobe(cycle, c, index[c])
             if s >= converge:
                 assert abs(delays[c] - applied[c][s]) <= CONVERGED, (c, s, applied[c][s])
@@ -272,11 +280,17 @@ def scenario_ramp(sc):
     loop_run(sc, 1, 16, 596, delays, slot_frames=12, slots=34, converge=20)
 
 
+def scenario_short(sc):
+    """Pull-in with every slot captured through a short window."""
+    delays = {0: 128, 1: -128, 2: 90, 3: -90, 4: 45, 5: -45, 6: 127, 7: -127}
+    loop_run(sc, 2, 4, 616, delays, slot_frames=12, slots=30, converge=13, early=True)
+
+
 def scenario_late(sc):
     """Directed estimate timing against the strobes of the resampler."""
     sc.config(2, 0, 64, 596)
     slot_frames = 4
-    carriers = list(range(8))
+    carriers = list(range(17))
     for c in carriers:
         sc.tones[c] = (float(sc.rng.uniform(0, 2 * math.pi)), 0)
     base = {c: 8 * int(sc.rng.integers(1, 1 << 22)) for c in carriers}
@@ -293,6 +307,8 @@ def scenario_late(sc):
             index = base[c] + 1 + s
             if c == 4 and s >= 12:
                 index += 16
+            if c == 4 and s >= 22:
+                index += 16
             sc.strobe(strobe_cycle(c, s), c, index)
 
     def idx(c, s):
@@ -305,14 +321,40 @@ def scenario_late(sc):
     sc.estimate(strobe_cycle(1, 12), 1, idx(1, 5), 50)
     sc.estimate(strobe_cycle(2, 10) + 7, 2, idx(2, 3), 70)
     sc.estimate(strobe_cycle(2, 11) + 7, 2, idx(2, 10), -70)
+    # two held at once, a second estimate of one burst, a third while two wait
     sc.estimate(strobe_cycle(3, 5) + 9, 3, idx(3, 4), 100)
     sc.estimate(strobe_cycle(3, 5) + 19, 3, idx(3, 5), -200)
+    sc.estimate(strobe_cycle(3, 10) + 9, 3, idx(3, 10), 150)
+    sc.estimate(strobe_cycle(3, 10) + 19, 3, idx(3, 10), -250)
+    sc.estimate(strobe_cycle(3, 20) + 9, 3, idx(3, 20), 330)
+    sc.estimate(strobe_cycle(3, 20) + 19, 3, idx(3, 21), -330)
+    sc.estimate(strobe_cycle(3, 20) + 29, 3, idx(3, 24), 440)
+    # strobes skipped by jumps of the frame model, with one and with two waiting
     sc.estimate(strobe_cycle(4, 11) + 9, 4, idx(4, 11), 30)
     sc.estimate(strobe_cycle(4, 15) + 9, 4, idx(4, 15) + 16, 30)
+    sc.estimate(strobe_cycle(4, 20) + 9, 4, idx(4, 20) + 16, -40)
+    sc.estimate(strobe_cycle(4, 20) + 19, 4, idx(4, 21) + 16, 60)
     sc.estimate(strobe_cycle(5, 0) - 50, 5, idx(5, -2), 80)
     sc.estimate(strobe_cycle(6, 2) + 9, 6, idx(6, 12), 90)
     for s in range(2, 12):
         sc.estimate(strobe_cycle(7, s + 1) + 30, 7, idx(7, s), int(sc.rng.integers(-300, 300)))
+    # carriers 8 to 14: an estimate 2 cycles before to 4 cycles after its carrier's
+    # strobe, with the hold empty, with one estimate held and with two held
+    for k in range(7):
+        c, d = 8 + k, k - 2
+        sc.estimate(strobe_cycle(c, 4) + d, c, idx(c, 2), 10 + k)
+        sc.estimate(strobe_cycle(c, 9) + 9, c, idx(c, 8), -20 - k)
+        sc.estimate(strobe_cycle(c, 10) + d, c, idx(c, 9), 30 + k)
+        sc.estimate(strobe_cycle(c, 15) + 9, c, idx(c, 14), 40 + k)
+        sc.estimate(strobe_cycle(c, 15) + 19, c, idx(c, 15), -50 - k)
+        sc.estimate(strobe_cycle(c, 16) + d, c, idx(c, 16), 60 + k)
+    # carrier 15: targets 0 to 4 slots and far ahead of the last strobe
+    for j, ahead in enumerate([0, 1, 2, 3, 4, 1 << 20, (1 << 24) - 1]):
+        s = 3 + 3 * j
+        sc.estimate(strobe_cycle(15, s) + 9, 15, idx(15, s) + ahead - 2, 20 * (j + 1))
+    # carrier 16: before its first strobe, one far ahead and one for the second strobe
+    sc.estimate(strobe_cycle(16, 0) - 60, 16, idx(16, 0) + 100, 88)
+    sc.estimate(strobe_cycle(16, 0) - 40, 16, idx(16, -1), -88)
     for s in range(0, slots, 3):
         sc.check_late(strobe_cycle(7, s) + 30)
     sc.add((slots * slot_frames + 2) * FRAME, "X")
@@ -370,7 +412,7 @@ def main():
     scenario, num_ant, casedir = sys.argv[1], int(sys.argv[2]), sys.argv[3]
     sc = Scenario(num_ant, SEEDS[scenario] + num_ant)
     {"farrow": scenario_farrow, "loop": scenario_loop, "ramp": scenario_ramp,
-     "late": scenario_late, "reset": scenario_reset}[scenario](sc)
+     "late": scenario_late, "reset": scenario_reset, "short": scenario_short}[scenario](sc)
     outputs, model = sc.run(casedir)
     print(f"gen_resamp: {scenario}, {num_ant} antennas, {len(sc.events)} events, "
           f"{len(outputs)} output words, {model.late} late estimates")
