@@ -1,7 +1,7 @@
 Layout
 ======
 
-MON1 synthesizes to about 640,000 cells and MON4 to 1.26 million, far beyond what the layout flow takes whole, so we lay out the design unit by unit. Every unit is synthesized on its own from its file lists, placed and routed on ASAP7 by the stock OpenROAD-flow-scripts with the settings in ``syn/pnr/config.mk``, timed after routing at the slow and the fast corner, and its routed netlist is proved equal to its RTL. All units share the one config and the one SDC (``syn/constraints.sdc``), so the clock (2,778 ps, 360 MHz) and the port budgets are those of the full design: maximum delays of 30% of the period on every input and output, minimum delays of 35 ps on inputs and -15 ps on outputs. The port delays count from a virtual clock that carries the clock tree's insertion delay (see `Port budgets`_). Each unit is laid out at its default parameters, which are the MON4 sizes (``NumAnt = 4``) apart from ``pyr_selector``, which exists in MON1 only. Which tools run each step is in ``tools/README.rst``.
+MON1 synthesizes to about 640,000 cells and MON4 to 1.26 million, far beyond what the layout flow takes whole, so we lay out the design unit by unit. Every unit is synthesized on its own from its file lists, placed and routed on ASAP7 by the stock OpenROAD-flow-scripts with the settings in ``syn/pnr/config.mk``, timed after routing at the slow and the fast corner, and its routed netlist is proved equal to its RTL. All units share the one config and the one SDC (``syn/constraints.sdc``), so the clock (2,778 ps, 360 MHz) and the port budgets are those of the full design: maximum delays of 30% of the period on every input and output, minimum delays of 35 ps on inputs and -15 ps on outputs. The port delays count from a virtual clock that carries the clock tree's insertion delay at the corner being timed (see `Port budgets`_). Each unit is laid out at its default parameters, which are the MON4 sizes (``NumAnt = 4``) apart from ``pyr_selector``, which exists in MON1 only. Which tools run each step is in ``tools/README.rst``.
 
 Running
 -------
@@ -58,12 +58,12 @@ Every unit uses the same settings apart from the die size and placement density,
 
 The other settings are these:
 
-- Platform ``asap7`` with RVT cells. Optimization times the slow corner (``CORNER = WC``), and ``CORNERS = WC BC`` times both. Each corner takes the platform's NLDM libraries of that corner and the Liberty files of the macros.
+- Platform ``asap7`` with RVT cells. Every stage times both corners, each in a scene and a mode of its own (see `Port budgets`_), and every repair works on both. Each corner takes the platform's NLDM libraries of that corner and the Liberty files of the macros.
 - The macros are the fakeram and fakeregfile macros that the RAM wrappers in ``rtl/common`` instantiate. The run finds them in the netlist and adds their LEF and Liberty files from the platform. Each has a single Liberty view, which both corners use.
 - The macros are placed by ``syn/pnr/macro_place.tcl`` (see below), and rows and cells keep 5 µm off them.
 - A unit whose ports need more perimeter than its area gives is sized by its pins, with a tenth spare. The register block (10,000 port bits, a die of 275 µm), the burst loader (7,567, 209 µm) and the selector (4,481, 126 µm) are sized this way.
-- Square die, 2 µm core margin, hold repaired with a margin of 10 ps, and setup repair going on until no endpoint misses (``TNS_END_PERCENT = 100``).
-- A second hold repair after the clock tree (``syn/pnr/post_cts.tcl``) may add up to one buffer for every instance, for units whose wide input ports feed registers directly. It may also use the hold buffers HB1xp67 to HB4xp67, which the platform's ``DONT_USE_CELLS`` bars together with every other cell of fractional drive. The bar is lifted for that pass alone, in every unit (see `Port budgets`_). The demapper and the NCO were laid out before the second repair was added, and the resampler, the stream output unit, the DMA and the register block before it used the hold buffers.
+- Square die, 2 µm core margin, hold repaired with a margin of 10 ps and 50 ps further on registered outputs (see `Port budgets`_), and setup repair going on until no endpoint misses (``TNS_END_PERCENT = 100``).
+- A second hold repair after the clock tree (``syn/pnr/post_cts.tcl``) may add up to one buffer for every instance, for units whose wide input ports feed registers directly. It may also use the hold buffers HB1xp67 to HB4xp67, which the platform's ``DONT_USE_CELLS`` bars together with every other cell of fractional drive. The bar is lifted for that pass alone, in every unit (see `Earlier runs`_).
 
 Memory macros
 -------------
@@ -104,90 +104,28 @@ The third run used a copy of the tree in which ``pyr_ram_1r1w`` offered only the
 Port budgets
 ------------
 
-A unit laid out alone has ports that face registers of its neighbours, and those registers hang on the same clock tree. The port delays therefore count from the virtual clock ``clk_neighbour``, whose source latency is the insertion delay of a unit's tree: 172 ps at the earliest and 207 ps at the latest. These are the earliest and latest arrivals at register clock pins of the loader at the fast corner, taken from its clock tree stage (``make pnr-loader``, RTL commit fb281f6). At the slow corner the same tree reached its registers 302 to 332 ps after the clock port.
+A unit laid out alone has ports that face registers of its neighbours, and those registers hang on the same clock tree. The port delays therefore count from the virtual clock ``clk_neighbour``, whose source latency is the insertion delay of a unit's tree at the corner being timed: 172 to 207 ps at the fast corner and 302 to 332 ps at the slow one, the ranges that the interface states. They are the earliest and latest arrivals at register clock pins of the loader, taken from its clock tree stage (``make pnr-loader``, RTL commit fb281f6).
 
-The latency is given with ``-source``. The flow marks every clock propagated after the clock tree, which sets a virtual clock's network latency to zero, while a source latency is kept. The post-route reports ``signoff_<corner>_ports.rpt`` show the worst paths from the inputs and to the outputs with the virtual clock at 172.0 ps for the early edge and 207.0 ps for the late one, at both corners, and ``signoff_<corner>_latency.rpt`` gives the tree's own arrivals.
+The timer takes one latency range for all checks of a mode, the minimum for every early arrival and the maximum for every late one. One range for both corners leaves one of them wrong by up to 130 ps. With the fast range, input setup and output hold at the slow corner are optimistic, and with the slow range, output hold at the fast corner is pessimistic and input hold there optimistic. Each corner is therefore timed in a mode of its own:
 
-One latency serves both corners, and the timer takes the minimum for every early arrival and the maximum for every late one. We checked this with separate values for each combination of ``-min``, ``-max``, ``-early`` and ``-late``: the capturing edge of a setup check took the ``-min -early`` value and that of a hold check the ``-max -late`` value, so only one range is used. We take the fast corner's range, because hold binds there and these figures time the inputs and the outputs exactly. At the slow corner the checks are then off by up to 130 ps:
+- ``syn/constraints.sdc`` holds both ranges and takes the one that the Tcl variable ``neighbour_corner`` names (``WC`` or ``BC``). Without the variable it takes the slow range, which ``make synth`` uses, because synthesis times the slow corner alone.
+- ``syn/pnr/scenes.tcl`` runs in every stage of the flow once the stage has read its constraints. The flow reads it as ``LAYER_PARASITICS_FILE``, and it reads the platform's wire values itself at its end. It reads ``constraints.sdc`` into mode ``WC`` with the slow range and into mode ``BC`` with the fast range, keeps the clocks propagated in both where the stage's constraints had them propagated, and defines scene ``WC`` (mode ``WC``, slow libraries) and scene ``BC`` (mode ``BC``, fast libraries).
+- ``CORNERS`` stays unset while the libraries are read, so that the flow defines no scenes of its own and reads the libraries of both corners together, the slow ones first. A cell takes its arcs from the first library that has it, and the fast XOR and XNOR cells carry an arc that the slow ones lack, which the slow scene would otherwise time with fast tables. ``scenes.tcl`` sets ``CORNERS`` afterwards for the flow's reports.
+- Every repair of the flow (setup, hold and the second hold repair) and the sign-off report work on both scenes, each with its own range. The clock tree stage marks the clocks propagated in both modes.
+- Before the tree the unit's own registers take the corner's latest arrival (332 or 207 ps) as an ideal latency.
 
-- Input hold is pessimistic, and the hold repair buffers the input paths for it.
-- Input setup is optimistic. The worst input setup slack at WC in the loader was 567.6 ps, so the check would also hold with the slow figures.
-- Output setup is pessimistic and output hold optimistic. At WC the loader kept 454.7 ps of setup slack and 67.3 ps of hold slack over all paths.
+The latency is given with ``-source``, because the flow marks every clock propagated after the clock tree, which sets a virtual clock's network latency to zero. The post-route reports ``signoff_<corner>_ports.rpt`` show the worst paths from the inputs and to the outputs, and ``signoff_<corner>_latency.rpt`` the tree's own arrivals. In every unit of the results table the port paths at WC show the virtual clock at 302.0 ps (early edge) and 332.0 ps (late edge), and those at BC at 172.0 and 207.0 ps, and every stage log of the flow shows ``scenes.tcl`` read.
 
-Taking the slow corner's latest arrival (332 ps) as the maximum instead would make every output hold check at BC miss by about 130 ps. We timed the loader's layout after its clock tree stage with both versions of the constraints (no make target), and with 332 ps a registered output missed hold at BC by 129 ps.
+Against one fast range for both corners, input setup and output hold at WC are up to 125 ps tighter, input hold and output setup at WC up to 130 ps looser, and every check at BC is the same. In ten units the worst setup slack at WC starts at an input. The least is in the scheduler (19.5 ps, from ``regs_sched_commit_pending`` to ``u_frame.frame_next_q``) and in the combiner's recombination (54.6 ps, from ``job_chan`` to ``u_noise_db.x_s1``), paths that the fast range credited with 125 ps more.
 
-Before, the delays counted from ``clk`` with no latency, so a register that takes an input straight into its D pin had to be held off by its whole tree latency at each corner. The selector and the loader, which capture whole job descriptors and channel results in this way, needed thousands of hold buffers (see the earlier runs below). The second hold repair with the hold buffers (``syn/pnr/post_cts.tcl``) stays, because the slow-corner input hold still needs it.
+Hold binds at BC on registered outputs, where the neighbour captures at 207 ps and the check holds the data until 237 ps (15 ps of uncertainty and 15 ps of hold time at the neighbour). A unit whose own tree reaches its registers before the neighbours' range pays for the difference with hold buffers on its outputs, and one whose tree reaches them later pays on its inputs. In the runs of the results table the loader's tree reached its registers at 150 to 167 ps at BC and 257 to 281 ps at WC, and the selector's at 76 to 171 ps and 120 to 307 ps. The loader took 17,289 hold buffers and grew from 19,045 cells to 44,753, of which 5,788 are HB cells, and the selector took 3,427 and grew from 10,595 to 18,058.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - figure
-     - loader, before
-     - loader, after
-     - selector, before
-     - selector, after
-   * - cells after synthesis
-     - 19,026
-     - 19,024
-     - 10,550
-     - 10,559
-   * - cells after routing
-     - 53,677
-     - 41,687
-     - not recorded
-     - 18,617
-   * - hold buffers added (CTS, second pass, after global route)
-     - at the limit, 14,728, 5,264
-     - 6,372 (at the limit), 7,691, 310
-     - 4,603 in the second pass
-     - 3,321 (at the limit), 158, 480
-   * - setup WC, ps
-     - 191.8
-     - 454.7
-     - 299.9
-     - 502.7
-   * - hold WC, ps
-     - 67.8
-     - 67.3
-     - 60.6
-     - 41.4
-   * - setup BC, ps
-     - 729.4
-     - 752.4
-     - 701.7
-     - 774.8
-   * - hold BC, ps
-     - 23.6
-     - -0.3
-     - 14.3
-     - -1.7
-   * - router violations, unrouted nets
-     - 0, 0
-     - 0, 0
-     - 0, 0
-     - 0, 0
-   * - equivalence (RTL, routed)
-     - 31 s, 6 s
-     - 54 s, 12 s
-     - 77 s, 3 s
-     - 50 s, 5 s
-   * - result
-     - pass
-     - fail, hold at BC
-     - pass
-     - fail, hold at BC
-
-The "after" columns were measured with ``make pnr-loader`` and ``make pnr-selector`` on three cores of a heavily loaded machine. The selector was laid out at RTL commit f23a184, and the loader with the same RTL before that commit was made. The two units' logic is the same as at fb281f6, because that commit changed only the channelizer and a checker parameter of the RAM wrapper. The loader took 56 minutes and the selector 38. The loader's routed tree reached the registers at 175.6 to 195.0 ps at BC and 307.5 to 332.7 ps at WC, inside the ranges measured at its clock tree stage. The loader's cells fell by 11,990, and its setup slack at WC rose by 263 ps. Its 14,373 hold buffers were placed for the slow-corner input hold, where the capturing registers sit 307 to 333 ps down the tree against an early launch at 172 ps. The worst input hold slack is 81.8 ps at WC and 100.3 ps at BC.
-
-The selector's die (126 µm) is far smaller than the loader's, and its tree reached the registers at 88.9 to 113.3 ps at BC and 159.0 to 192.5 ps at WC, well before the neighbour's edge of 172 to 207 ps. Its inputs then need little hold delay, but its registered outputs launch up to 118 ps before the neighbour's late edge at BC and need hold buffers instead. The selector took 3,959 hold buffers and grew from 10,559 to 18,617 cells. It missed hold at BC by 1.7 ps, from ``bank_full[0]`` to the output ``buf_load_job_ready``. A unit laid out alone with a tree shallower than the stated insertion delay therefore pays on its outputs what a deeper one pays on its inputs. In the block, one tree would bring every unit's registers to the same insertion delay.
-
-The loader missed hold at BC by 0.3 ps (total -1.6 ps) on registered outputs (``load_buf_wr_addr``), whose registers the tree reaches at 178.7 ps against the neighbour's late edge at 207 ps. The old constraints could not show this check, because they captured every output at 0 ps. The repair aims 10 ps past every hold check, and the miss appeared only with the extracted wires after routing. Both proofs passed.
+The repair works on wires estimated after global routing, and these put a unit's own tree later than the extracted one, at BC by 17 ps in the combiner's recombination and by 47 ps in the loader. Between registers the error falls on both ends of a path, but a registered output is held against the neighbours' fixed edge, and sign-off found such paths up to 50 ps faster than the repair had timed them. The hold repair therefore aims 50 ps further on registered outputs (``PORT_HOLD_MARGIN`` in ``syn/pnr/config.mk``). ``scenes.tcl`` adds the margin to the hold uncertainty from ``clk`` to ``clk_neighbour`` in both modes, and ``signoff.tcl`` takes it off before it times the unit, so that sign-off keeps to ``constraints.sdc``. The constraints that the flow writes after each stage (``6_final.sdc`` among them) still carry the margin.
 
 Earlier runs
 ~~~~~~~~~~~~
 
-These are the runs with the old constraints, in which the selector and the loader missed hold at 2,439 and 3,910 endpoints once the tree was built. Their trees reach the capturing registers 171 to 374 ps late in the selector and 325 to 330 ps late in the loader at the slow corner, and the first hold repair stopped at its limit of 20% of the instances with 300 ps still missing. We weighed a tree with less latency (the loader's die is sized by its 7,567 port bits, so any tree spans the die), the repair margins, and an RTL change (the selector and the loader must hold the job they took, and taking it a cycle later would only hide the port from the check). We chose the platform's hold buffers. HB4xp67 gives 34 ps at the fast corner and 67 ps at the slow one, against 13 and 24 ps for BUFx2, for 1.4 times the area. The platform's pattern bars every cell of fractional drive, so the second repair lifts the bar on them, runs with a cap of one buffer for every instance and puts the bar back. In the loader it added 14,728 buffers, most of them HB4xp67 (10,683 in the routed netlist), and the repair after global routing added 5,264 more. The selector took 4,603 in the second pass.
+These are the runs with the port delays counted from ``clk`` with no latency, in which the selector and the loader missed hold at 2,439 and 3,910 endpoints once the tree was built. Their trees reach the capturing registers 171 to 374 ps late in the selector and 325 to 330 ps late in the loader at the slow corner, and the first hold repair stopped at its limit of 20% of the instances with 300 ps still missing. We weighed a tree with less latency (the loader's die is sized by its 7,567 port bits, so any tree spans the die), the repair margins, and an RTL change (the selector and the loader must hold the job they took, and taking it a cycle later would only hide the port from the check). We chose the platform's hold buffers. HB4xp67 gives 34 ps at the fast corner and 67 ps at the slow one, against 13 and 24 ps for BUFx2, for 1.4 times the area. The platform's pattern bars every cell of fractional drive, so the second repair lifts the bar on them, runs with a cap of one buffer for every instance and puts the bar back. In the loader it added 14,728 buffers, most of them HB4xp67 (10,683 in the routed netlist), and the repair after global routing added 5,264 more. The selector took 4,603 in the second pass.
 
 Equivalence
 -----------
@@ -199,7 +137,7 @@ Each unit takes two proofs, each with a wall budget of ``PNR_EQUIV_BUDGET`` seco
 
 Only a proof that ends equivalent passes. An answer of "no answer" fails the unit. ``PNR_LAYOUT=0`` stops a run after synthesis and the first proof, so a netlist and its proof take minutes instead of a layout.
 
-Both proofs end equivalent on every unit laid out at RTL commit deaa12d, with budgets of 900 to 3,600 s that no proof reached. The reference of every unit, written again from the RTL of that commit, matched the one of its run byte for byte. Times are wall seconds on two cores of a shared, heavily loaded machine and are given in the results table.
+Both proofs ended equivalent on every unit of the results table, within the budget of 3,600 s. Times are wall seconds on two cores of a shared, heavily loaded machine and are given in the table.
 
 The whole combiner (498,399 cells) was also proved equal to its synthesized netlist at deaa12d, before the recursion change, in 1,850 s with a peak of 9.4 GB. Its layout had not finished, so its second proof has not been run. Its seven submodule units in the results table pass on their own.
 
@@ -218,21 +156,20 @@ Glue and large units
 
 ``pyr_rx_core`` holds no logic. It contains no process, and its continuous assignments only connect ports, split structures, tie unused outputs to constants or XOR unused inputs into signals that nothing reads. ``pyr_mon1_top`` and ``pyr_mon4_top`` are the same apart from the reset synchronizer (``pyr_rst_sync``, three flops), which is not laid out. Every port connection of the unit instances is a plain signal. We therefore lay out the units and not the glue.
 
-Units past 40,000 cells may be laid out by their submodules or at a reduced size. The NCO (43,200 cells), resampler, sync unit, scheduler, channel estimator, prefilter (102,836) and channelizer (117,286 at its default parameters) were laid out whole, each in under 30 minutes on two cores. The combiner (498,399 cells, 40 register files of 64x64) is laid out by its submodules: the recursion ``comb_rls``, the reference unit ``comb_ref``, the prefilter's solver ``dfe_solver`` (which the combiner instantiates as the prefilter does), the dot product engine ``comb_dot``, the recursion sequencer ``comb_seq``, the recombination ``comb_recomb`` and the input power ``comb_power``. A reduced size by parameter is not possible, because ``NumAnt`` sizes only the input buffer and the operand words, while the recursion and the reference unit follow ``MaxStreams`` of the package. One run of the whole combiner was stopped in detailed placement, after global placement alone had taken 13.6 minutes and 4.4 GB. The logic in ``pyr_combiner`` itself (the two job banks, the arbiter and the operand selection, some 30,000 cells, and the input buffer with 32 of the 40 register files) therefore has no layout, because the flow cannot keep submodules as black boxes.
+Units past 40,000 cells may be laid out by their submodules or at a reduced size. The NCO (55,259 cells), resampler, sync unit, scheduler, channel estimator (133,019), prefilter (102,742) and channelizer (118,642 at its default parameters) were laid out whole, each in under 20 minutes on two cores. The combiner (498,399 cells, 40 register files of 64x64) is laid out by its submodules: the recursion ``comb_rls``, the reference unit ``comb_ref``, the prefilter's solver ``dfe_solver`` (which the combiner instantiates as the prefilter does), the dot product engine ``comb_dot``, the recursion sequencer ``comb_seq``, the recombination ``comb_recomb`` and the input power ``comb_power``. A reduced size by parameter is not possible, because ``NumAnt`` sizes only the input buffer and the operand words, while the recursion and the reference unit follow ``MaxStreams`` of the package. One run of the whole combiner was stopped in detailed placement, after global placement alone had taken 13.6 minutes and 4.4 GB. The logic in ``pyr_combiner`` itself (the two job banks, the arbiter and the operand selection, some 30,000 cells, and the input buffer with 32 of the 40 register files) therefore has no layout, because the flow cannot keep submodules as black boxes.
 
 Results
 -------
 
-Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured with ``make pnr-<unit>`` on two cores. The DMA, stream output, demapper, NCO and resampler ran whole, and the DMA, demapper and combiner recursion ran whole again after their RTL changed. The other units were laid out with ``PNR_EQUIV=0`` and their proofs run afterwards on a copy of the folder with ``PNR_REUSE=1``. Cells are those of the synthesized netlist and macros the memory macros it holds. Unrouted nets are signal nets left without wire. Slack is the worst slack in ps, and the total negative slack was 0 in every row. The equivalence column gives the wall time of the proof of the RTL against the synthesized netlist and of the synthesized netlist against the routed one. The RTL commit is the last commit that changed ``rtl/`` in the tree that was laid out. Every row of this table was measured with the earlier port constraints, which counted the port delays from ``clk`` with no latency. Only the loader and the selector have been laid out with the present ones (see `Port budgets`_).
-
-The second hold repair changed during these runs. The loader, sync unit, scheduler, channel estimator, DMA, demapper and combiner recursion ran with the present ``post_cts.tcl`` (hold buffers, one buffer per instance at most), the selector with the hold buffers and a cap of 60% of the instances, and every other unit without the hold buffers and with the 60% cap. The register block also met every check with the present script (setup 49.4 ps at WC, hold 21.9 ps at BC), but that run has no proof.
+Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured with ``make pnr-<unit>`` on two cores (``PNR_CORES=2``) of a shared, heavily loaded machine, with the present constraints and settings and with both proofs. Cells are those of the synthesized netlist and of the routed one, and macros the memory macros that the netlist holds. Unrouted nets are signal nets left without wire. Slack is the worst slack in ps, and the total negative slack was 0 in every row. The equivalence column gives the wall time of the proof of the RTL against the synthesized netlist and of the synthesized netlist against the routed one. The RTL commit is the last commit that changed ``rtl/`` in the tree that was laid out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 7 12 6 5 7 7 7 7 10 8 14
+   :widths: 9 7 7 11 5 4 6 6 6 6 8 7 18
 
    * - unit
      - cells
+     - routed
      - macros
      - unrouted nets
      - DRC
@@ -245,258 +182,279 @@ The second hold repair changed during these runs. The loader, sync unit, schedul
      - result
    * - stream_out
      - 14,545
+     - 16,046
      - 0
      - 0
      - 0
-     - 943.2
-     - 64.0
-     - 998.6
-     - 21.3
-     - 14 s, 2 s
-     - deaa12d
+     - 776.9
+     - 53.3
+     - 897.7
+     - 21.6
+     - 5 s, 1 s
+     - 1e24dbd
      - pass, ``make pnr-stream_out``
-   * - dma
-     - 9,274
-     - 2 RF 64x64
-     - 0
-     - 0
-     - 112.3
-     - 57.6
-     - 740.5
-     - 11.7
-     - 7 s, 3 s
-     - eebb507
-     - pass, ``make pnr-dma``
    * - demapper
-     - 33,850
+     - 34,055
+     - 38,076
      - 0
      - 0
      - 0
-     - 732.5
-     - 52.5
-     - 889.1
-     - 16.0
-     - 32 s, 3 s
-     - eebb507
+     - 722.3
+     - 50.6
+     - 869.9
+     - 14.8
+     - 34 s, 2 s
+     - 1e24dbd
      - pass, ``make pnr-demapper``
-   * - nco
-     - 43,200
-     - 0
-     - 0
-     - 0
-     - 451.7
-     - 60.2
-     - 1,343.6
-     - 19.2
-     - 133 s, 19 s
-     - deaa12d
-     - pass, ``make pnr-nco``
-   * - resampler
-     - 48,757
-     - 5 RF 64x64
-     - 0
-     - 0
-     - 572.3
-     - 60.3
-     - 1,340.6
-     - 15.0
-     - 172 s, 16 s
-     - deaa12d
-     - pass, ``make pnr-resampler``
-   * - regs
-     - 33,066
-     - 64 RF 64x64
-     - 0
-     - 0
-     - 143.7
-     - 65.8
-     - 625.3
-     - 21.9
-     - 63 s, 9 s
-     - deaa12d
-     - pass, ``make pnr-regs``
-   * - selector
-     - 10,550
-     - 16 RF 64x64
-     - 0
-     - 0
-     - 299.9
-     - 60.6
-     - 701.7
-     - 14.3
-     - 77 s, 3 s
-     - deaa12d
-     - pass, ``make pnr-selector``
-   * - loader
-     - 19,026
-     - 0
-     - 0
-     - 0
-     - 191.8
-     - 67.8
-     - 729.4
-     - 23.6
-     - 31 s, 6 s
-     - deaa12d
-     - pass, ``make pnr-loader``
-   * - sync
-     - 56,588
-     - 16 RF 64x64
-     - 0
-     - 0
-     - 310.6
-     - 53.2
-     - 713.0
-     - 12.0
-     - 73 s, 9 s
-     - deaa12d
-     - pass, ``make pnr-sync``
-   * - scheduler
-     - 78,386
-     - 42 RAM 2048x39, 9 RF 32x46
-     - 0
-     - 0
-     - 10.8
-     - 24.2
-     - 618.2
-     - 6.1
-     - 171 s, 33 s
-     - deaa12d
-     - pass, ``make pnr-scheduler``
-   * - chanest
-     - 123,216
-     - 0
-     - 0
-     - 0
-     - 287.0
-     - 54.0
-     - 688.1
-     - 15.9
-     - 463 s, 9 s
-     - deaa12d
-     - pass, ``make pnr-chanest``
    * - equalizer
-     - 38,046
+     - 38,108
+     - 49,329
      - 24 RF 64x64
      - 0
      - 0
-     - 265.8
-     - 39.4
-     - 670.1
-     - 13.6
-     - 73 s, 5 s
-     - deaa12d
+     - 815.4
+     - 49.5
+     - 906.1
+     - 9.6
+     - 30 s, 3 s
+     - 553a59a
      - pass, ``make pnr-equalizer``
+   * - dma
+     - 9,241
+     - 13,238
+     - 2 RF 64x64
+     - 0
+     - 0
+     - 148.3
+     - 43.4
+     - 714.1
+     - 12.0
+     - 5 s, 1 s
+     - 1e24dbd
+     - pass, ``make pnr-dma``
    * - prefilter
-     - 102,836
+     - 102,742
+     - 120,456
      - 14 RF 64x64
      - 0
      - 0
-     - 457.2
-     - 47.5
-     - 776.1
-     - 9.2
-     - 538 s, 20 s
-     - deaa12d
+     - 600.7
+     - 46.4
+     - 902.3
+     - 9.9
+     - 82 s, 3 s
+     - 553a59a
      - pass, ``make pnr-prefilter``
+   * - regs
+     - 35,820
+     - 65,420
+     - 64 RF 64x64
+     - 0
+     - 0
+     - 305.9
+     - 61.0
+     - 681.4
+     - 19.9
+     - 21 s, 2 s
+     - 553a59a
+     - pass, ``make pnr-regs``
+   * - selector
+     - 10,595
+     - 18,058
+     - 16 RF 64x64
+     - 0
+     - 0
+     - 573.6
+     - 49.1
+     - 804.0
+     - 20.3
+     - 14 s, 1 s
+     - 553a59a
+     - pass, ``make pnr-selector``
+   * - loader
+     - 19,045
+     - 44,753
+     - 0
+     - 0
+     - 0
+     - 712.0
+     - 68.3
+     - 862.0
+     - 23.2
+     - 10 s, 2 s
+     - 553a59a
+     - pass, ``make pnr-loader``
+   * - resampler
+     - 56,637
+     - 62,584
+     - 5 RF 64x64
+     - 0
+     - 0
+     - 563.3
+     - 57.0
+     - 1,257.7
+     - 15.2
+     - 46 s, 5 s
+     - 1e24dbd
+     - pass, ``make pnr-resampler``
+   * - nco
+     - 55,259
+     - 70,371
+     - 0
+     - 0
+     - 0
+     - 479.6
+     - 53.4
+     - 1,181.6
+     - 19.0
+     - 38 s, 6 s
+     - 1e24dbd
+     - pass, ``make pnr-nco``
+   * - chanest
+     - 133,019
+     - 149,912
+     - 0
+     - 0
+     - 0
+     - 477.7
+     - 51.8
+     - 835.2
+     - 12.3
+     - 154 s, 7 s
+     - 553a59a
+     - pass, ``make pnr-chanest``
+   * - sync
+     - 56,963
+     - 67,394
+     - 16 RF 64x64
+     - 0
+     - 0
+     - 458.2
+     - 54.7
+     - 781.6
+     - 15.0
+     - 26 s, 3 s
+     - 553a59a
+     - pass, ``make pnr-sync``
+   * - scheduler
+     - 78,462
+     - 116,860
+     - 42 RAM 2048x39, 9 RF 32x46
+     - 0
+     - 0
+     - 19.5
+     - 56.7
+     - 590.9
+     - 7.6
+     - 44 s, 7 s
+     - 1e24dbd
+     - pass, ``make pnr-scheduler``
    * - channelizer
-     - 117,286
+     - 118,642
+     - 130,465
      - 13 RAM 256x32, 8 RF 64x64
      - 0
      - 0
-     - 384.0
-     - 47.8
-     - 865.9
-     - 6.9
-     - 275 s, 22 s
-     - deaa12d
+     - 382.1
+     - 51.8
+     - 794.7
+     - 14.3
+     - 79 s, 5 s
+     - 1e24dbd
      - pass, ``make pnr-channelizer``
    * - comb_ref
-     - 97,496
+     - 90,893
+     - 106,759
      - 0
      - 0
      - 0
-     - 214.4
-     - 45.8
-     - 695.3
-     - 10.9
-     - 531 s, 20 s
-     - deaa12d
+     - 387.9
+     - 47.8
+     - 790.7
+     - 13.5
+     - 140 s, 8 s
+     - 553a59a
      - pass, ``make pnr-comb_ref``
    * - comb_rls
-     - 231,756
+     - 173,696
+     - 195,774
      - 0
      - 0
      - 0
-     - 166.5
-     - 57.7
-     - 982.3
-     - 17.6
-     - 196 s, 10 s
-     - fb281f6
+     - 268.1
+     - 57.3
+     - 914.3
+     - 18.4
+     - 183 s, 6 s
+     - 1e24dbd
      - pass, ``make pnr-comb_rls``
+   * - comb_seq
+     - 27,329
+     - 40,252
+     - 0
+     - 0
+     - 0
+     - 115.3
+     - 55.3
+     - 572.7
+     - 9.7
+     - 15 s, 2 s
+     - 553a59a
+     - pass, ``make pnr-comb_seq``
+   * - comb_dot
+     - 28,347
+     - 31,375
+     - 0
+     - 0
+     - 0
+     - 227.5
+     - 45.1
+     - 1,488.4
+     - 12.4
+     - 19 s, 1 s
+     - 1e24dbd
+     - pass, ``make pnr-comb_dot``
+   * - comb_recomb
+     - 10,670
+     - 18,658
+     - 0
+     - 0
+     - 0
+     - 54.6
+     - 55.1
+     - 565.6
+     - 7.0
+     - 17 s, 0 s
+     - 553a59a
+     - pass, ``make pnr-comb_recomb``
+   * - comb_power
+     - 1,429
+     - 2,060
+     - 0
+     - 0
+     - 0
+     - 254.9
+     - 36.0
+     - 656.6
+     - 24.4
+     - 3 s, 0 s
+     - 1e24dbd
+     - pass, ``make pnr-comb_power``
    * - dfe_solver
-     - 81,120
+     - 81,070
+     - 100,611
      - 8 RF 64x64
      - 0
      - 0
-     - 469.0
-     - 45.4
-     - 784.7
-     - 11.0
-     - 131 s, 6 s
-     - deaa12d
+     - 570.3
+     - 45.9
+     - 880.8
+     - 10.3
+     - 45 s, 3 s
+     - 553a59a
      - pass, ``make pnr-dfe_solver``
-   * - comb_dot
-     - 28,347
-     - 0
-     - 0
-     - 0
-     - 232.6
-     - 43.3
-     - 1,456.1
-     - 10.9
-     - 68 s, 4 s
-     - deaa12d
-     - pass, ``make pnr-comb_dot``
-   * - comb_seq
-     - 27,241
-     - 0
-     - 0
-     - 0
-     - 120.6
-     - 37.9
-     - 600.4
-     - 20.0
-     - 83 s, 6 s
-     - deaa12d
-     - pass, ``make pnr-comb_seq``
-   * - comb_recomb
-     - 10,824
-     - 0
-     - 0
-     - 0
-     - 51.6
-     - 28.2
-     - 592.9
-     - 16.8
-     - 26 s, 2 s
-     - deaa12d
-     - pass, ``make pnr-comb_recomb``
-   * - comb_power
-     - 1,412
-     - 0
-     - 0
-     - 0
-     - 99.5
-     - 20.3
-     - 700.5
-     - 15.1
-     - 4 s, 1 s
-     - deaa12d
-     - pass, ``make pnr-comb_power``
 
-Every unit laid out passes every check, 21 units in all. The DMA (its W-channel last flags are now reset) and the demapper (its clear is registered) were laid out again at eebb507, and the combiner recursion (its gain shift is summed a stage earlier) at fb281f6, so every row covers the present RTL of its unit.
+Every unit of the table passes every check. The combiner as a whole is laid out by its seven submodule units (see `Glue and large units`_). The units laid out at 553a59a have the same RTL at 1e24dbd, whose changes touched only the NCO, resampler, scheduler and channelizer and the carrier word that they pass.
 
 Gate-level simulation
 ---------------------
@@ -579,6 +537,6 @@ Open problems
 -------------
 
 - The logic of ``pyr_combiner`` outside its submodules (job banks, arbiter, operand selection and the input buffer) has no layout, and the whole combiner has no second proof.
-- The selector, the burst loader and the scheduler meet hold at their input ports only behind long chains of hold buffers (14,982 of them in the loader's routed netlist, for 19,026 cells of logic). Their clock trees are deep: the scheduler's has 17 buffer levels and reaches its registers 443 to 712 ps late at the slow corner, and it met hold at BC by 6.1 ps and setup at WC by 10.8 ps. The port budgets launch the inputs from a clock with no latency, while in the chip the neighbouring registers hang on the same tree. Whether the SDC should give the inputs that latency is for the designers to decide, because it would loosen the hold check as it stands. A tree with larger sink clusters has not been tried.
-- Only seven units ran with the present second hold repair. The others have not been laid out again with it.
+- The port budgets take the insertion delay of the loader's tree, laid out alone. A unit whose own tree is shallower pays hold buffers on its registered outputs at BC (17,289 in the loader's routed netlist, for 19,045 cells of logic). In the block one tree would bring every unit's registers to one insertion delay, and the ranges must then be measured again on it.
+- The hold repair works on estimated wires, which time a unit's own tree up to 47 ps later than the extracted one, and registered outputs pass only behind the margin of 50 ps that the repair adds to them.
 - Neither build has been placed and routed whole.
