@@ -214,7 +214,7 @@ for corner in WC BC; do
     slack=$(lookup "${kind}_slack_$corner" "$summary")
     if [ -z "$slack" ]; then
       faults+=("no $kind slack at $corner")
-    elif awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+    elif awk -v s="$slack" 'BEGIN { exit !(s < 0 || s ~ /^-/) }'; then
       path=$(grep -m 2 -E '^(Startpoint|Endpoint):' "$flow_reports/signoff_${corner}_$kind.rpt" \
              | sed -E 's/^[A-Za-z]+: ([^ ]+).*/\1/' | paste -sd '>' -)
       faults+=("$kind $slack ps at $corner, $path")
