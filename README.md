@@ -78,13 +78,13 @@ Figures below were measured by the make target named with them, on this tree unl
 | combiner cycles per job in a stream | 3,892 at most | 4,000 | `make test-comb_stage` |
 | combiner cycles for the first job into an empty stage | 4,466 (4,484 for GMSK, L = 5) | 4,500 | `make test-combiner_flow`, `make test-comb_stage` |
 | combiner area at 360 MHz | 443,841 cells, met by 73 ps (missed) | 300,000 cells | `make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f` |
-| MON1 synthesis at the slow corner, 2,778 ps | met by 14 ps on the layout estimate, 646,123 cells; earlier tree and port constraints, not rerun | met | `make synth` |
-| MON4 synthesis at the slow corner, 2,778 ps | met by 78 ps on the layout estimate, 1,140,461 cells; port constraints before the clock-tree latency | met | `make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4` |
+| MON1 synthesis at the slow corner, 2,778 ps, slow port range | met by 77 ps on the layout estimate, 676,775 cells (RTL 1e24dbd) | met | `make synth` |
+| MON4 synthesis at the slow corner, 2,778 ps, slow port range | met by 65 ps on the layout estimate, 1,170,961 cells (RTL 1e24dbd); a −21 ps path inside the kept reference lane is listed in the known issues | met | `make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4` |
 | DMA: 35 records of 416 bytes back to back | 48,513 cycles worst | 207,690 | `make test-dma_backpressure` |
 | line and branch coverage of the RTL, `make test` set alone | 99.0 % and 98.0 % | 90 % | `make coverage` after `make test` |
 | formal proofs (regions, index bound, dispatch order, equalizer banks, DMA rings, stream output, antenna join) | 12 of 12 tasks pass, all unbounded | all | `make formal` |
-| layout, unit by unit (the combiner by its seven submodules) | 21 of 21 units routed with no DRC, no unrouted net and positive setup and hold slack at both corners under the earlier port constraints, most at earlier RTL; with the port delays referred to the clock tree's insertion delay, the loader (41,687 cells, was 53,677) and the selector miss hold at BC by 0.3 and 1.7 ps | all | `make pnr-<unit>`, `make pnr-loader`, `make pnr-selector` |
-| equivalence of routed units, RTL to synthesized and synthesized to routed | 21 of 21 units proved at the RTL they were laid out from; loader and selector proved again with the new port constraints | proved | `make pnr-<unit>` |
+| layout, unit by unit (the combiner by its seven submodules), each corner with its own port range | 21 of 21 units routed with no DRC and no unrouted net, setup and hold met at WC and BC (lowest: scheduler setup at WC 19.5 ps, comb_recomb hold at BC 7.0 ps), at RTL 553a59a or 1e24dbd | all | `make pnr-<unit>` |
+| equivalence of routed units, RTL to synthesized and synthesized to routed | 21 of 21 units proved at the RTL they were laid out from | proved | `make pnr-<unit>` |
 | MON1 with channelizer, prefilter, equalizer and demapper as netlists, from x | 2,577 checks and 14 records pass, every control output known on 1,414,481 edges; earlier tree | pass | `make test-top_directed_gates` |
 | MON4 with combiner, prefilter, equalizer and demapper as netlists, from x | records passed; the rerun after the DMA's reset fix stopped at the script's 900 s limit; earlier tree | pass | `make test-mon4_directed_gates` |
 | MON1 and MON4 RTL from x | records pass (8 and 11) and every control output is known | pass | `make test-top_directed_xstart`, `make test-mon4_directed_xstart` |
