@@ -14,6 +14,8 @@ We judge timing by the verdict that synthesis gives on its estimate of the layou
 Present figures
 ---------------
 
+The present tree (RTL 1e24dbd) was synthesized with the port delays of the slow corner's range (302 to 332 ps of insertion delay, interface document, Clock and resets). MON1 came to 676,775 cells, 155,985 registers and 166,898 µm² and met the clock with 77 ps to spare, its latest path inside the loader's derotator in ``u_sync.u_load`` and its worst input path 1,197 ps clear. MON4 came to 1,170,961 cells, 220,296 registers and 357,876 µm² and met it with 65 ps to spare, its latest path inside the combiner's ``u_dot`` and its worst input path 597 ps clear. The MON4 report also lists a path of −21 ps inside the kept module ``pyr_comb_ref_lane`` (``acc_init`` to ``acc_q``), which was not traced. The columns below are earlier trees with the fast corner's range.
+
 Each column is one ``make synth`` run. "Before" is the tree before the reset change described below, "after" the tree with it and with the registered demapper clear. For MON4 the column "gain shift" adds the gain shift of the combiner's recursion summed a stage earlier (see below), the column "narrowed" the combiner's words narrowed to its error budget (`Word lengths from the error budget`_), and the last column the work store read of the combiner's reference unit with registered selects (`Work store read of the reference unit`_), which is the present RTL.
 
 .. list-table::
