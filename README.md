@@ -88,7 +88,7 @@ Figures below were measured by the make target named with them, on this tree unl
 | MON1 with channelizer, prefilter, equalizer and demapper as netlists, from x | 2,577 checks and 14 records pass, every control output known on 1,414,481 edges; earlier tree | pass | `make test-top_directed_gates` |
 | MON4 with combiner, prefilter, equalizer and demapper as netlists, from x | records passed; the rerun after the DMA's reset fix stopped at the script's 900 s limit; earlier tree | pass | `make test-mon4_directed_gates` |
 | MON1 and MON4 RTL from x | records pass (8 and 11) and every control output is known | pass | `make test-top_directed_xstart`, `make test-mon4_directed_xstart` |
-| CI on two cores | 41 min 53 s (commit 91c4692, before two four-state MON4 cases were added); 17 min 7 s on eight cores (commit 7237f82) | 75 min | `.ci/run` under `taskset -c 0,1`, and as it is |
+| CI on two cores | 52 min 46 s (commit 00eb2e5, test stage 44 min 33 s); 22 min 20 s on six cores (commit 5f39e4b) | 75 min | `.ci/run` under `taskset -c 0,1` and `taskset -c 2-7` |
 
 ## Layout of the repository
 
@@ -118,4 +118,4 @@ make top-rates   # detection at the MON1 top level (top-rates-mon4 for MON4), ou
 make ber-top     # MON4 top-level BER at ±1 kHz against the model, outside CI
 ```
 
-The test command for CI is `make ci`. `.ci/run` on a clean clone with an empty HOME took 41 minutes 53 seconds on two cores (`taskset -c 0,1`, test stage 32 min 44 s, commit 91c4692) and 17 minutes 7 seconds on eight (commit 7237f82, 295 passed, 0 failed, 5 known failures apart). The two-core run failed one mutant row whose line had been rewritten; the row has left the table and its new draw is killed. Every top-level case except `top_directed` and `mon4_directed` runs in the four-state simulator (`tools/README.rst`). The multi-frame runs are in `make regress`, whose last whole run (commit f3db314) passed all five (`top_agc`, `top_enable`, `top_geometry`, `mon4_aligned`, `mon4_ber`). Measurement runs (`make sync-rates`, `make top-rates`, `make top-rates-mon4`, `make ber-top`, `make ber`, `make loop-study`) stay outside CI. It needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3 with NumPy, and the tools named in `tools/README.rst`.
+The test command for CI is `make ci`. `.ci/run` on a clean clone with an empty HOME took 52 minutes 46 seconds on two cores (`taskset -c 0,1`, commit 00eb2e5) and 22 minutes 20 seconds on six (commit 5f39e4b), each with 312 passed, 0 failed and 6 known failures apart (test plan running note). Every top-level case except `top_directed` and `mon4_directed` runs in the four-state simulator (`tools/README.rst`). The multi-frame runs are in `make regress`, whose last whole run (commit f3db314) passed all five (`top_agc`, `top_enable`, `top_geometry`, `mon4_aligned`, `mon4_ber`). Measurement runs (`make sync-rates`, `make top-rates`, `make top-rates-mon4`, `make ber-top`, `make ber`, `make loop-study`) stay outside CI. It needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3 with NumPy, and the tools named in `tools/README.rst`.
