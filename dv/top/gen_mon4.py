@@ -15,8 +15,10 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import top_model as M
-from gen_top import (DISABLE_FRAMES, DISABLE_NUMBERS, DISABLE_OFFSETS, GEOMETRY_HOLD, GEOMETRY_PRE,
-                     disable_schedule, quiet_after_decision)
+from gen_top import (DISABLE_FRAMES, DISABLE_NUMBERS, DISABLE_OFFSETS, FULL_RATE, GEOMETRY_HOLD, GEOMETRY_PRE,
+                     LATE5_BINS, LATE5_BURST_ERRORS, LATE5_DETECTED_PPM, LATE5_FRAMES, LATE5_GLOB, LATE5_LEVEL,
+                     LATE5_NUMBERS, LATE5_OFFSETS, disable_schedule, late5_positions, late5_slots,
+                     quiet_after_decision)
 from pyrmodel import channelizer, hexio, receiver, stimulus, sync, toplevel
 from pyrmodel import params as P
 from pyrmodel.tables import Tables
@@ -39,6 +41,9 @@ RECORD_LAG = 3000
 # input gaps, and per segment the set-up, the drain and the wait for the last records.
 CYCLE_SLACK = 1.25
 SEGMENT_CYCLES = 1_200_000
+
+# A case at the front end's full rate is given the nominal rate's budget.
+NOMINAL_CYCLES = 225 / 8
 
 # Staggered antennas: each antenna's lag behind the nominal rate wanders up to the
 # first figure in cycles, with random tvalid gaps of up to the second after a
@@ -84,6 +89,9 @@ class Mon4Case:
     tables: object = None  # table bank loaded before the run, the default Tables() when None
     ambiguous_ppm: int = -1  # most ambiguous flags per million bursts, -1 unchecked
     error_ppm: int = -1  # most bit errors per million bits on correctly detected bursts, -1 unchecked
+    both_banks: bool = False  # the tables also go into the idle bank 0
+    burst_errors: int = -1  # most wrong hard bits in one burst detected as sent, -1 unchecked
+    detected_ppm: int = -1  # least bursts detected as sent per million sent, -1 unchecked
 
 
 def spec(number, bin_index, offset, slots, ring, freq_hz=0.0, nco_hz=0.0, frame_number=0, mask=0xFF, kp=2, ki=5):
@@ -479,6 +487,21 @@ def random_tables(seed):
             return Tables(midambles=midambles)
 
 
+def case_late5():
+    """The MON1 late5 case on four antennas, the same channel on each, four rings."""
+    rng = np.random.default_rng(2801)
+    plans = []
+    for k, number in enumerate(LATE5_NUMBERS):
+        slots = late5_slots(rng, k, int(np.ceil(LATE5_FRAMES)) + 1)
+        plans.append((number, spec(number, LATE5_BINS[k], LATE5_OFFSETS[k], slots, ring=k % 4,
+                                   frame_number=90 * number)))
+    carriers = table_of(plans)
+    rings = [Ring(0x0000_0000_3000_0000 + (r << 20), 4) for r in range(4)]
+    return Mon4Case("late5", 2802, carriers, [M.Segment(LATE5_FRAMES)], rings, ebn0=30.0, level=LATE5_LEVEL,
+                    glob=LATE5_GLOB, cadence=FULL_RATE, both_banks=True, burst_errors=LATE5_BURST_ERRORS,
+                    detected_ppm=LATE5_DETECTED_PPM, intent=[late5_positions(carriers, LATE5_FRAMES)])
+
+
 # Gaps in cycles: one antenna held in the middle of windows, then two antennas held
 # until the first word after the gap closes a window.
 MID_GAP = 5000
@@ -715,6 +738,7 @@ CASES = {
     "detect_random": lambda: case_detect("detect_random", 2501, random_tables(2511)),
     "detect_long": lambda: case_detect("detect_long", 2601, frames=DETECT_LONG_FRAMES),
     "detect_random_long": lambda: case_detect("detect_random_long", 2701, random_tables(2511), DETECT_LONG_FRAMES),
+    "late5": case_late5,
 }
 
 
@@ -765,6 +789,7 @@ def generate(case, outdir, with_records=False, with_windows=False):
         plan.append(f"expect ambiguous_ppm {case.ambiguous_ppm}")
     if case.error_ppm >= 0:
         plan.append(f"expect error_ppm {case.error_ppm}")
+    plan += M.sent_checks(case)
     if case.preload:
         assert len(case.preload) == ANTENNAS and case.preload[0] == 0 and max(case.preload) <= 32
         plan.append("preload " + " ".join(str(n) for n in case.preload))
@@ -779,7 +804,7 @@ def generate(case, outdir, with_records=False, with_windows=False):
         i_words, q_words, input_clips = stimulus.to_input_words(x)
         res = M.run_model(i_words + 1j * q_words, configs, cfg, tables, codes, True, case.commits, case.geometry)
         actions = case.actions(k, res, fed) if case.actions else []
-        cycles += fed * case.cadence[0] / case.cadence[1] * CYCLE_SLACK + SEGMENT_CYCLES
+        cycles += fed * max(case.cadence[0] / case.cadence[1], NOMINAL_CYCLES) * CYCLE_SLACK + SEGMENT_CYCLES
         cycles += sum(first for _, kind, first, _ in actions if kind == "stall")
         if M.stall_starts(actions) and M.MODEL_STALLS:
             res = M.run_model(i_words + 1j * q_words, configs, cfg, tables, codes, True, case.commits, case.geometry,

@@ -225,6 +225,7 @@ module tb_mon1;
   longint action_second[$];
   int expect_suppress = 0;  // SUPPRESS_COUNT at the end of a drained segment
   bit stall_checks = 1'b0;  // STALL_COUNT, STATUS.STALLED and the STALL interrupt are checked
+  bit both_banks = 1'b0;  // the idle bank 0 gets the case's tables too
   int stalls_seen = 0;
 
   // Register images
@@ -279,6 +280,7 @@ module tb_mon1;
         "cadence": got = $fscanf(fd, "%d %d", cadence_num, cadence_den);
         "sink_ready_low": got = $fscanf(fd, "%d", sink_ready_low);
         "zero_errors": got = $fscanf(fd, "%d", zero_errors);
+        "both_banks": got = $fscanf(fd, "%d", both_banks);
         "drop_free": got = $fscanf(fd, "%d", drop_free);
         "rates": got = $fscanf(fd, "%d", rates);
         "tables": got = $fscanf(fd, "%d", num_tables);
@@ -310,6 +312,8 @@ module tb_mon1;
           case (text)
             "suppress": expect_suppress = int'(value);
             "stall_checks": stall_checks = value != 0;
+            "burst_errors": burst_errors = int'(value);
+            "detected_ppm": detected_ppm = int'(value);
             default: check(1'b0, $sformatf("plan: unknown expectation %s", text));
           endcase
         end
@@ -697,6 +701,7 @@ module tb_mon1;
     reg_write(RegCtrl, CtrlTableBank);
     active_bank = 1;
     reg_expect(RegStatus, 32'h0000_0009, 32'h0000_000B, "STATUS: bank 1 active, bank 0 idle");
+    if (both_banks) load_tables(0, 0);
 
     if (first) begin
       load_prototype();

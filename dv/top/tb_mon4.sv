@@ -303,6 +303,7 @@ module tb_mon4;
   longint action_first[$];
   longint action_second[$];
   bit stall_checks = 1'b0;  // STALL_COUNT, STATUS.STALLED and the STALL interrupt are checked
+  bit both_banks = 1'b0;  // the idle bank 0 gets the case's tables too
   int expect_suppress = 0;  // SUPPRESS_COUNT at the end of a drained segment
   int stalls_seen = 0;
   string source_mode = "lockstep";
@@ -377,6 +378,7 @@ module tb_mon4;
           check(got == 1, "plan: preload unreadable");
         end
         "zero_errors": got = $fscanf(fd, "%d", zero_errors);
+        "both_banks": got = $fscanf(fd, "%d", both_banks);
         "drop_free": got = $fscanf(fd, "%d", drop_free);
         "record_lag": got = $fscanf(fd, "%d", record_lag);
         "segments": got = $fscanf(fd, "%d", num_segments);
@@ -407,6 +409,8 @@ module tb_mon4;
           got = $fscanf(fd, "%s %d", text, value);
           case (text)
             "stall_checks": stall_checks = value != 0;
+            "burst_errors": burst_errors = int'(value);
+            "detected_ppm": detected_ppm = int'(value);
             "suppress": expect_suppress = int'(value);
             "ambiguous_ppm": ambiguous_ppm = int'(value);
             "error_ppm": error_ppm = int'(value);
@@ -1677,6 +1681,7 @@ module tb_mon4;
     reg_write(RegCtrl, CtrlTableBank);
     active_bank = 1;
     reg_expect(RegStatus, 32'h0000_0009, 32'h0000_000B, "STATUS: bank 1 active, bank 0 idle");
+    if (both_banks) load_tables(0);
 
     if (first) begin
       load_prototype();

@@ -80,6 +80,8 @@ package top_check_pkg;
   bit rates = 1'b0;  // count timing and modulation against the truth
   int ambiguous_ppm = -1;  // most ambiguous flags per million bursts sent, -1 unchecked
   int error_ppm = -1;  // most bit errors per million bits of bursts detected as sent, -1 unchecked
+  int burst_errors = -1;  // most wrong hard bits in one burst detected as sent, -1 unchecked
+  int detected_ppm = -1;  // least bursts detected as sent per million sent, -1 unchecked
   int timing_shift = 2;
   int ramp_max = 4;
   int guard_point = 616;
@@ -360,6 +362,11 @@ package top_check_pkg;
   int bursts_detected = 0;  // with the sent TSC and modulation, not flagged no burst
   longint detected_bits = 0;
   longint detected_errors = 0;
+  int sent_detected = 0;  // the block's record alone, no-burst and ambiguous left out
+  longint sent_bits = 0;
+  longint sent_errors = 0;
+  int sent_worst = -1;
+  string sent_worst_at = "none";
 
   // FIELDS
   function automatic int field_u(input logic [7:0] bytes[], input int at, input int size);
@@ -579,6 +586,48 @@ package top_check_pkg;
                 field_u(bytes, 8, 1));
   endfunction
 
+  // HARD DECISIONS AGAINST THE SENT BURST
+  // Scored on the block's record alone, whatever the model decided. A burst counts as
+  // detected as sent when the record has its modulation and TSC and is flagged neither
+  // no-burst nor ambiguous. A soft byte of 0 is a wrong bit, and a record with the
+  // wrong number of soft bits has every bit wrong.
+  function automatic void score_sent(input logic [7:0] bytes[], input expected_record exp);
+    int flags;
+    int soft_bits;
+    int wrong;
+    int soft_value;
+    if (!exp.truth) return;
+    flags = field_u(bytes, 11, 1);
+    soft_bits = field_u(bytes, 48, 2);
+    if (flags & ((1 << FlagNoBurst) | (1 << FlagAmbiguous))) return;
+    if ((field_u(bytes, 10, 1) & 7) != exp.truth_tsc ||
+        ((field_u(bytes, 10, 1) >> 4) & 1) != exp.truth_modulation)
+      return;
+    if (soft_bits != exp.truth_bits.len() || HeaderBytes + soft_bits > bytes.size()) begin
+      wrong = exp.truth_bits.len();
+    end else begin
+      wrong = 0;
+      for (int k = 0; k < soft_bits; k++) begin
+        soft_value = int'($signed(bytes[HeaderBytes+k]));
+        if (soft_value == 0 || (soft_value < 0) != (exp.truth_bits[k] == "1")) wrong++;
+      end
+    end
+    sent_detected++;
+    sent_bits += exp.truth_bits.len();
+    sent_errors += wrong;
+    if (wrong > sent_worst) begin
+      sent_worst = wrong;
+      sent_worst_at = $sformatf("%s, timing %0d/256 sample, snr %0.2f dB", where_of(bytes),
+                                field_s16(bytes, 36), real'(field_s16(bytes, 38)) / 64.0);
+    end
+    if (burst_errors >= 0) begin
+      check(wrong <= burst_errors, $sformatf(
+            "%s: %0d of %0d hard bits wrong in a burst detected as sent, timing %0d, snr %0.2f dB, at most %0d allowed",
+            where_of(bytes), wrong, exp.truth_bits.len(), field_s16(bytes, 36),
+            real'(field_s16(bytes, 38)) / 64.0, burst_errors));
+    end
+  endfunction
+
   // FIELDS AGAINST THE MODEL
   // Every field of a matched record, in order: the exact fields, timestamp, the
   // loops rebuilt from the block's own estimates, detection, position, frequency
@@ -617,6 +666,7 @@ package top_check_pkg;
     tsc = field_u(bytes, 10, 1) & 7;
     modulation = (field_u(bytes, 10, 1) >> 4) & 1;
     where = where_of(bytes);
+    score_sent(bytes, exp);
 
     // EXACT FIELDS
     check(field_l(bytes, 16, 4) == exp.seq_number, $sformatf(
@@ -934,6 +984,7 @@ package top_check_pkg;
     real rate;
     real factor;
     real limit;
+    int sent;
     if (rates) model_rates();
     dut_ber   = bits_compared ? real'(dut_bit_errors) / real'(bits_compared) : 0.0;
     model_ber = bits_compared ? real'(model_bit_errors) / real'(bits_compared) : 0.0;
@@ -986,6 +1037,22 @@ package top_check_pkg;
       check(detected_bits > 0 && detected_errors * 1_000_000 <= detected_bits * error_ppm,
             $sformatf("block has %0d bit errors in %0d bits of bursts detected as sent, limit %0d per million",
                       detected_errors, detected_bits, error_ppm));
+    end
+    // Hard decisions against the sent bursts. Every burst of a required record counts
+    // as sent, and so does one of an optional record that arrived.
+    if (burst_errors >= 0 || detected_ppm >= 0) begin
+      sent = 0;
+      foreach (expected[k]) begin
+        if (expected[k].truth && !expected[k].dropped && (expected[k].seen || expected[k].required)) sent++;
+      end
+      $display("FIGURE bursts sent %0d, detected as sent %0d (%0.1f %%), wrong hard bits %0d in %0d, worst burst %0d wrong (%s)",
+               sent, sent_detected, sent ? 100.0 * real'(sent_detected) / real'(sent) : 0.0,
+               sent_errors, sent_bits, sent_worst, sent_worst_at);
+      if (detected_ppm >= 0) begin
+        check(sent > 0 && longint'(sent_detected) * 1_000_000 >= longint'(sent) * detected_ppm,
+              $sformatf("%0d of %0d bursts detected as sent, at least %0d per million needed",
+                        sent_detected, sent, detected_ppm));
+      end
     end
     // The block's decisions are the signs of its soft bytes, and a 0 is an error, so
     // the model is scored by the same rule on its own soft values.

@@ -270,6 +270,9 @@ class Case:
     stall_checks: bool = False
     commits: dict = None  # carrier -> (frame, enable) commits after the start, see run_with_changes
     geometry: object = None  # Geometry
+    both_banks: bool = False  # the first table image also goes into the idle bank 0
+    burst_errors: int = -1  # most wrong hard bits in one burst detected as sent, -1 unchecked
+    detected_ppm: int = -1  # least bursts detected as sent per million sent, -1 unchecked
 
 
 def stall_spans(desc, sample):
@@ -648,6 +651,7 @@ def generate(case, outdir, with_windows=False):
             f"expect suppress {case.expect_suppress}",
             f"expect stall_checks {int(case.stall_checks)}",
             f"segments {len(case.segments)}"]
+    plan += sent_checks(case)
     summary = []
     plans = [spec.plan if spec else None for spec in case.carriers]
     for k, seg in enumerate(case.segments):
@@ -726,6 +730,18 @@ def generate(case, outdir, with_windows=False):
     with open(os.path.join(outdir, "plan.txt"), "w") as f:
         f.write("\n".join(plan) + "\n")
     print(f"{case.name}: " + "; ".join(summary))
+
+
+def sent_checks(case):
+    """Plan lines of the checks against the sent bursts, shared with the MON4 generator."""
+    lines = []
+    if case.both_banks:
+        lines.append("both_banks 1")
+    if case.burst_errors >= 0:
+        lines.append(f"expect burst_errors {case.burst_errors}")
+    if case.detected_ppm >= 0:
+        lines.append(f"expect detected_ppm {case.detected_ppm}")
+    return lines
 
 
 def _check_intent(case, k, res, counts):

@@ -98,6 +98,8 @@ PROFILES = {
         (0.0, 4.0, -6.0, 9.0, -12.0, 15.0),
     ),
     "weak_lead": Profile("weak_lead", (0.0, 1.2, 2.9), (-10.0, 0.0, -4.0), (0.0, -3.0, 5.0)),
+    # A weak path 5 symbols ahead of the main one, both from the signal's direction
+    "late5": Profile("late5", (0.0, 5.0), (-10.0, 0.0)),
 }
 
 # Fixed tap phases of the static channels, so a static profile is one channel.
@@ -112,13 +114,16 @@ class Path:
 
 
 def draw_paths(profile, rng=None, fading="rayleigh", angle=0.0):
-    """Taps of one burst: Rayleigh block fading, or static with fixed phases."""
+    """Taps of one burst: Rayleigh block fading, static with fixed phases, or
+    "phase", static with a random phase on every path."""
     powers = profile.powers()
     offsets = profile.angle_offsets()
     paths = []
     for i, (d, p) in enumerate(zip(profile.delays, powers)):
         if fading == "rayleigh":
             g = (rng.normal() + 1j * rng.normal()) * math.sqrt(p / 2.0)
+        elif fading == "phase":
+            g = math.sqrt(p) * np.exp(1j * rng.uniform(0.0, 2.0 * math.pi))
         else:
             g = math.sqrt(p) * np.exp(1j * _STATIC_PHASES[i % len(_STATIC_PHASES)])
         paths.append(Path(float(d), complex(g), angle + offsets[i]))
