@@ -158,6 +158,11 @@ The decisions that a commit waits for come once a frame, and the first one after
      - 
      - ``mon4_detect``, ``mon4_detect_random``
      - 
+   * - 8PSK at Es/N0 30 dB on a channel with a path 10 dB down 5 symbols ahead of the main one, the main path up to 8 symbols late, against the sent bits
+     - ``top_late5``
+     - 
+     - ``mon4_late5``
+     - 
    * - run from unknown state
      - ``top_directed_4state`` and every MON1 case but ``top_directed``, in the four-state simulator
      - ``top_agc``, ``top_enable``, ``top_geometry``

@@ -188,6 +188,11 @@ The cases of ``make test`` run about one frame after their set-up. The runs of m
      - 0.85
      - 1601, 1602
      - Eight carriers (3, 8, 13, 18, 22, 27, 30, 34) on every slot, offsets 140 to 686, Eb/N0 25 dB, input at the front end's full rate. The stream is held for 6,000 cycles four times, each 0, 8, 20 or 40 samples after the bank frame of a window's first sample is complete, so that some windows start with no input arriving and the others with the front end full.
+   * - ``top_late5``
+     - test
+     - 1.0
+     - 1701, 1702
+     - Six carriers (5, 18, 31, 9, 22, 0) on bins 3, 8, 13, 18, 23 and 28, an 8PSK burst on the late5 profile in seven slots of eight, Es/N0 30 dB, the 0 dB path from +3 to +8 symbols after the slot start, ``AGC`` off at gain code 24, both table banks loaded, input at the front end's full rate (`Weak lead path`_).
    * - ``top_agc``
      - regress
      - 1.6
@@ -204,7 +209,7 @@ The cases of ``make test`` run about one frame after their set-up. The runs of m
      - 1201, 1202
      - Six carriers on every slot, timing loop off. ``ENABLE`` is low for 2,500 cycles after ``WINDOW`` is written from 20 to 12 symbols before the slot. The write comes 32 samples after carrier 1's decision for frame 1, where a second decision would be made if the moved decision point were taken again, and no opening point before or after the change falls in the time ``ENABLE`` is low.
 
-The generator refuses a case that no longer does what it is for: the directed case must have no marginal record and no model bit error, the AGC case a clipped window in frame 1 and different gains on neighbouring slots, the corner case ambiguous records and both edge carriers moved toward their offsets, the aligned case a record for every slot, the gate case loops updated by every good burst, by no weak one, and a third or more of the weak bursts taken as low quality, and the disable case its required records in the planned frames, the settings-changed flag on the planned records only and a clipped slot 0 of carrier 25 in frame 1 at a higher gain than in frame 0.
+The generator refuses a case that no longer does what it is for: the directed case must have no marginal record and no model bit error, the AGC case a clipped window in frame 1 and different gains on neighbouring slots, the corner case ambiguous records and both edge carriers moved toward their offsets, the aligned case a record for every slot, the gate case loops updated by every good burst, by no weak one, and a third or more of the weak bursts taken as low quality, and the disable case its required records in the planned frames, the settings-changed flag on the planned records only and a clipped slot 0 of carrier 25 in frame 1 at a higher gain than in frame 0. The late5 cases must have at least five required bursts at each position of the 0 dB path.
 
 Enable, window changes and input stalls
 ---------------------------------------
@@ -229,6 +234,21 @@ Full-rate input
 In ``top_shortwindow`` and ``top_fastinput`` the source offers every sample at once and ``tready`` alone paces the input, which is the front end's full rate (interface document, Antenna inputs). The records are checked as in the other cases. In every case a record in step must carry the model's timestamp exactly, and its step from the carrier's last record must equal the model's when that record was in step too, while a record out of step is allowed the specification's ±96 and ±40. The timestamp names the last joined sample of the bank frame of the window's first sample, so here it must not depend on the input rate, on the gaps or on the front end's backlog.
 
 In ``top_shortwindow`` the window of slot s + 1 closes, and its estimates are made, before the strobe that applies the estimates of slot s. The loops must still take every estimate at its own strobe (carrier recovery document, Estimate timing), so ``LATE_COUNT`` must read 0, every ``nco_freq`` must be the word rebuilt from the block's own estimates with the acquisition gear of ``SET_CTRL``, and ``NCO_NOW`` must be that word at the end. The generator refuses the case if a window closes after the strobe that ends its slot, if a carrier misses a slot, or if the model's bursts do not steer the loops.
+
+Weak lead path
+--------------
+
+``top_late5`` and ``mon4_late5`` send 8PSK over the late5 profile, where a path 10 dB down arrives 5 symbols ahead of the main path. The 7-tap estimate can hold both paths, and the cases hold the block to almost no bit error at high SNR. The two cases share their carriers, slots and checks, and differ only in the build and the seeds.
+
+The set-up is that of every case, with these values:
+
+- both table banks hold the project's midambles with their pseudo-inverses for ``NUM_TAPS`` 7 (the case's tables go into bank 1 as always, and into bank 0 once bank 1 is active),
+- ``AGC`` with enable 0 and fixed gain code 24, ``WINDOW``, ``GUARD``, ``SYNC``, ``TIMING_LOOP``, ``SOFT`` and ``COMBINER`` at their reset values,
+- six carriers (5, 18, 31, 9, 22, 0) on bins 3, 8, 13, 18, 23 and 28 at offsets 140 to 340 quarter symbols, slot mask 0xFF, no frequency offset and ``SET_NCO`` 0, rings 0 to 3 in turn in MON4.
+
+Every slot but one a frame holds an 8PSK normal burst with random TSC and data, 2,771 rms at the 16-bit input (the sum of both paths), with complex white noise at Es/N0 30 dB. Each path has its own random phase, and both arrive from broadside, so the four MON4 antennas see the same channel. The 0 dB path lies 3, 5, 6.5, 7.5 or 8 symbols after the slot's nominal start, taken in turn from slot to slot, so the lead path lies between 2 symbols before and 3 symbols after it. The input runs at the front end's full rate for one frame, which gives 42 records, 36 of them bursts.
+
+Records are compared with the model as in every case. Apart from the model, the testbench scores the block's hard decisions (the signs of its soft bytes, a 0 counting as wrong) against the sent bits of every burst detected as sent, that is with the sent modulation and TSC and flagged neither no-burst nor ambiguous. 8PSK at Es/N0 30 dB has a symbol error rate far below 1e-6, so the case fails when such a burst has more than one wrong bit of its 348, and when fewer than 95 % of the bursts sent are detected as sent. A burst counts as sent when its record is required or has arrived. A ``FIGURE`` line gives the bursts sent and detected, the wrong bits and the worst burst with its carrier, frame number, slot, timing and SNR. The plan file carries these limits as ``expect burst_errors`` and ``expect detected_ppm``, and the second bank as ``both_banks``.
 
 Figures
 -------
@@ -291,6 +311,9 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
    * - ``top_fastinput``
      - pass
      - 45 records, all field by field, 3,939 checks, every timestamp and every step from the carrier's last record equal to the model's, no bit error in 10,556 bits, 399,089 cycles in the four-state simulator
+   * - ``top_late5``
+     - fail
+     - 42 records, all field by field, 4,922 checks. All 36 bursts detected as sent, 12 of them with 3 to 62 wrong bits, 395 wrong bits in 12,528 in block and model alike. The worst burst is carrier 18, frame 1620, slot 6 (62 bits, timing 3,282/256 sample, SNR 8.45 dB). 411,153 cycles and 19 s in the four-state simulator, generation included, on one core with ``SEED`` 1.
 
 The machine ran at a load of about 21 on its 8 cores, and the tests took 8 to 20 minutes each, two at a time. ``top_agc`` passed the 900 s limit of the test script once under that load, so the runs after it were made with ``TEST_TIMEOUT`` 2700. The build takes 5 to 8 minutes with two jobs under the same load.
 
@@ -340,7 +363,7 @@ Tests
 
 ``mon4_directed`` runs in Verilator, which counts coverage. Every other case runs in the four-state simulator from a random two-state start of the design, as the MON1 cases do, and in Verilator where that simulator is missing. ``mon4_directed_4state`` and ``mon4_directed_xstart`` run the directed case in the four-state simulator from a random two-state start and with every register at x, as their MON1 counterparts do. ``mon4_ber`` runs in Verilator. ``mon4_aligned``, ``mon4_detect_long``, ``mon4_detect_random_long`` and ``mon4_ber`` are in ``make regress``, and the other cases are in ``make test``.
 
-The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned`` were measured with the earlier set-up, which fed zeros until the first frame decisions took the set-up commits. Of the cases added since then, only the two-wave and detection cases have results here, measured on the present design with the present set-up.
+The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned`` were measured with the earlier set-up, which fed zeros until the first frame decisions took the set-up commits. Of the cases added since then, only the two-wave, detection and late5 cases have results here, measured on the present design with the present set-up.
 
 .. list-table:: MON4 cases
    :header-rows: 1
@@ -436,6 +459,12 @@ The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned
      - as ``mon4_detect``, with a set of eight midambles drawn at random by the generator and their pseudo-inverses
      - as ``mon4_detect``
      - fails, 4 of 244 bursts flagged (1 allowed), as the model's sync, every record field by field as the model's
+   * - ``mon4_late5``
+     - test
+     - 1.0
+     - the scene of ``top_late5`` on four antennas with the same channel on each, its six carriers on rings 0 to 3 in turn (`Weak lead path`_)
+     - record checks, at most one wrong hard bit in a burst detected as sent, at least 95 % of the bursts detected as sent
+     - fails, all 36 bursts detected as sent, 4 of them with 39 to 59 wrong bits, 190 wrong bits in 12,528 (model 191), worst carrier 0, frame 0, slot 4 (59 bits, timing 4,031/256 sample, SNR 10.83 dB), every record field by field as the model's, 883,904 cycles and 33 s in the four-state simulator, generation included
    * - ``mon4_detect_long``
      - regress
      - 4.1
