@@ -5,6 +5,7 @@ usage: sync_gen.py MODE CASEDIR [--antennas N] [--count N] [--seed N]
 """
 
 import argparse
+import math
 import os
 import sys
 
@@ -36,6 +37,9 @@ COCHANNEL_EBN0 = 10.0
 MAX_OFFSET_HZ = 1000.0
 SYMBOL_RATE = 1625e3 / 6
 RESET_RATIOS = (11, 112)
+LATE5_ESN0 = 30.0
+SEARCH_SAMPLES = 16.0  # +-8 symbols around nominal
+PAIRS_FLAGGED_PERMILLE = {4: 988, 1: 670}  # pairs beside the target, by antennas
 
 
 class Case:
@@ -51,6 +55,7 @@ class Case:
         self.truth = 0.0  # samples against nominal
         self.window_i = None
         self.window_q = None
+        self.channel_lags = (-1, -1)  # lags the LS window must hold, -1 for no check
 
 
 class Setup:
@@ -114,6 +119,21 @@ def random_burst_case(setup, cat, ebn0_db, profile, mod=None, tsc=None, offset=N
     case.present = True
     burst_window(setup, case, [(case.modulation, case.tsc, profile, off, 0.0)], ebn0_db)
     return case
+
+
+def channel_lags(setup, case, profile, offset):
+    """First and last lag that the LS window must hold: one lag either side of the noiseless
+    peak of every path. (-1, -1) where the channel does not fit the window or the lags."""
+    delays = np.asarray(sig.PROFILES[profile][0], dtype=float)
+    lags = []
+    for d in delays:
+        peak = sig.true_peak(np.array([d]), np.ones((1, 1)), offset) + 0.5 * case.half
+        lags.append(int(math.floor(model.LAG_NOMINAL + peak + 0.5)))
+    first, last = min(lags) - 1, max(lags) + 1
+    span = model.window_len(setup.num_taps[case.bank])
+    if first < 0 or last > model.NUM_LAGS - 1 or last - first + 1 > span:
+        return -1, -1
+    return first, last
 
 
 def empty_case(setup, cat, ebn0_db, nominal=None):
@@ -249,15 +269,59 @@ def mode_cochannel(setup, count):
         setup.cases.append(random_burst_case(setup, cat, RATE_EBN0, profiles[k % len(profiles)]))
 
 
+def target_cases(setup, count, bank, name):
+    """Bursts of the detection target, none of which may be flagged ambiguous on more than 0.5 %."""
+    cat = setup.category(f"target {RATE_EBN0:g} dB, {name} midambles, not ambiguous", KIND_UNFLAGGED, 995)
+    for _ in range(count):
+        setup.cases.append(random_burst_case(setup, cat, RATE_EBN0, "single", bank=bank))
+
+
+def load_midambles(setup, mids):
+    setup.mids = mids
+    setup.words = [[sig.midamble_word(m) for m in bank] for bank in mids]
+
+
 def mode_target(setup, count, set_seed):
-    """Bursts of the detection target with the project's midambles in bank 0 and a set drawn
-    at random in bank 1, neither of which may be flagged ambiguous on more than 0.5 %."""
-    setup.mids = [sig.project_midambles(), sig.random_midambles(set_seed)]
-    setup.words = [[sig.midamble_word(m) for m in bank] for bank in setup.mids]
+    """The detection target with the project's midambles in bank 0 and a set drawn at random
+    in bank 1."""
+    load_midambles(setup, [sig.project_midambles(), sig.random_midambles(set_seed)])
     for bank, name in enumerate(("project", "random")):
-        cat = setup.category(f"target {RATE_EBN0:g} dB, {name} midambles, not ambiguous", KIND_UNFLAGGED, 995)
-        for _ in range(count // 2):
-            setup.cases.append(random_burst_case(setup, cat, RATE_EBN0, "single", bank=bank))
+        target_cases(setup, count // 2, bank, name)
+
+
+def mode_cochannel_target(setup, pairs, count):
+    """Co-channel pairs on the testbench's set in bank 0 against the detection target on the
+    project's midambles in bank 1."""
+    load_midambles(setup, [setup.mids[0], sig.project_midambles()])
+    cochannel_cases(setup, pairs, PAIRS_FLAGGED_PERMILLE[setup.antennas])
+    target_cases(setup, count, 1, "project")
+
+
+def mode_late5(setup, count):
+    """8PSK and GMSK on late5 at Es/N0 30 dB, the project's midambles in bank 0.
+
+    Two of three bursts have the main path from nominal to +8 symbols, the rest the whole
+    channel anywhere within +-8 symbols. The LS window of each must hold both paths.
+    """
+    rng = setup.rng
+    load_midambles(setup, [sig.project_midambles(), setup.mids[1]])
+    delays, powers, _ = sig.PROFILES["late5"]
+    main = 2.0 * delays[int(np.argmax(powers))]
+    spread = 2.0 * (max(delays) - min(delays))
+    cat_late = setup.category(f"late5 Es/N0 {LATE5_ESN0:g} dB, main path 0 to +8 symbols", KIND_MODTSC, 0)
+    cat_any = setup.category(f"late5 Es/N0 {LATE5_ESN0:g} dB, channel within +-8 symbols", KIND_MODTSC, 0)
+    for k in range(count):
+        mod = 0 if k % 4 == 3 else 1
+        if k % 3 == 2:
+            cat = cat_any
+            offset = rng.uniform(-SEARCH_SAMPLES, SEARCH_SAMPLES - spread)
+        else:
+            cat = cat_late
+            offset = rng.uniform(0.0, SEARCH_SAMPLES) - main
+        ebn0 = LATE5_ESN0 - sig.esn0_from_ebn0(0.0, mod)
+        case = random_burst_case(setup, cat, ebn0, "late5", mod=mod, offset=offset, bank=int(rng.integers(2)))
+        case.channel_lags = channel_lags(setup, case, "late5", offset)
+        setup.cases.append(case)
 
 
 def mode_flow(setup, count):
@@ -335,6 +399,8 @@ def write_case(setup, casedir, events):
             f.write(f"{kind} {threshold} {name.replace(' ', '_')}\n")
         for job, delay, kind, length in events:
             f.write(f"{job} {delay} {kind} {length}\n")
+    checked = 0
+    missed = 0
     with open(os.path.join(casedir, "jobs.txt"), "w") as fj, open(os.path.join(casedir, "expect.txt"), "w") as fe:
         for k, case in enumerate(setup.cases):
             job = model.Job(case.nominal, case.half, case.bank, case.window_i, case.window_q)
@@ -351,13 +417,22 @@ def write_case(setup, casedir, events):
             fe.write(f"{k} {r['no_burst']} {r['ambiguous']} {r['modulation']} {r['tsc']} {r['mid_start']} "
                      f"{r['timing']} {r['peak_energy']:x} {r['region_energy']:x} "
                      f"{int(case.present)} {case.modulation} {case.tsc} {truth} "
-                     f"{final_no_burst} {final_ambiguous}\n")
+                     f"{final_no_burst} {final_ambiguous} {case.channel_lags[0]} {case.channel_lags[1]}\n")
+            first, last = case.channel_lags
+            if first >= 0:
+                span = model.window_len(setup.num_taps[case.bank])
+                nominal_mid = case.nominal + 2 * TRAINING_STARTS[case.bank]
+                ls_start = (r["mid_start"] - nominal_mid + model.LAG_NOMINAL - (span - 2)) & model.ADDR_MASK
+                checked += 1
+                missed += not (ls_start <= first and ls_start + span - 1 >= last)
     write_pinv(setup, casedir)
+    return checked, missed
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=("exact", "rate", "corner", "cochannel", "target", "flow", "reset"))
+    parser.add_argument("mode", choices=("exact", "rate", "corner", "cochannel", "target", "cochannel_target", "late5",
+                                           "flow", "reset"))
     parser.add_argument("casedir")
     parser.add_argument("--antennas", type=int, default=4)
     parser.add_argument("--count", type=int, default=200)
@@ -366,6 +441,7 @@ def main():
     parser.add_argument("--set-seed", type=int, default=3, help="random midamble set of the target mode")
     parser.add_argument("--empty", type=int, default=0, help="empty windows of the rate mode")
     parser.add_argument("--profiles", default="single", help="comma-separated profiles of the rate mode, or edges")
+    parser.add_argument("--pairs", type=int, default=800, help="co-channel pairs of the cochannel_target mode")
     args = parser.parse_args()
 
     os.makedirs(args.casedir, exist_ok=True)
@@ -381,12 +457,18 @@ def main():
         mode_cochannel(setup, args.count)
     elif args.mode == "target":
         mode_target(setup, args.count, args.set_seed)
+    elif args.mode == "cochannel_target":
+        mode_cochannel_target(setup, args.pairs, args.count)
+    elif args.mode == "late5":
+        mode_late5(setup, args.count)
     else:
         mode_flow(setup, args.count)
         if args.mode == "reset":
             events = reset_events(setup, args.count)
-    write_case(setup, args.casedir, events)
+    checked, missed = write_case(setup, args.casedir, events)
     print(f"{args.mode}: {len(setup.cases)} jobs, {args.antennas} antennas, {len(events)} resets")
+    if checked:
+        print(f"model: LS window misses the channel on {missed} of {checked} bursts")
     return 0
 
 

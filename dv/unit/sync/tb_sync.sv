@@ -99,7 +99,8 @@ module tb_sync
   int                        seg_len      [       ];
   logic      [MaxAnt*24-1:0] seg_data     [        ]  [];
 
-  // expected: no_burst, ambiguous, modulation, tsc, mid_start, timing, energies, truth
+  // expected: no_burst, ambiguous, modulation, tsc, mid_start, timing, energies, truth,
+  // final flags and the lags the LS window must hold
   int                        exp_no_burst [       ];
   int                        exp_ambiguous[       ];
   int                        exp_mod      [       ];
@@ -114,6 +115,8 @@ module tb_sync
   int                        truth_timing [       ];
   int                        exp_final_nb [       ];
   int                        exp_final_amb[       ];
+  int                        chan_first   [       ];
+  int                        chan_last    [       ];
 
   task automatic read_case();
     int fd;
@@ -213,12 +216,14 @@ module tb_sync
     truth_timing = new[num_jobs];
     exp_final_nb = new[num_jobs];
     exp_final_amb = new[num_jobs];
+    chan_first = new[num_jobs];
+    chan_last = new[num_jobs];
     fd = $fopen({casedir, "/expect.txt"}, "r");
     if (fd == 0) $fatal(1, "no expect.txt in %s", casedir);
     for (int j = 0; j < num_jobs; j++) begin
       n = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %h %h %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %h %h %d %d %d %d %d %d %d %d",
           idx,
           exp_no_burst[j],
           exp_ambiguous[j],
@@ -233,9 +238,11 @@ module tb_sync
           truth_tsc[j],
           truth_timing[j],
           exp_final_nb[j],
-          exp_final_amb[j]
+          exp_final_amb[j],
+          chan_first[j],
+          chan_last[j]
       );
-      if (n != 15 || idx != j) $fatal(1, "expect.txt: bad line for job %0d", j);
+      if (n != 17 || idx != j) $fatal(1, "expect.txt: bad line for job %0d", j);
       exp_peak[j]   = h0;
       exp_region[j] = h1;
     end
@@ -497,6 +504,31 @@ module tb_sync
     end
   endtask
 
+  // LS WINDOW AGAINST THE CHANNEL
+  // The window start comes back from mid_start, and the window must cover every path of the
+  // generator's channel with one lag to spare on either side.
+  int win_checked;
+  int win_missed;
+
+  task automatic check_window(int j, sync_result_t result);
+    int bank;
+    int span;
+    int start;
+    bank  = int'(job_descs[j].table_bank);
+    span  = (num_taps[bank] == 0) ? 14 : 2 * int'(num_taps[bank]);
+    start = (int'(result.mid_start) - int'(job_descs[j].nominal) - 2 * int'(layout[bank][2]) + 18 -
+             (span - 2)) & (BufLen - 1);
+    win_checked++;
+    checks++;
+    if (start > chan_first[j] || start + span - 1 < chan_last[j]) begin
+      win_missed++;
+      if (win_missed <= 20) begin
+        $display("LS window miss: job %0d, lags %0d to %0d, channel lags %0d to %0d, modulation %0d",
+                 j, start, start + span - 1, chan_first[j], chan_last[j], truth_mod[j]);
+      end
+    end
+  endtask
+
   task automatic check_output(int j);
     check_int("carrier", j, est_desc.carrier, job_descs[j].carrier);
     check_int("frame", j, est_desc.frame, job_descs[j].frame);
@@ -511,6 +543,7 @@ module tb_sync
     check_int("region_energy", j, est_result.region_energy, exp_region[j]);
     check_int("release pulses", j, release_seen[j], exp_no_burst[j]);
     check_int("timing pulses", j, timing_seen[j], !exp_no_burst[j] && !exp_ambiguous[j]);
+    if (chan_first[j] >= 0) check_window(j, est_result);
     if (!WithEst) score_rates(j, est_result);
   endtask
 
@@ -723,6 +756,8 @@ module tb_sync
     outputs = 0;
     max_service = 0;
     max_idle_latency = 0;
+    win_checked = 0;
+    win_missed = 0;
     last_take = 0;
     first_take = -1;
     gap = 0;
@@ -789,6 +824,9 @@ module tb_sync
                ("  %0d.%0d%% (target %0d.%0d%%)", cat_permille[c] / 10, cat_permille[c] % 10,
                 cat_threshold[c] / 10, cat_threshold[c] % 10) : "");
     end
+    if (win_checked > 0) begin
+      $display("LS window: %0d of %0d bursts miss the channel", win_missed, win_checked);
+    end
     $display("jobs %0d, out %0d, dropped %0d, resets %0d, burst-memory reads %0d", num_jobs,
              outputs, dropped_count, resets_done, bmem_reads);
     $display("cycles per job: longest %0d, longest from idle %0d, budget %0d", max_service,
@@ -806,6 +844,10 @@ module tb_sync
     if (rate_fail > 0) begin
       $display("TEST FAILED %0d rate targets missed", rate_fail);
       fail($sformatf("%0d rate targets missed", rate_fail));
+    end
+    if (win_missed > 0) begin
+      $display("TEST FAILED LS window misses the channel on %0d bursts", win_missed);
+      fail($sformatf("LS window misses the channel on %0d bursts", win_missed));
     end
     if (errors == 0) begin
       $display("TEST PASSED %0d checks, %0d jobs, longest %0d cycles", checks, num_jobs,
