@@ -386,6 +386,12 @@ The bursts of the rate and co-channel tests carry a carrier offset drawn uniform
    * - ``sync_target_a4``, ``_a1``
      - 3,000 bursts of the detection target at 3 dB with the project's midambles (bank 0) and 3,000 with a set drawn at random within the set property (bank 1), reset values, through the channel estimator (target at most 0.5% ambiguous each)
      - pass
+   * - ``sync_cochannel_target_a4``, ``_a1``
+     - the 800 pairs of ``sync_cochannel_*`` (testbench's set, bank 0) beside 3,000 bursts of the detection target at 3 dB with the project's midambles (bank 1), reset values, through the channel estimator. At least 98.8% (MON4) and 67.0% (MON1) of the pairs must be flagged ambiguous, the rates that a far floor of T alone gives on these pairs, and at most 0.5% of the target's bursts.
+     - fail, pairs MON4 98.1% and MON1 56.1% flagged, target 0.33% and 0.37%
+   * - ``sync_late5_a4``, ``_a1``
+     - 2,400 bursts on late5 at Es/N0 30 dB, three in four 8PSK and the rest GMSK, with the project's midambles (bank 0) and the testbench's set (bank 1), L = 7, through the channel estimator. Two bursts in three have the 0 dB path from the nominal position to +8 symbols, and the rest have both paths anywhere within ±8 symbols. Besides the bit-exact checks, the LS window that ``mid_start`` gives must reach from one lag before the lead path's noiseless peak to one lag after the main path's, on every burst.
+     - fail, the window misses the channel on MON4 532 (8PSK 408, GMSK 124) and MON1 582 (417, 165) bursts, and leaves the lead peak out on 394 and 422
    * - ``sync_ratio_zero_a4``, ``sync_ratio_full_a1``
      - the corner jobs with ``ambiguity_ratio`` 0 and 255
      - pass
@@ -621,7 +627,7 @@ The detection target is met with four antennas on single path, at the edges and 
 No-burst and ambiguity
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The flag is specified for an equal-power burst at a delay of 8 symbols or more: at least 99.5% of such pairs at Eb/N0 10 dB must be flagged, and at most 0.5% of the bursts of the detection target. ``sync_cochannel_*`` measures the pairs with 800 pairs beside 800 single-path and multipath bursts at 3 dB. ``sync_target_*`` measures the target with 3,000 bursts of the project's own midambles and 3,000 of a set drawn at random within the property under `Ambiguity rule`_. All figures are after the channel estimator's presence decision.
+The flag is specified for an equal-power burst at a delay of 8 symbols or more: at least 99.5% of such pairs at Eb/N0 10 dB must be flagged, and at most 0.5% of the bursts of the detection target. ``sync_cochannel_*`` measures the pairs with 800 pairs beside 800 single-path and multipath bursts at 3 dB. ``sync_target_*`` measures the target with 3,000 bursts of the project's own midambles and 3,000 of a set drawn at random within the property under `Ambiguity rule`_. ``sync_cochannel_target_*`` holds the pairs of ``sync_cochannel_*`` and the target on the project's midambles in one run, to the limits in the table of tests. All figures are after the channel estimator's presence decision.
 
 .. list-table::
    :header-rows: 1
