@@ -46,13 +46,30 @@ class SyncResult:
 # energies scaled by 1/16. The channel estimator makes the final decision.
 FLOOR_GAIN = {1: 69, 4: 35}
 FAR_LAGS = 14
-FAR_PEAK_SHARE = 3.0 / 16.0
+FAR_FLOOR_SCALE = 3.0 / 8192.0
+FAR_FLOOR_BASE = 128.0
 NOBURST_SHIFT = {1: 8, 4: 9}
+
+
+def sidelobe_factor(reference, distance):
+    """u(d)^2: twice the larger autocorrelation sidelobe at the two symbol shifts next to a lag
+    distance d, plus round(sqrt(d / 2)) for the data under the shifted reference."""
+    n = len(reference)
+
+    def side(k):
+        return abs(float(np.dot(reference[: n - k], reference[k:]))) if k < n else 0.0
+
+    u = 2.0 * max(side(distance // 2), side((distance + 1) // 2)) + np.floor(np.sqrt(distance / 2.0) + 0.5)
+    return u * u
 
 
 def region_start(nominal, tables, cfg):
     """Window sample correlated with the first reference symbol at lag 0."""
     return nominal + 2 * (tables.training_start + P.REF_OFFSET) - cfg.lag_nominal
+
+
+def reference_symbols(tables, tsc):
+    return tables.midambles[tsc, P.REF_OFFSET : P.REF_OFFSET + P.REF_LEN].astype(float)
 
 
 def num_lags(cfg):
@@ -130,9 +147,11 @@ def synchronize(window, tables, cfg):
 
     limit = cfg.glob.noburst_ratio * 16.0 / (1 << NOBURST_SHIFT[antennas]) * region
     no_burst = best <= limit
-    # Far excess over the floor and 3/16 of the peak lag, against 1/512 of the ratio
-    far = np.abs(np.arange(lags) - peak) >= FAR_LAGS
-    far_floor = floor + FAR_PEAK_SHARE * e[peak]
+    # Far excess over a floor that follows the chosen midamble's sidelobes, against 1/512 of the ratio
+    distance = np.abs(np.arange(lags) - peak)
+    far = distance >= FAR_LAGS
+    factor = np.array([sidelobe_factor(reference_symbols(tables, t), d) for d in distance[far]])
+    far_floor = floor + e[peak] * FAR_FLOOR_SCALE * (factor + FAR_FLOOR_BASE)
     far_excess = float(np.sum(np.maximum(e[far] - far_floor, 0.0)))
     ambiguous = 512.0 * far_excess >= cfg.glob.ambiguity_ratio * best
 

@@ -2,10 +2,12 @@
 """Ambiguity rules compared on the bit-exact model: false flags on the detection target and
 flags on same-midamble co-channel pairs, after the channel estimator's presence decision.
 
-usage: ambiguity_study.py [--antennas 1,4] [--count N] [--seed N] [--random-sets N] [--project-only] [--pairs N]
+usage: ambiguity_study.py [--antennas 1,4] [--count N] [--seed N] [--random-sets N] [--property-sets N]
+                          [--project-only] [--jobs N] [--pairs N] [--unit-cases]
 """
 
 import argparse
+import multiprocessing
 import sys
 
 import numpy as np
@@ -47,7 +49,8 @@ def collect(antennas, mids, count, seed):
     setup.words = [[sig.midamble_word(m) for m in mids]] * 2
     tables = setup.tables()
     taps = model.window_len(setup.num_taps[0]) // 2
-    rows = {k: [] for k in ("scene", "mod", "energy", "region", "peak", "best", "no_burst", "noise")}
+    keys = ("scene", "mod", "tsc", "energy", "region", "peak", "best", "no_burst", "ambiguous", "noise")
+    rows = {k: [] for k in keys}
     for index, (_, profile, ebn0, share) in enumerate(SCENES):
         n = int(count * share)
         if profile == "cochannel":
@@ -64,9 +67,9 @@ def collect(antennas, mids, count, seed):
                 noise = gen.est_model.residual_noise(case.window_i, case.window_q, r["mid_start"] - 2 * (taps - 1),
                                                      r["modulation"], taps, setup.words[0][r["tsc"]],
                                                      setup.pinv(0, r["tsc"]), antennas)
-            for key, value in (("scene", index), ("mod", case.modulation), ("energy", energy[r["modulation"], r["tsc"]]),
-                               ("region", region), ("peak", r["peak_lag"]), ("best", r["peak_energy"]),
-                               ("no_burst", r["no_burst"]), ("noise", noise)):
+            values = (index, case.modulation, r["tsc"], energy[r["modulation"], r["tsc"]], region, r["peak_lag"],
+                      r["peak_energy"], r["no_burst"], r["ambiguous"], noise)
+            for key, value in zip(keys, values):
                 rows[key].append(value)
         setup.cases = []
     d = {k: np.array(v, dtype=np.int64) for k, v in rows.items()}
@@ -76,7 +79,12 @@ def collect(antennas, mids, count, seed):
                            for i in range(len(d["best"]))])
     d["peak_energy"] = d["energy"][np.arange(len(d["peak"])), d["peak"]]
     d["floor"] = (d["region"] * model.FLOOR_GAIN[antennas]) >> model.FLOOR_SHIFT
-    d["far"] = np.abs(np.arange(model.NUM_LAGS)[None, :] - d["peak"][:, None]) >= model.FAR_LAGS
+    d["distance"] = np.abs(np.arange(model.NUM_LAGS)[None, :] - d["peak"][:, None])
+    d["far"] = d["distance"] >= model.FAR_LAGS
+    words = setup.words[0]
+    d["sidelobe"] = np.array([[max(abs(model.sidelobe(w, k // 2)), abs(model.sidelobe(w, (k + 1) // 2)))
+                               for k in range(model.NUM_LAGS)] for w in words], dtype=np.int64)[d["tsc"][:, None],
+                                                                                                 d["distance"]]
     return d
 
 
@@ -101,6 +109,50 @@ def far_lag(d, ratio):
     return 256 * (d["energy"] * d["far"]).max(axis=1) >= ratio * d["peak_energy"]
 
 
+def sidelobe_excess(d, scale, shift, share_64):
+    """Far excess over the noise floor, share/64 of the peak lag and E* u(d)^2 >> shift, with
+    u(d) = 2 rho(d) + round(scale sqrt(d/2)) and rho(d) the larger sidelobe of the chosen
+    midamble at the two symbol shifts next to d."""
+    margin = np.floor(scale * np.sqrt(np.arange(model.NUM_LAGS) / 2.0) + 0.5).astype(np.int64)
+    u = 2 * d["sidelobe"] + margin[d["distance"]]
+    peak = d["peak_energy"][:, None]
+    far_floor = d["floor"][:, None] + ((peak * share_64) >> 6) + ((peak * u * u) >> shift)
+    return np.maximum(d["energy"] - far_floor, 0) * d["far"]
+
+
+def sidelobe_scaled(d, scale, gain, base, shift):
+    """Far excess over the noise floor and (gain E* (u(d)^2 + base)) >> shift."""
+    margin = np.floor(scale * np.sqrt(np.arange(model.NUM_LAGS) / 2.0) + 0.5).astype(np.int64)
+    u = 2 * d["sidelobe"] + margin[d["distance"]]
+    far_floor = d["floor"][:, None] + ((d["peak_energy"][:, None] * gain * (u * u + base)) >> shift)
+    return np.maximum(d["energy"] - far_floor, 0) * d["far"]
+
+
+def gain_one(d, scale, base):
+    """Summed far excess over the floor 3 E* (u(d)^2 + base) >> 13, about (rho + z sqrt(k))^2 / 683 of E*."""
+    return pick(sidelobe_scaled(d, scale, 3, base, 13), d, "sum", 9)
+
+
+def sidelobe_rule(d, scale, shift, share_64, how="sum", ratio_shift=9):
+    return pick(sidelobe_excess(d, scale, shift, share_64), d, how, ratio_shift)
+
+
+def by_lags(d, how, ratio_shift):
+    """The chosen far floor with the sum, the strongest far lag or the strongest two adjacent."""
+    return pick(sidelobe_scaled(d, 1, 3, 128, 13), d, how, ratio_shift)
+
+
+def pick(x, d, how, ratio_shift):
+    if how == "max":
+        a = x.max(axis=1)
+    elif how == "pair":
+        a = (x[:, 1:] + x[:, :-1]).max(axis=1)
+    else:
+        a = x.sum(axis=1)
+    return (a << ratio_shift) >= RATIO * d["best"]
+
+
+CHOSEN = "sidelobe x1, z 1/2, 3E*/64 (chosen)"
 RULES = (
     ("old rule, floor T, ratio/256", lambda d: far_sum(d, 0, 8)),
     ("old rule, ratio/512", lambda d: far_sum(d, 0, 9)),
@@ -108,9 +160,23 @@ RULES = (
     ("strongest far lag, 1/2 of peak", lambda d: far_lag(d, 128)),
     ("floor T + E*/8, ratio/512", lambda d: far_sum(d, 8, 9)),
     ("floor T + 5E*/32, ratio/512", lambda d: far_sum(d, 10, 9)),
-    ("floor T + 3E*/16, ratio/512 (chosen)", lambda d: far_sum(d, 12, 9)),
-    ("floor T + 3E*/16, 5 lags, ratio/512", lambda d: far_sum(d, 12, 9, 5)),
+    ("floor T + 3E*/16, ratio/512", lambda d: far_sum(d, 12, 9)),
     ("floor T + E*/4, ratio/512", lambda d: far_sum(d, 16, 9)),
+    ("sidelobe x4/3, z 1/2, no share", lambda d: sidelobe_rule(d, 1, 11, 0)),
+    ("sidelobe x4/3, z 1/2, E*/32", lambda d: sidelobe_rule(d, 1, 11, 2)),
+    ("sidelobe x4/3, z 1/2, 3E*/64", lambda d: sidelobe_rule(d, 1, 11, 3)),
+    ("sidelobe x4/3, z 1, E*/32", lambda d: sidelobe_rule(d, 2, 11, 2)),
+    ("sidelobe x1, z 1/2, E*/32", lambda d: gain_one(d, 1, 85)),
+    (CHOSEN, lambda d: gain_one(d, 1, 128)),
+    ("sidelobe x1, z 1/2, E*/16", lambda d: gain_one(d, 1, 171)),
+    ("sidelobe x1, z 3/4, 3E*/64", lambda d: gain_one(d, 1.5, 128)),
+    ("sidelobe x2/3, z 1/2, E*/16", lambda d: sidelobe_rule(d, 1, 12, 4)),
+    ("sidelobe x2/3, z 1, E*/16", lambda d: sidelobe_rule(d, 2, 12, 4)),
+    ("sidelobe x2/3, z 1, 3E*/32", lambda d: sidelobe_rule(d, 2, 12, 6)),
+    ("sidelobe x1, strongest far lag, ratio/1024", lambda d: by_lags(d, "max", 10)),
+    ("sidelobe x1, two far lags, ratio/512", lambda d: by_lags(d, "pair", 9)),
+    ("sidelobe x1, two far lags, ratio/1024", lambda d: by_lags(d, "pair", 10)),
+    ("sidelobe x1, sum or strongest/1024", lambda d: by_lags(d, "sum", 9) | by_lags(d, "max", 10)),
 )
 
 
@@ -122,10 +188,26 @@ def report(name, d, flag):
     def pct(mask):
         return 100.0 * final[mask].mean()
 
-    multipath = max(pct(scene == s) for s in MULTIPATH)
-    print(f"  {name:40s} target {pct(target):5.2f} % (GMSK {pct(target & (d['mod'] == 0)):5.2f}) "
-          f"10 dB {pct(scene == 1):4.2f} 30 dB {pct(scene == 2):4.2f} multipath {multipath:4.2f} "
-          f"co-channel {pct(scene == 7):5.1f} %")
+    multipath = [pct(scene == s) for s in MULTIPATH]
+    return (f"  {name:42s} target {pct(target):5.2f} % (GMSK {pct(target & (d['mod'] == 0)):5.2f}) "
+            f"10 dB {pct(scene == 1):4.2f} 30 dB {pct(scene == 2):4.2f} multipath {max(multipath):4.2f} "
+            f"(mean {np.mean(multipath):4.2f}) co-channel {pct(scene == 7):5.1f} %")
+
+
+def study(task):
+    """Every rule's figures for one build and one set, as lines of text."""
+    antennas, name, mids, count, seed = task
+    side = max(sig.far_response(m) for m in mids)
+    lines = [f"{antennas} antennas, {name} midambles (far response {side:.3f})"]
+    d = collect(antennas, mids, count, seed)
+    for rule, fn in RULES:
+        flag = fn(d)
+        if rule == CHOSEN:
+            differ = int(np.sum((flag & ~d["no_burst"].astype(bool)) != d["ambiguous"].astype(bool)))
+            if differ:
+                lines.append(f"  MISMATCH: {rule} differs from the model's decision on {differ} jobs")
+        lines.append(report(rule, d, flag))
+    return "\n".join(lines)
 
 
 def pair_table(antennas, mids, count, seed, delays=(3, 5, 7, 8, 10, 12, 14, 16), powers=(0, -3, -6, -10)):
@@ -166,15 +248,49 @@ def pair_table(antennas, mids, count, seed, delays=(3, 5, 7, 8, 10, 12, 14, 16),
         print(f"  {delay:5d} " + " ".join(f"{v:8.1f}%" for v in row))
 
 
+def unit_cases(antennas):
+    """The model's final flags on the cases of the unit's co-channel and target tests, drawn as
+    their generator draws them, by category."""
+    print(f"{antennas} antennas, cases of the unit tests")
+    for mode, count in (("cochannel", 1600), ("target", 6000)):
+        setup = gen.Setup(antennas, 1)
+        if mode == "cochannel":
+            gen.mode_cochannel(setup, count)
+        else:
+            gen.mode_target(setup, count, 3)
+        tables = setup.tables()
+        flagged = np.zeros(len(setup.categories), dtype=int)
+        empty = np.zeros(len(setup.categories), dtype=int)
+        total = np.zeros(len(setup.categories), dtype=int)
+        for case in setup.cases:
+            job = model.Job(case.nominal, case.half, case.bank, case.window_i, case.window_q)
+            r = model.decide(job, tables, setup.ratios[0], setup.ratios[1], antennas)
+            no_burst, ambiguous = gen.final_decision(setup, case, r)
+            total[case.category] += 1
+            flagged[case.category] += ambiguous
+            empty[case.category] += no_burst
+        for k, (name, _, _) in enumerate(setup.categories):
+            print(f"  {name:58s} {total[k]:5d} flagged {100.0 * flagged[k] / total[k]:6.2f} % "
+                  f"found empty {100.0 * empty[k] / total[k]:6.2f} %")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--antennas", default="1,4")
     parser.add_argument("--count", type=int, default=4000, help="target bursts per set")
     parser.add_argument("--seed", type=int, default=5)
-    parser.add_argument("--random-sets", type=int, default=4)
+    parser.add_argument("--random-sets", type=int, default=4, help="sets of uniformly random sequences")
+    parser.add_argument("--property-sets", type=int, default=2, help="random sets drawn within the set property")
+    parser.add_argument("--jobs", type=int, default=1, help="builds and sets run side by side")
     parser.add_argument("--pairs", type=int, default=0, help="pairs per cell of the co-channel table instead")
     parser.add_argument("--project-only", action="store_true", help="the project's midambles alone")
+    parser.add_argument("--unit-cases", action="store_true", help="the unit tests' co-channel and target cases instead")
     args = parser.parse_args()
+
+    if args.unit_cases:
+        for antennas in (int(a) for a in args.antennas.split(",")):
+            unit_cases(antennas)
+        return 0
 
     if args.pairs:
         for antennas in (int(a) for a in args.antennas.split(",")):
@@ -183,16 +299,17 @@ def main():
 
     sets = [("project", sig.project_midambles()), ("unit testbench", sig.search_midambles(gen.MIDAMBLE_SEEDS[0]))]
     sets += [(f"uniform random {k + 1}", uniform_set(k + 1)) for k in range(args.random_sets)]
+    sets += [(f"random within the property {k + 1}", sig.random_midambles(100 + k)) for k in range(args.property_sets)]
     if args.project_only:
         sets = sets[:1]
-    for antennas in (int(a) for a in args.antennas.split(",")):
-        for name, mids in sets:
-            side = max(sig.far_response(m) for m in mids)
-            print(f"{antennas} antennas, {name} midambles (far response {side:.3f})")
-            d = collect(antennas, mids, args.count, args.seed)
-            for rule, fn in RULES:
-                report(rule, d, fn(d))
-    return 0
+    tasks = [(int(a), name, mids, args.count, args.seed) for a in args.antennas.split(",") for name, mids in sets]
+    if args.jobs > 1:
+        with multiprocessing.Pool(args.jobs) as pool:
+            results = pool.map(study, tasks, chunksize=1)
+    else:
+        results = [study(t) for t in tasks]
+    print("\n".join(results))
+    return int(any("MISMATCH" in r for r in results))
 
 
 if __name__ == "__main__":

@@ -14,7 +14,9 @@ NUM_TSC = 8
 ADDR_MASK = 511
 NOBURST_SHIFT = {1: 8, 4: 9}  # pre-screen: 2^shift * best excess window against ratio * region energy
 FAR_LAGS = 14  # far excess starts 7 symbols from the peak
-FAR_PEAK_SHIFTS = (3, 4)  # far floor: noise floor + (E* >> 3) + (E* >> 4), E* the peak lag energy
+FAR_FLOOR_GAIN = 3  # far floor: noise floor + (3 E* (u(d)^2 + 128)) >> 13, E* the peak lag energy
+FAR_FLOOR_BASE = 128
+FAR_FLOOR_SHIFT = 13
 AMBIGUITY_SHIFT = 9  # 2^9 A >= ratio * M*
 FLOOR_SHIFT = 10
 FLOOR_GAIN = {1: 69, 4: 35}  # noise floor per lag, E_R * gain / 2^10, by antenna count
@@ -66,6 +68,27 @@ def log_db(x):
     step = DB_TABLE[index + 1] - DB_TABLE[index]
     fine = lead * DB_PER_OCTAVE + DB_TABLE[index] + ((step * frac) >> 16) + (1 << 9)
     return fine >> 10
+
+
+def sidelobe(word, shift):
+    """Aperiodic autocorrelation of a 26-bit midamble word at a shift in symbols."""
+    overlap = REF_LEN - shift
+    if overlap <= 0:
+        return 0
+    differ = (word ^ (word >> shift)) & ((1 << overlap) - 1)
+    return overlap - 2 * bin(differ).count("1")
+
+
+def data_margin(distance):
+    """Z(d) = round(sqrt(d / 2)) for a lag distance d of 14 to 45."""
+    return 3 + int(distance >= 25) + int(distance >= 41)
+
+
+def sidelobe_factor(word, distance):
+    """u(d)^2 with u(d) = 2 max(|R(floor(d/2))|, |R(ceil(d/2))|) + Z(d)."""
+    level = max(abs(sidelobe(word, distance // 2)), abs(sidelobe(word, (distance + 1) // 2)))
+    u = 2 * level + data_margin(distance)
+    return u * u
 
 
 def noise_floor(region_energy, antennas):
@@ -173,11 +196,18 @@ def decide(job, tables, noburst_ratio, ambiguity_ratio, antennas, lag_energy=Non
 
     no_burst = (best_win << NOBURST_SHIFT[antennas]) <= noburst_ratio * region_energy
 
-    # Far excess over a floor raised by a share of the peak, which holds the burst's own
-    # sidelobes on every antenna alike
-    far_floor = floor + (peak >> FAR_PEAK_SHIFTS[0]) + (peak >> FAR_PEAK_SHIFTS[1])
-    far = np.abs(np.arange(NUM_LAGS) - peak_lag) >= FAR_LAGS
-    other = int(np.sum(np.maximum(e[far] - far_floor, 0)))
+    # Far excess over a floor that follows the chosen midamble's own sidelobe at each
+    # distance from the peak, because a single path puts its sidelobes on every antenna alike
+    word = tables.midambles[bank][tsc]
+    far_floor = np.zeros(NUM_LAGS, dtype=np.int64)
+    other = 0
+    for lag in range(NUM_LAGS):
+        distance = abs(lag - peak_lag)
+        if distance < FAR_LAGS:
+            continue
+        factor = FAR_FLOOR_GAIN * (sidelobe_factor(word, distance) + FAR_FLOOR_BASE)
+        far_floor[lag] = floor + ((peak * factor) >> FAR_FLOOR_SHIFT)
+        other += max(int(e[lag]) - int(far_floor[lag]), 0)
     ambiguous = (not no_burst) and ((other << AMBIGUITY_SHIFT) >= ambiguity_ratio * best_win)
 
     return {
