@@ -143,12 +143,18 @@ Fixed point
    * - window sums M, W
      - 38 bits
      - sum of X or E over a window of lags
-   * - far floor T_F
+   * - sidelobe R(k)
+     - signed 6 bits
+     - ``(26 − k) − 2 popcount((w ⊕ (w >> k)) ∧ (2^(26−k) − 1))``, k = 7 to 23, at most 19 in magnitude
+   * - far factor V
+     - 13 bits
+     - ``3 (u² + 128)`` with ``u = 2ρ + Z``, ρ at most 19 and Z at most 5, so V is at most 5,931
+   * - far floor T_F(d)
      - 34 bits
-     - ``T + (E* >> 3) + (E* >> 4)``, below 2\ :sup:`32` because T is below 2\ :sup:`29` and E* below 2\ :sup:`33`
+     - ``T + ((E* · V) >> 13)``, a 46-bit product, below 2\ :sup:`33` because T is below 2\ :sup:`29`, E* below 2\ :sup:`33` and V below 0.73 · 2\ :sup:`13`
    * - far excess A
      - 40 bits
-     - sum of ``max(E(l) − T_F, 0)`` over up to 32 lags, at most 38 bits
+     - sum of ``max(E(l) − T_F(d), 0)`` over up to 32 lags, at most 38 bits
    * - ambiguity products
      - 49 bits
      - ``512 A`` and ``ambiguity_ratio · M*`` (at most 46 bits), exact, nothing saturates
@@ -205,8 +211,9 @@ The window length is ``D = 2L`` lags, with L the NUM_TAPS of the job's bank and 
 - **Peak.** l* is the first lag of maximum E(r*, t*, l) for l from s* to s* + D − 1.
 - **Fit.** For 0 < l* < 45 the log energies ``Λ(l) = log_db(max(E(r*, t*, l), 1))`` are taken in 1/64 dB by the common log unit (``pyr_log2db``, 64-entry table with linear interpolation). ``a = max(Λ(l*) − Λ(l* − 1), 0)`` and ``b = max(Λ(l*) − Λ(l* + 1), 0)``. If a + b > 0, ``q = floor((256 |a − b| + (a + b)) / (2 (a + b)))`` and ``frac = q`` when a ≥ b, else ``−q``. Otherwise, and at l* = 0 or 45, frac = 0. The division is done by the sequential divider.
 - **No burst.** The job has no burst when ``2^k M* ≤ noburst_ratio · E_R``, with k = 8 when NumAnt is 1 and k = 9 when NumAnt is 4. This is a pre-screen that removes only windows that are clearly empty. A job that passes it goes to the channel estimator, which decides on M* against the residual noise of its own fit (Channel estimator, Presence decision).
-- **Far floor.** ``T_F = T + (E* >> 3) + (E* >> 4)`` with ``E* = E(r*, t*, l*)``, the noise floor and 3/16 of the peak lag energy.
-- **Far excess.** ``A = Σ max(E(r*, t*, l) − T_F, 0)`` over the lags with ``|l − l*| ≥ 14``. The distance is 7 symbols whatever L, so that a channel of up to 5 symbols of delay spread never reaches the far lags, even in a bank with a short window.
+- **Sidelobes.** w is the 26-bit midamble word of t* in the job's bank, bit j being reference symbol j. Its aperiodic autocorrelation at a shift of k symbols is ``R(k) = (26 − k) − 2 · popcount((w ⊕ (w >> k)) ∧ (2^(26−k) − 1))``, the number of equal minus the number of unequal symbol pairs k apart.
+- **Far floor.** A lag l at distance ``d = |l − l*| ≥ 14`` has the floor ``T_F(d) = T + ((E* · 3 (u(d)² + 128)) >> 13)`` with ``E* = E(r*, t*, l*)``. Here ``u(d) = 2ρ(d) + Z(d)``, ``ρ(d) = max(|R(⌊d/2⌋)|, |R(⌈d/2⌉)|)``, and ``Z(d) = round(√(d/2))``, which is 3 for d = 14 to 24, 4 for d = 25 to 40 and 5 for d = 41 to 45. The floor is thus about ``(ρ + Z/2)² / 683`` of E* on top of T and 3/64 of E*.
+- **Far excess.** ``A = Σ max(E(r*, t*, l) − T_F(|l − l*|), 0)`` over the lags with ``|l − l*| ≥ 14``. The distance is 7 symbols whatever L, so that a channel of up to 5 symbols of delay spread never reaches the far lags, even in a bank with a short window.
 - **Ambiguous.** The job is ambiguous when it is not no-burst and ``512 A ≥ ambiguity_ratio · M*``. The ratio thus spans 0 to 255/512 of M* in steps of 1/512. At 0 every job that is not no-burst is ambiguous. M* = 0 always makes a job no-burst, so it is never ambiguous.
 
 Why these rules
@@ -217,7 +224,7 @@ Why these rules
 - The parabola on lag energy has a bias of up to 13/256 sample for this pulse at Eb/N0 30 dB (1,000 bursts, one antenna, worst near 3/8 and 5/8 of a sample). The parabola on log energy (Gaussian fit) has a bias of at most 3.3/256 sample over the fractional range at 30 dB and at most 1.7/256 at 3 dB. Interpolating the complex correlation of each antenna at 1/8-sample steps with 4- to 8-tap windowed-sinc filters gave a larger spread at 3 dB (GMSK standard deviation 52 to 63 against 50 in 1/256 sample), and smoothing across lags with the pulse shape gained at most 2/256.
 - The final no-burst decision is the channel estimator's (Channel estimator, Presence decision), which tests M* against the residual noise of its fit and, at a strict threshold, against the region energy. The unit's own rule is a pre-screen two octaves below the one it used when it decided alone (k = 6 and 7), so that it passes every burst of the target to the estimator (it rejected none of the 1,000 bursts of ``sync_rate_single_a1`` or of ``_a4``). Its figures as the only decision follow.
 - The no-burst rule compares the decision metric M* with the region energy. At a false-alarm rate of 0.5% with one antenna, the plain window would miss 17% of single-path bursts and the excess window with a floor of 2μ 2.2%, against 0.95% for M* with 4μ. No statistic we tried (plain window, excess windows with floors of 1μ to 4μ, excess summed over the whole pass) missed fewer than 16% of two_path or 29% of urban6 bursts with one antenna at that false-alarm rate.
-- The far excess measures what lies outside the burst's own channel around its peak. A window-based second-best statistic could not be placed beside a burst near either end of the 46 lags, and it depended on where ties placed the best window. Its floor is raised by a share of the peak because on a single path the burst's own data and midamble sidelobes reach every antenna through the same channel, so with four antennas their energy still spreads like one antenna's and a floor of 2μ leaves much of it. The choice of the share is under `Ambiguity rule`_.
+- The far excess measures what lies outside the burst's own channel around its peak. A window-based second-best statistic could not be placed beside a burst near either end of the 46 lags, and it depended on where ties placed the best window. Its floor is raised in proportion to the peak because on a single path the burst's own data and midamble sidelobes reach every antenna through the same channel, so with four antennas their energy still spreads like one antenna's and a floor of 2μ leaves much of it. The floor follows the chosen midamble's own sidelobe at each distance, for the reasons under `Ambiguity rule`_.
 
 Limits of the rules
 ^^^^^^^^^^^^^^^^^^^
@@ -225,7 +232,7 @@ Limits of the rules
 - With one antenna the timing spread of GMSK bursts at Es/N0 3 dB is 47 to 49/256 sample (standard deviation), so 0.8 to 1.2% of them land beyond half a sample whatever the thresholds. At 30 dB the spread is 10/256, so the loss is noise, not bias. No estimator from the channel estimator's LS taps did better (Channel estimator, Timing from the LS taps).
 - With one antenna, multipath bursts at 3 dB spread their energy over several lags. When the unit decided alone, 2.6% (late5) to 32% (urban6) of them fell below the no-burst threshold that holds false alarms under 1%. After the channel estimator's presence decision 14.4% of urban6 bursts are still lost (Channel estimator, Presence decision).
 - A same-midamble burst less than 7 symbols from the peak lies inside the burst's own channel span and is never flagged (0% at 3 and 5 symbols in the table below). The channel estimate then fits the sum of both channels, and the interferer shows only in the record's training-symbol errors and EVM.
-- With one antenna the cross term of two equal-power same-midamble bursts (the other burst's data and midamble sidelobes against the reference) moves the weaker peak by up to about 40% in amplitude, and the correlator sees a signal-to-interference ratio of 0 dB. In 27 to 41% of such pairs 8 to 16 symbols apart the weaker peak does not rise enough above the floor to be flagged.
+- With one antenna the cross term of two equal-power same-midamble bursts (the other burst's data and midamble sidelobes against the reference) moves the weaker peak by up to about 40% in amplitude, and the correlator sees a signal-to-interference ratio of 0 dB. In 25 to 30% of such pairs 8 to 16 symbols apart the weaker peak does not rise enough above the far floor to be flagged.
 
 Loop gating
 ~~~~~~~~~~~
@@ -243,7 +250,8 @@ Implementation
 - The floor is formed the cycle after the job starts, by a constant multiply of E_R. The correlator's first lag energy comes more than 50 cycles later.
 - The lag energies enter the decision block through one more register stage, which also forms X. The pass stream keeps two running window sums, one of X for M(r, t) and one of E for the placement start of that pass. The energy leaving a window is taken from the history of plain energies and its excess formed again, so no second history is kept.
 - At the end of each pass its M and its placement start are compared with the best so far (strictly greater wins, so ties keep the earlier rotation and TSC), and the plain energies of a better pass are kept.
-- After the last pass the kept energies are scanned twice, one lag per cycle. The first scan finds l* and its neighbours inside the placement window, and forms 3/16 of each new peak beside it. The far floor is added in the cycle between the scans. The second scan sums A over the far lags.
+- After the last pass the kept energies are scanned twice, one lag per cycle. The first scan finds l* and its neighbours inside the placement window. The second scan forms the far floor of each lag and sums A over the far lags.
+- The far floor is formed in a pipeline that runs beside the second scan's energy read. From the scan lag and l* the distance d gives the shifts ⌊d/2⌋ and ⌈d/2⌉. Each sidelobe R(k) is the XOR of w with itself shifted, masked and counted, and the two R of a lag are compared to give ρ. Z(d) comes from two compares on d, u² from a 6-bit squarer, and V from one adder (``2 (u² + 128) + (u² + 128)``). A 34 × 13-bit multiplier forms ``E* · V``, whose upper bits are added to T. The scan still takes one lag per cycle, and the pipeline adds its depth once per job, a few cycles against a budget of 4,000. The near lags go through the same path and their term is forced to zero.
 - The three energies around l* go through ``pyr_log2db`` (34-bit input, 1/64 dB out, 6 cycles) on three cycles, and the fit divides with the sequential divider at 24 bits.
 - The two ratio products are formed by shift and add while the fit runs. The far excess is compared with the ambiguity product shifted left by 9, as a 49-bit compare.
 
@@ -621,31 +629,31 @@ The detection target is met with four antennas on single path, at the edges and 
 No-burst and ambiguity
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The flag is specified for an equal-power burst at a delay of 8 symbols or more: at least 99.5% of such pairs at Eb/N0 10 dB must be flagged, and at most 0.5% of the bursts of the detection target. ``sync_cochannel_*`` measures the pairs with 800 pairs beside 800 single-path and multipath bursts at 3 dB. ``sync_target_*`` measures the target with 3,000 bursts of the project's own midambles and 3,000 of a set drawn at random within the property under `Ambiguity rule`_. All figures are after the channel estimator's presence decision.
+The flag is specified for an equal-power burst at a delay of 8 symbols or more: at least 99.5% of such pairs at Eb/N0 10 dB must be flagged, and at most 0.5% of the bursts of the detection target. ``sync_cochannel_*`` measures the pairs with 800 pairs beside 800 single-path and multipath bursts at 3 dB. ``sync_target_*`` measures the target with 3,000 bursts of the project's own midambles and 3,000 of a set drawn at random within the property under `Ambiguity rule`_. All figures are after the channel estimator's presence decision. The table gives the bit-exact model's decisions on the cases of these tests, drawn as their generator draws them (``make sync-ambiguity-study SYNC_AMBIGUITY_ARGS=--unit-cases``). These are model figures. The testbench measures the same cases on the unit.
 
 .. list-table::
    :header-rows: 1
    :widths: 50 15 15 20
 
-   * - case
+   * - case (model)
      - MON4
      - MON1
      - target
    * - equal-power pairs 8 to 16 symbols apart, 10 dB, flagged (800)
-     - 98.1%
-     - 56.1%
+     - 99.6%
+     - 74.3%
      - at least 99.5%
    * - single-path and multipath bursts at 3 dB, flagged (800)
-     - 0.0%
+     - 0.12%
      - 0.0%
      - at most 0.5%
    * - detection target, project's midambles, flagged (3,000)
-     - 0.17%
-     - 0.20%
+     - 0.13%
+     - 0.13%
      - at most 0.5%
    * - detection target, random set, flagged (3,000)
-     - 0.07%
-     - 0.13%
+     - 0.03%
+     - 0.17%
      - at most 0.5%
 
 The next table gives the percentage of pairs flagged ambiguous against the relative power and the delay of a co-channel burst with the same midamble, modulation and TSC (bit-exact model, reset values, the testbench's midambles, ``make sync-ambiguity-study SYNC_AMBIGUITY_ARGS="--pairs 250"``). Both bursts are single-path with their own random phase and direction and lie within ±8 symbols. The first burst is at Eb/N0 10 dB and the second at the relative power given, 250 pairs per cell.
@@ -681,81 +689,83 @@ The next table gives the percentage of pairs flagged ambiguous against the relat
      - 0.0%
      - 0.0%
    * - 7
-     - 95.2%
-     - 6.4%
+     - 98.0%
+     - 46.8%
+     - 1.2%
      - 0.4%
-     - 0.0%
-     - 51.6%
-     - 7.2%
-     - 0.0%
-     - 0.0%
-   * - 8
-     - 98.8%
-     - 13.6%
-     - 0.8%
-     - 0.0%
-     - 56.0%
-     - 14.0%
-     - 0.0%
-     - 0.0%
-   * - 10
-     - 97.2%
-     - 13.2%
+     - 73.6%
+     - 25.6%
      - 1.2%
      - 0.0%
-     - 54.4%
-     - 14.0%
-     - 0.0%
-     - 0.0%
-   * - 12
-     - 96.4%
-     - 21.2%
-     - 0.8%
-     - 0.0%
-     - 54.0%
-     - 18.0%
-     - 0.8%
-     - 0.0%
-   * - 14
-     - 95.6%
-     - 20.8%
-     - 0.8%
-     - 0.0%
-     - 51.2%
-     - 17.6%
-     - 3.6%
-     - 0.0%
-   * - 16
-     - 94.0%
-     - 20.0%
-     - 2.0%
-     - 0.0%
-     - 53.6%
-     - 21.2%
+   * - 8
+     - 99.6%
+     - 85.2%
      - 2.8%
      - 0.0%
+     - 75.2%
+     - 32.8%
+     - 2.8%
+     - 0.0%
+   * - 10
+     - 98.8%
+     - 76.8%
+     - 3.2%
+     - 0.8%
+     - 72.0%
+     - 35.2%
+     - 2.8%
+     - 0.0%
+   * - 12
+     - 99.2%
+     - 86.4%
+     - 6.0%
+     - 1.2%
+     - 71.6%
+     - 33.2%
+     - 2.8%
+     - 0.0%
+   * - 14
+     - 98.8%
+     - 76.0%
+     - 5.2%
+     - 0.4%
+     - 69.2%
+     - 33.2%
+     - 6.0%
+     - 0.0%
+   * - 16
+     - 99.6%
+     - 78.8%
+     - 5.6%
+     - 1.2%
+     - 79.2%
+     - 38.4%
+     - 8.0%
+     - 0.4%
 
-With one antenna 21.5% of the pairs are also found empty by the channel estimator, because each burst sees the other at 0 dB and a pair that is not flagged meets the stricter region test.
+With one antenna 16.1% of the test's pairs are also found empty by the channel estimator, because each burst sees the other at 0 dB and a pair that is not flagged meets the stricter region test.
 
 Ambiguity rule
 ^^^^^^^^^^^^^^
 
-On a single path the lag energy k symbols from the peak holds the burst's own midamble sidelobe, shaped by the pulse, and the data under the rest of the reference. Both reach every antenna through the same channel, so their share of E* does not fall with the number of antennas, and the sidelobes of the loaded set sit at fixed distances from the peak. The far floor therefore carries 3/16 of E* on top of the noise floor.
+On a single path the lag energy d lags from the peak holds the burst's own midamble sidelobe and the data under the shifted reference. At a shift of k = d/2 symbols the reference meets the midamble over 26 − k symbols, which give R(k), and the data over the other k, whose sum has a variance of about k at unit symbol power. Both are shaped by the pulse, an odd d falling between two symbol shifts. Both also reach every antenna through the same channel, so their share of E* does not fall with the number of antennas. The far floor follows this response. Its sidelobe term is about ``(ρ + Z/2)² / 683`` of E*, close to the ``(R + √k / 2)² / 676`` of a path whose data add half a standard deviation to the sidelobe. The constant 3/64 of E* on top holds the noise cross terms and the sidelobes of the other paths of a multipath channel, which sit at other distances from the peak. Where the set has no sidelobe the floor is 0.05 to 0.06 of E* above T, against 3/16 for a flat floor, so the second burst of a pair is flagged unless it lands on one of the set's large sidelobes.
 
-The limit relies on one property of the loaded set. For each sequence, a noise-free burst that carries the midamble alone, through the pulse and the channelizer's default prototype (modelled by the testbench's 140 kHz receive filter), at every timing offset over one sample, must put at most 0.20 of E* on any lag 7 symbols or more from the peak. The project's own set reaches 0.188 (TSC 0, from its sidelobe of 10 at 16 symbols), and the testbench's set 0.103. ``sync_signal.far_response`` computes the figure, and the testbench draws its random set within it. The limit is a measured result for sets within the property and is not derived from it: the 3/16 leaves little room for the data under the reference at the worst offsets. A set outside it has no bound, and one whose sequences have aperiodic sidelobes of 12 to 14 at 8 symbols puts about 0.3 of E* on a far lag and is flagged far above the limit.
+The limit relies on one property of the loaded set. For each sequence, a noise-free burst that carries the midamble alone, through the pulse and the channelizer's default prototype (modelled by the testbench's 140 kHz receive filter), at every timing offset over one sample, must put at most 0.20 of E* on any lag 7 symbols or more from the peak. The project's own set reaches 0.188 (TSC 0, from its sidelobe of 10 at 16 symbols), and the testbench's set 0.103. ``sync_signal.far_response`` computes the figure, and the testbench draws its random set within it. The limit is a measured result for sets within the property and is not derived from it. Because the floor follows each set's own sidelobes, two sets of uniformly random sequences beyond the property (0.258 and 0.273) stayed within the limit as well (at most 0.27% of their target bursts flagged), but sets outside the property have not been qualified.
 
-We compared rules on the bit-exact model through the presence decision (``make sync-ambiguity-study``). Scenes: the detection target (single path, delay uniform within ±8 symbols, offset within ±1 kHz, random TSC, both modulations, Eb/N0 3 dB, 4,000 bursts per set and build), single path at 10 and 30 dB (1,000 each), two_path, urban6, weak_lead and late5 at 3 dB (400 each), and equal-power same-midamble pairs 8 to 16 symbols apart at 10 dB (1,600). Sets: the project's, the testbench's and four sets of eight uniformly random sequences (far response 0.16 to 0.27). Candidates:
+We compared rules on the bit-exact model through the presence decision (``make sync-ambiguity-study``). Scenes: the detection target (single path, delay uniform within ±8 symbols, offset within ±1 kHz, random TSC, both modulations, Eb/N0 3 dB, 4,000 bursts per set and build), single path at 10 and 30 dB (1,000 each), two_path, urban6, weak_lead and late5 at 3 dB (400 each), and equal-power same-midamble pairs 8 to 16 symbols apart at 10 dB (1,600). Sets: the project's, the testbench's, two random sets drawn within the property (far response 0.157 and 0.189) and four sets of eight uniformly random sequences (0.16 to 0.27). Candidates:
 
 - the old rule (floor T, ``256 A ≥ ratio · M*``) and the same at 1/512,
 - a far floor of 1.4 to 2.9 μ (G 50 to 100) instead of T,
 - the largest far sum over 3 to 8 consecutive lags against M*,
 - the strongest far lag against E*,
 - the largest far window against the same window around the peak, on excess and on plain energy,
-- the far floor raised by κ·E* (κ = 0 to 1/2), summed or windowed, against M* or E*.
+- the far floor raised by a flat κ·E* (κ = 0 to 1/2), summed or windowed, against M* or E*,
+- the far floor that follows the sidelobes, ``(ρ + z√k)²`` at 2/3, 1 and 4/3 of E*/676 with z = 1/2 to 1, plus 0 to 3/32 of E*,
+- with the chosen floor, the strongest far excess against M*/1024 and the largest excess of two adjacent far lags against M*/512 and M*/1024, alone or beside the sum.
 
-Raising the floor by a share of E* was the only family that met the limit on every set, and it lost the fewest co-channel flags. Windows of 3 to 5 lags gave the same figures as the plain sum once the floor holds the peak term, so the sum was kept. κ = 5/32 gave 0.31% to 0.55% in runs of 8,000 bursts of the project's set with four antennas, κ = 3/16 0.19% to 0.25%.
+A flat κ·E* was the only family of the first six that met the limit on every set, and the project's set needed κ = 3/16, which cost co-channel flags against the floor T alone. The floors that follow the sidelobes met the limit on every set in all their variants, and they trade co-channel flags against multipath flags through z and the constant term. Of the variants that flagged at least as many pairs as the floor T alone in the project set's larger run with four antennas and kept every target figure under 0.3%, gain 1, z = 1/2 and 3/64 of E* flagged the most pairs with one antenna. With one antenna the strongest far excess against M*/1024 flags more pairs (78.1% against 72.4% on the project's set) but 0.47% of the target and up to 1.5% of a multipath profile. Two adjacent lags against M*/512 flag fewer multipath bursts (0.75% against 1.25% on the project's set with four antennas) and fewer pairs (97.9% against 98.1%). Against M*/1024 they flag more pairs and up to 0.80% of the target. The sum was therefore kept.
 
-Flagged ambiguous on 4,000 target bursts per set (``make sync-ambiguity-study``), old rule against the chosen one, in per cent (multipath the worst of the four profiles, co-channel after the presence decision):
+Flagged ambiguous on 4,000 target bursts per set (``make sync-ambiguity-study``), in per cent, each cell giving the floor T alone (``256 A ≥ ratio · M*``), the flat floor T + 3E*/16 and the present far floor in that order (multipath the worst of the four profiles, co-channel after the presence decision):
 
 .. list-table::
    :header-rows: 1
@@ -767,88 +777,114 @@ Flagged ambiguous on 4,000 target bursts per set (``make sync-ambiguity-study``)
      - multipath
      - co-channel
    * - project, MON4
-     - 1.32, 0.30
-     - 1.58, 0.44
-     - 1.60 and 1.10, 0.20 and 0.30
-     - 2.00, 0.50
-     - 98.4, 96.8
+     - 1.32, 0.30, 0.25
+     - 1.58, 0.44, 0.34
+     - 1.60 and 1.10, 0.20 and 0.30, 0.10 and 0.30
+     - 2.00, 0.50, 1.25
+     - 98.4, 96.8, 98.1
    * - project, MON1
-     - 0.62, 0.35
-     - 0.91, 0.61
-     - 0.10 and 0.10, 0 and 0
-     - 0.75, 0.50
-     - 68.7, 58.3
+     - 0.62, 0.35, 0.27
+     - 0.91, 0.61, 0.56
+     - 0.10 and 0.10, 0 and 0, 0 and 0
+     - 0.75, 0.50, 1.00
+     - 68.7, 58.3, 72.4
    * - testbench set, MON4
-     - 0, 0
-     - 0, 0
-     - 0, 0
-     - 0.50, 0
-     - 98.4, 97.6
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0.50, 0, 0.50
+     - 98.4, 97.6, 99.2
    * - testbench set, MON1
-     - 0, 0
-     - 0, 0
-     - 0, 0
-     - 0, 0
-     - 67.9, 55.7
-   * - four random sets, MON4
-     - 0.22 to 1.62, 0 to 0.05
-     - 0.34 to 1.33, 0 to 0.10
-     - up to 1.70, up to 0.10
-     - up to 2.75, up to 0.25
-     - 96.5 to 98.2, 95.2 to 97.0
-   * - four random sets, MON1
-     - 0.10 to 0.43, 0.05 to 0.18
-     - 0.20 to 0.86, 0.10 to 0.35
-     - up to 0.30, up to 0.10
-     - up to 1.25, up to 0.75
-     - 65.2 to 68.0, 55.6 to 58.0
+     - 0, 0, 0
+     - 0, 0, 0
+     - 0, 0, up to 0.10
+     - 0, 0, 0.25
+     - 67.9, 55.7, 75.1
+   * - two random sets within the property, MON4
+     - 0.20 to 0.73, 0 to 0.10, 0.03 to 0.15
+     - 0.25 to 0.99, 0 to 0.20, 0.05 to 0.30
+     - up to 0.90, 0, up to 0.10
+     - up to 1.25, up to 0.25, 0.50
+     - 96.9 to 98.4, 96.0 to 97.2, 98.0 to 98.9
+   * - two random sets within the property, MON1
+     - 0.12 to 0.30, 0.05 to 0.15, 0.05 to 0.18
+     - 0.20 to 0.61, 0.10 to 0.30, 0.10 to 0.35
+     - up to 0.30, 0, up to 0.10
+     - up to 1.25, up to 0.75, up to 1.50
+     - 65.2 to 67.4, 54.6 to 57.9, 70.6 to 73.1
+   * - four uniformly random sets, MON4
+     - 0.22 to 1.62, 0 to 0.05, 0.05 to 0.15
+     - 0.34 to 1.33, 0 to 0.10, 0.10 to 0.20
+     - up to 1.70, up to 0.10, up to 0.30
+     - up to 2.75, up to 0.25, up to 2.00
+     - 96.5 to 98.2, 95.2 to 97.0, 97.6 to 99.2
+   * - four uniformly random sets, MON1
+     - 0.10 to 0.43, 0.05 to 0.18, 0.10 to 0.27
+     - 0.20 to 0.86, 0.10 to 0.35, 0.20 to 0.56
+     - up to 0.30, up to 0.10, up to 0.10
+     - up to 1.25, up to 0.75, up to 0.75
+     - 65.2 to 68.0, 55.6 to 58.0, 70.5 to 73.9
 
 A larger run of the project's set (20,000 target bursts per build, 2,000 per multipath profile, 8,000 pairs, ``SYNC_AMBIGUITY_COUNT=20000 SYNC_AMBIGUITY_ARGS="--project-only --seed 9"``) gave:
 
 .. list-table::
    :header-rows: 1
 
-   * - build
+   * - build, far floor
      - target
      - 95% upper bound
      - GMSK
      - 10 dB, 30 dB
      - multipath
      - co-channel
-   * - MON4, old rule
+   * - MON4, floor T
      - 1.23%
-     - 
+     -
      - 1.53%
      - 1.40%, 1.26%
      - 2.40%
      - 97.7%
-   * - MON4
+   * - MON4, T + 3E*/16
      - 0.30%
      - 0.37%
      - 0.45%
      - 0.20%, 0.30%
      - 0.65%
      - 96.2%
-   * - MON1, old rule
+   * - MON4
+     - 0.15%
+     - 0.21%
+     - 0.25%
+     - 0.12%, 0.08%
+     - 1.10%
+     - 97.9%
+   * - MON1, floor T
      - 0.57%
-     - 
+     -
      - 0.97%
      - 0.26%, 0.36%
      - 0.95%
      - 67.9%
-   * - MON1
+   * - MON1, T + 3E*/16
      - 0.29%
      - 0.36%
      - 0.51%
      - 0.08%, 0.12%
      - 0.45%
      - 57.1%
+   * - MON1
+     - 0.22%
+     - 0.29%
+     - 0.43%
+     - 0.04%, 0.08%
+     - 0.50%
+     - 72.7%
 
 Limits of the ambiguity rule:
 
-- The limit applies to the target's bursts of both modulations together. GMSK alone is flagged on 0.45% (MON4) and 0.51% (MON1) of the project set's bursts.
-- The same-midamble pairs are flagged less often than with a floor of T alone: on the testbench's set 97.6% against 98.4% (MON4) and 55.7% against 67.9% (MON1) in the model. No rule we tried kept those figures and met the limit on the project's set. On a single path at 3 dB the lag energy at the 16-symbol sidelobe, with the data under the other 16 reference symbols, reaches 0.4 to 0.7 of E*, while the second burst of a pair at 10 dB, with the first burst's data under it, can fall to 0.3 of E*.
-- With the project's set a multipath profile is flagged on up to 0.65% of its bursts (MON4).
+- The limit applies to the target's bursts of both modulations together. GMSK alone is flagged on 0.25% (MON4) and 0.43% (MON1) of the project set's bursts in the larger run, and on up to 0.56% (MON1) in the runs of 4,000.
+- The pairs stay below the target of 99.5%. With four antennas the project's set is flagged about as often as with the floor T alone (97.9% against 97.7% in the larger run, 98.1% against 98.4% in the run of 4,000), because all eight of its sequences have a sidelobe of 10 at 16 symbols, where the floor rises to about 0.26 of E*. With one antenna 25 to 30% of the pairs are not flagged, because the cross term of the two bursts hides the weaker peak.
+- A multipath profile is flagged on up to 1.1% of its bursts with the project's set (MON4, larger run), and on up to 2.0% with one of the uniformly random sets, against 0.65% and 0.25% with the flat floor. The sidelobes of a weaker path sit at distances from the peak where the floor follows the stronger path's sidelobes.
 
 Not tested here
 ~~~~~~~~~~~~~~~
