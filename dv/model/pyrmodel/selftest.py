@@ -19,8 +19,8 @@ def given_hypothesis(sres, window, tables, cfg, modulation, tsc):
     """Sync's LS placement and timing for a given modulation and TSC."""
     m = sync.MODULATIONS.index(modulation)
     span = 2 * tables.num_taps
-    start = int(np.argmax(sres.window_metric[m, tsc]))
     energy = sres.lag_energy[m, tsc]
+    start = sync.place(energy, sres.floor, span)
     peak = start + int(np.argmax(energy[start : start + span]))
     timing, code = sync.fit_timing(energy, peak, window.half_sample, cfg)
     r0 = sync.region_start(window.nominal, tables, cfg)

@@ -47,6 +47,8 @@ class SyncResult:
 FLOOR_GAIN = {1: 69, 4: 35}
 FAR_LAGS = 14
 FAR_PEAK_SHARE = 3.0 / 16.0
+PLACE_SHARE = 1.0 / 16.0  # placement floor: noise floor and 1/16 of the largest lag energy
+PLACE_MARGINS = ((1, 1), (0, 0))  # lags kept before and after the lags at the placement floor
 NOBURST_SHIFT = {1: 8, 4: 9}
 
 
@@ -75,6 +77,26 @@ def lag_energies(samples, nominal, tables, cfg):
         corr = np.einsum("alr,tr->atl", taken, refs)
         out[m] = np.sum(np.abs(corr) ** 2, axis=0)
     return out, r0
+
+
+def place(energy, floor, span):
+    """LS window start on one pass's lag energies: the first best plain window among the
+    starts that hold the lags at the placement floor near the largest lag, with the widest
+    margins that fit, or among those that hold the largest lag where none fit."""
+    lags = len(energy)
+    top = int(np.argmax(energy))
+    near = np.arange(max(top - span + 1, 0), min(top + span, lags))
+    above = near[energy[near] >= floor + PLACE_SHARE * energy[top]]
+    lead = int(above[0]) if len(above) else top
+    trail = int(above[-1]) if len(above) else top
+    first, last = max(top - span + 1, 0), min(top, lags - span)
+    for before, after in PLACE_MARGINS:
+        if max(trail + after - span + 1, 0) <= min(lead - before, lags - span):
+            first, last = max(trail + after - span + 1, 0), min(lead - before, lags - span)
+            break
+    csum = np.concatenate([[0.0], np.cumsum(energy)])
+    plain = csum[first + span : last + span + 1] - csum[first : last + 1]
+    return first + int(np.argmax(plain))
 
 
 def fit_timing(energy, peak, half_sample, cfg):
@@ -121,10 +143,10 @@ def synchronize(window, tables, cfg):
     m, t = np.unravel_index(int(np.argmax(pass_best)), pass_best.shape)
     best = float(pass_best[m, t])
 
-    # LS placement on plain energy, then the strongest lag inside it
+    # LS placement, then the strongest lag inside the window
     plain = windows(energy)
     e = energy[m, t]
-    s = int(np.argmax(plain[m, t]))
+    s = place(e, floor, span)
     peak = s + int(np.argmax(e[s : s + span]))
     timing, timing_code = fit_timing(e, peak, window.half_sample, cfg)
 

@@ -15,6 +15,8 @@ ADDR_MASK = 511
 NOBURST_SHIFT = {1: 8, 4: 9}  # pre-screen: 2^shift * best excess window against ratio * region energy
 FAR_LAGS = 14  # far excess starts 7 symbols from the peak
 FAR_PEAK_SHIFTS = (3, 4)  # far floor: noise floor + (E* >> 3) + (E* >> 4), E* the peak lag energy
+PLACE_SHIFT = 4  # placement floor: noise floor + (E* >> 4), E* the largest lag energy of the pass
+PLACE_MARGINS = ((1, 1), (0, 0))  # lags kept before and after the lags at the placement floor
 AMBIGUITY_SHIFT = 9  # 2^9 A >= ratio * M*
 FLOOR_SHIFT = 10
 FLOOR_GAIN = {1: 69, 4: 35}  # noise floor per lag, E_R * gain / 2^10, by antenna count
@@ -145,9 +147,21 @@ def decide(job, tables, noburst_ratio, ambiguity_ratio, antennas, lag_energy=Non
     rot, tsc = np.unravel_index(best, pass_best.shape)
     best_win = int(pass_best[rot, tsc])
 
-    # LS placement: first best window of plain energy in the chosen pass
+    # LS placement: the first best window of plain energy among the starts that hold the lags
+    # at or above the placement floor near the largest lag, with the widest margins that fit
     e = lag_energy[rot, tsc]
-    start = int(np.argmax(windows(e)))
+    top = int(np.argmax(e))
+    place_floor = floor + (int(e[top]) >> PLACE_SHIFT)
+    near = np.arange(max(top - span + 1, 0), min(top + span, NUM_LAGS))
+    above = near[e[near] >= place_floor]
+    lead = int(above[0]) if len(above) else top
+    trail = int(above[-1]) if len(above) else top
+    first, last = max(top - span + 1, 0), min(top, NUM_LAGS - span)
+    for before, after in PLACE_MARGINS:
+        if max(trail + after - span + 1, 0) <= min(lead - before, NUM_LAGS - span):
+            first, last = max(trail + after - span + 1, 0), min(lead - before, NUM_LAGS - span)
+            break
+    start = first + int(np.argmax(windows(e)[first : last + 1]))
 
     # Strongest lag inside the window, first of equals
     inside = e[start : start + span]
@@ -191,6 +205,9 @@ def decide(job, tables, noburst_ratio, ambiguity_ratio, antennas, lag_energy=Non
         "region_energy": int(region_energy),
         # search internals
         "window_start": int(start),
+        "place_floor": place_floor,
+        "place_lead": lead,
+        "place_trail": trail,
         "peak_lag": peak_lag,
         "peak_lag_energy": peak,
         "far_excess": other,

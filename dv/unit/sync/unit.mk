@@ -118,9 +118,9 @@ sync-ambiguity-study:
 	@cd $(ROOT)/dv/unit/sync && $(PYTHON) ambiguity_study.py --antennas 4,1 --count $(SYNC_AMBIGUITY_COUNT) \
 	  $(SYNC_AMBIGUITY_ARGS)
 
-# LS placement on the late5 profile, 8PSK at Es/N0 30 dB in the model: sync's placement
-# against the best-residual placement and a longer estimate
-SYNC_LATE5_ARGS ?= 1 200 11 mid 7,9
+# LS placement rules on the bit-exact model through the receiver model: bit errors at Es/N0
+# 30 dB on late5 and the other profiles, and the target's figures at Eb/N0 3 dB
+SYNC_LATE5_ARGS ?= --antennas 1,4 --count 200
 .PHONY: sync-late5-study
 sync-late5-study:
-	@cd $(ROOT)/dv/unit/sync && $(PYTHON) late5_placement_study.py $(SYNC_LATE5_ARGS)
+	@cd $(ROOT)/dv/unit/sync && $(PYTHON) placement_study.py $(SYNC_LATE5_ARGS)
