@@ -30,7 +30,7 @@ Missed targets and weaknesses
 
 - **MON1 detection at the top level.** With the project's own eight midambles (aperiodic autocorrelation sidelobes up to 10 within 14 symbols, cross-correlations up to 17), ``make top-rates`` gets 2,095 of 2,106 bursts right on carriers without a neighbour bin (99.48 %, 95 % bounds 99.14 to 99.71 %), so the 99.5 % target is missed (earlier tree, before the per-antenna input FIFOs, which change nothing for one antenna in step). The model has the same figure on the same bursts. All 11 misses are GMSK bursts at one antenna (8 timing only, 2 found empty, 1 with modulation, TSC and timing wrong). Beside an equal-power neighbour 692 of 729 are right (94.92 %). A narrower prototype of the same length (120 kHz) raised that to 98.41 % in the model but raised the clear carriers' 8PSK BER at 10 dB from 1.23 % to 1.42 %, so the reference prototype was kept. ``make top-rates-mon4`` gets 862 of 862 on clear carriers (lower bound 99.65 %) and 298 of 298 beside a neighbour.
 - **Record check of the MON4 rates run.** ``make top-rates-mon4`` fails one check of 206,990: carrier 27, frame 31, slot 0, an 8PSK burst (TSC 6) with 10 training errors where the model has 0 (tolerance 2), EVM −5.9 dB against −9.75 dB and 131 bit errors against the model's 81. SNR, C/I, noise, timing and frequency error match exactly. The loaded samples have not been compared, so the cause is not known and the release has an unexplained record mismatch. ``make top-rates`` now passes every check (143,248 over 2,835 records), the earlier gain mismatch included.
-- **LS placement on a channel with a weak lead path.** On the late5 profile (a −10 dB path 5 symbols before the 0 dB path) 8PSK at Es/N0 30 dB loses bits in the model wherever the main path lies within the search, although the 7-symbol estimate can hold both paths. Sync places the LS window on the largest plain lag energy, which can take the main path and its sidelobes and leave the weak lead out. In ``make sync-late5-study`` (one antenna, 200 bursts, main path within about ±3 symbols) the unit's placement gives a BER of 3.05 % with 51 bursts in error and 53 with an estimated SNR below 15 dB (lowest 6.4 dB), 9 taps placed by the same rule give 4.12 %, and the placement with the best LS residual gives no error (SNR 18.4 dB or more). With four antennas (``SYNC_LATE5_ARGS="4 200 14 mid 7,9"``) no bit is wrong, but the estimated SNR falls as low as 7.7 dB. This is a defect of the placement rule, not a limit of the 7-tap span, and a change of the rule has not been studied or reviewed. With the main path anywhere within ±8 symbols, a lead path before the correlator's first lag is outside the search region altogether.
+- **LS placement on a channel with a weak path.** A path weaker than the main path's own correlation sidelobe at its delay (about −8 dB for the project's midambles) does not show in the lag energies, so sync cannot tell on which side of the peak it lies. The placement keeps every lag that reaches the placement floor in the window and lets the plain window give the rest of the room to one side (sync document, Rules). In ``make sync-late5-study`` one antenna loses 1.90 % of the bits of 8PSK bursts at Es/N0 30 dB on late5 (a −10 dB path 5 symbols before the 0 dB path, main path from −0.5 to +5.5 symbols, 38 of 200 bursts in error), 2.18 % with the main path from +5 to +8 symbols and 1.35 % on urban6, where the best LS fit over every start loses none on late5 and 0.01 % on urban6. With four antennas no bit is wrong, but the estimated SNR falls to 7.9 dB. Keeping the better LS fit of two windows, one that ends one lag after the last lag at the floor and one that starts two lags before the first, loses 0.01 % and none on late5 and 0.66 % on urban6, and needs a second fit in the channel estimator. With the main path anywhere within ±8 symbols, a lead path before the correlator's first lag is outside the search region altogether.
 - **Same-midamble interferer closer than 7 symbols.** It is never flagged ambiguous. It shows only in the training errors and the EVM.
 - **Ambiguity limit and the loaded midambles.** The limit of 0.5 % of the detection target's bursts flagged ambiguous is met on sets whose far response is at most 0.20 of the peak (sync document, Ambiguity rule), which the project's own set meets at 0.188. A set outside it, for example one with aperiodic sidelobes of 12 to 14 at 8 symbols, is flagged far above the limit, and no test loads one. GMSK alone is flagged on 0.45 % (MON4) and 0.51 % (MON1) of the project set's target bursts in the model, and one multipath profile on up to 0.65 % (MON4).
 - **Combiner area.** The combiner alone is 443,841 cells at 360 MHz (``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f``), 1.48 times the 300,000 cells aimed at. Narrowing the recursion's words to the error budget took it from 498,767. The next step is the reference unit's work store, behind 108-to-1 read multiplexers, to which synthesis attributes about half of the combiner's word-level gates. The breakdown and the steps left are in the synthesis notes.

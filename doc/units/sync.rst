@@ -143,6 +143,9 @@ Fixed point
    * - window sums M, W
      - 38 bits
      - sum of X or E over a window of lags
+   * - placement floor T_P
+     - 34 bits
+     - ``T + (E* >> 4)``, below 2\ :sup:`30` because T is below 2\ :sup:`29` and E* below 2\ :sup:`33`
    * - far floor T_F
      - 34 bits
      - ``T + (E* >> 3) + (E* >> 4)``, below 2\ :sup:`32` because T is below 2\ :sup:`29` and E* below 2\ :sup:`33`
@@ -201,8 +204,8 @@ Rules
 The window length is ``D = 2L`` lags, with L the NUM_TAPS of the job's bank and 0 taken as 7. The starts are s = 0 to 46 − D.
 
 - **Rotation and TSC.** ``M(r, t) = max over s of Σ X(r, t, l)`` for l from s to s + D − 1. The chosen pass (r*, t*) is the first maximum of M in the order rotation, then TSC. r* gives the modulation and t* the TSC. ``M* = M(r*, t*)``.
-- **LS placement.** ``W(s) = Σ E(r*, t*, l)`` for l from s to s + D − 1, on the plain energies. s* is the first start of maximum W(s).
-- **Peak.** l* is the first lag of maximum E(r*, t*, l) for l from s* to s* + D − 1.
+- **LS placement.** E* is the largest lag energy E(r*, t*, l) of the chosen pass and l_g its first lag. The placement floor is ``T_P = T + (E* >> 4)``. l_a and l_b are the first and the last lag l from max(l_g − D + 1, 0) to min(l_g + D − 1, 45) with ``E(r*, t*, l) ≥ T_P``, and both are l_g when there is none. The margins (m_a, m_b) are tried in the order (1, 1), (0, 0), and the first with ``max(l_b + m_b − D + 1, 0) ≤ min(l_a − m_a, 46 − D)`` gives the candidate starts from the left side to the right side of that inequality. When none fits, the candidates are the starts from max(l_g − D + 1, 0) to min(l_g, 46 − D). ``W(s) = Σ E(r*, t*, l)`` for l from s to s + D − 1, on the plain energies. s* is the first candidate start of maximum W(s).
+- **Peak.** l* is the first lag of maximum E(r*, t*, l) for l from s* to s* + D − 1. Every candidate window holds l_g, so l* = l_g.
 - **Fit.** For 0 < l* < 45 the log energies ``Λ(l) = log_db(max(E(r*, t*, l), 1))`` are taken in 1/64 dB by the common log unit (``pyr_log2db``, 64-entry table with linear interpolation). ``a = max(Λ(l*) − Λ(l* − 1), 0)`` and ``b = max(Λ(l*) − Λ(l* + 1), 0)``. If a + b > 0, ``q = floor((256 |a − b| + (a + b)) / (2 (a + b)))`` and ``frac = q`` when a ≥ b, else ``−q``. Otherwise, and at l* = 0 or 45, frac = 0. The division is done by the sequential divider.
 - **No burst.** The job has no burst when ``2^k M* ≤ noburst_ratio · E_R``, with k = 8 when NumAnt is 1 and k = 9 when NumAnt is 4. This is a pre-screen that removes only windows that are clearly empty. A job that passes it goes to the channel estimator, which decides on M* against the residual noise of its own fit (Channel estimator, Presence decision).
 - **Far floor.** ``T_F = T + (E* >> 3) + (E* >> 4)`` with ``E* = E(r*, t*, l*)``, the noise floor and 3/16 of the peak lag energy.
@@ -213,7 +216,92 @@ Why these rules
 ^^^^^^^^^^^^^^^
 
 - The old window metric summed 14 plain lag energies, so under a wrong hypothesis it collected 14 lags of data and noise correlation, and with one antenna a wrong TSC won on 0.9% of single-path bursts at 3 dB. The excess window counts only lags above the floor. We compared it in the model with the sum of the strongest 2 to 8 lags of the window and with the single strongest lag. All give 99.9% or more on single path. The excess window with β = 2 was the best or equal best on the multipath profiles (urban6 with four antennas, modulation and TSC right: 99.30% against 98.50% for the old metric and 99.25% for the strongest four lags), and it streams through the existing window adder.
-- Placement keeps the plain window. Excess windows tie for every start that holds all the lags above the floor, and the first of them puts a single path at the end of the LS window.
+- The LS window must hold the whole channel. A path that reaches T_P is seen in the lag energies, and the rule keeps every such lag within D − 1 lags of the peak in the window, with one more lag on either side where they fit. A weaker path is not seen, because the main path's own correlation sidelobe at its delay (aperiodic autocorrelation up to 10 of 26 for the project's midambles, about −8 dB) adds to it coherently and can cancel it. The plain window then decides which side of the peak gets the rest of the room. Taken over all starts, as before this rule, it put the peak at either end of the window, pulled there by the main path's far sidelobes, and cut the peak's own neighbours (lowest SNR on a single path 14.6 dB against 21.6 dB with the margins).
+- We compared placements in ``make sync-late5-study``: the bit-exact sync and channel estimator in the receiver model, 8PSK at Es/N0 30 dB, each path at its profile's power with its own phase, the main path of late5 from −0.5 to +5.5 symbols (mid) and from +5 to +8 symbols (edge), the other multipath profiles within −3 to +6 symbols and the single path within ±8 symbols, 200 late5 bursts and 100 of each other profile with one antenna and half as many with four. The excess window over ``T + κ E*`` among the starts that hold l_g (κ = 1/64 to 1/8, ties to the first, last or centre start) ties whenever every lag above that floor fits, so each tie rule puts the room in one fixed place. Leading and trailing edge put the window two lags before the first or one lag after the last lag at T_P. The tilt takes the first start within E* >> 4 of the best plain window. The fit of two windows lets the channel estimator keep the better LS fit of the leading-edge and trailing-edge windows, and the best fit tries every start. Both need more than one LS fit and are reference only. MON1 bit error rate in percent, with the lowest estimated SNR in dB:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 22 13 13 13 13 13 13
+
+     * - placement
+       - late5 mid
+       - late5 edge
+       - urban6
+       - weak_lead
+       - two_path
+       - single
+     * - plain window, all starts
+       - 1.95 (7.7)
+       - 2.17 (7.5)
+       - 1.39 (5.5)
+       - 0.64 (3.8)
+       - 0.02 (11.8)
+       - 0.00 (14.6)
+     * - excess over T_P, κ = 1/16, first
+       - 0.07 (6.5)
+       - 0.15 (6.9)
+       - 18.0 (−1.0)
+       - 6.95 (1.8)
+       - 1.14 (1.3)
+       - 0.02 (8.3)
+     * - excess over T_P, κ = 1/16, centre
+       - 8.66 (7.8)
+       - 8.66 (7.7)
+       - 2.94 (6.0)
+       - 0.26 (3.8)
+       - 0 (14.0)
+       - 0 (22.6)
+     * - leading edge, κ = 1/16
+       - 9.31 (7.7)
+       - 8.80 (7.5)
+       - 0.73 (5.4)
+       - 0.14 (8.2)
+       - 0 (27.6)
+       - 0 (27.3)
+     * - trailing edge, κ = 1/16
+       - 0.01 (16.6)
+       - 0 (17.1)
+       - 14.8 (0.7)
+       - 5.04 (0.7)
+       - 0.47 (2.8)
+       - 0 (21.6)
+     * - tilt
+       - 1.17 (7.8)
+       - 1.41 (8.1)
+       - 2.65 (5.5)
+       - 0.70 (3.8)
+       - 0.04 (11.8)
+       - 0.00 (12.5)
+     * - the rule above
+       - 1.90 (7.8)
+       - 2.18 (7.5)
+       - 1.35 (6.0)
+       - 0.33 (3.8)
+       - 0 (15.5)
+       - 0 (21.6)
+     * - the rule above, two lags before
+       - 1.53 (8.1)
+       - 1.82 (7.5)
+       - 1.49 (6.0)
+       - 0.26 (3.8)
+       - 0 (15.5)
+       - 0 (21.6)
+     * - fit of two windows
+       - 0.01 (16.6)
+       - 0 (17.1)
+       - 0.66 (6.0)
+       - 0.13 (8.2)
+       - 0 (27.6)
+       - 0 (27.3)
+     * - best fit
+       - 0 (19.0)
+       - 0 (18.5)
+       - 0.01 (18.7)
+       - 0 (27.6)
+       - 0 (28.0)
+       - 0 (27.3)
+
+  κ = 1/64, 1/32 and 1/8 rank the same. A rule that gives the room to one side trades late5 for urban6, because late5 hides its weak path before the peak and urban6 after it. Two lags of margin before the first lag at T_P gain a little on late5, but on the static urban6 channel at Eb/N0 40 dB they drop a weak trailing path and a bit of the model's self-test goes wrong, so the rule keeps one lag on either side. It stays within the run's spread of the plain window on late5 and urban6 and is better on the others. With four antennas the rule and the plain window lose no bit (100 late5 bursts, 50 of each other profile), where on urban6 the excess window with ties to the first start loses 0.14%, the trailing edge 0.22% and the tilt 0.05%. The lowest SNR under the rule is 8.2 and 7.9 dB on late5 (plain window 8.0 and 7.6 dB) and rises from 13.0 to 23.1 dB on single path and from 16.0 to 19.7 dB on two_path, while the median on late5 falls by 1.3 to 1.9 dB. At Eb/N0 3 dB, through the presence decision (the detection target with 400 bursts on MON1 and 200 on MON4, each multipath profile with Rayleigh fading and 200 or 100 bursts), the rule moves l* on 1 to 3 bursts of a multipath profile and on none of the target's. Modulation, TSC and timing within half a sample are right as often as with the plain window, within one burst in 200, and on every burst of the target in both builds.
 - The parabola on lag energy has a bias of up to 13/256 sample for this pulse at Eb/N0 30 dB (1,000 bursts, one antenna, worst near 3/8 and 5/8 of a sample). The parabola on log energy (Gaussian fit) has a bias of at most 3.3/256 sample over the fractional range at 30 dB and at most 1.7/256 at 3 dB. Interpolating the complex correlation of each antenna at 1/8-sample steps with 4- to 8-tap windowed-sinc filters gave a larger spread at 3 dB (GMSK standard deviation 52 to 63 against 50 in 1/256 sample), and smoothing across lags with the pulse shape gained at most 2/256.
 - The final no-burst decision is the channel estimator's (Channel estimator, Presence decision), which tests M* against the residual noise of its fit and, at a strict threshold, against the region energy. The unit's own rule is a pre-screen two octaves below the one it used when it decided alone (k = 6 and 7), so that it passes every burst of the target to the estimator (it rejected none of the 1,000 bursts of ``sync_rate_single_a1`` or of ``_a4``). Its figures as the only decision follow.
 - The no-burst rule compares the decision metric M* with the region energy. At a false-alarm rate of 0.5% with one antenna, the plain window would miss 17% of single-path bursts and the excess window with a floor of 2μ 2.2%, against 0.95% for M* with 4μ. No statistic we tried (plain window, excess windows with floors of 1μ to 4μ, excess summed over the whole pass) missed fewer than 16% of two_path or 29% of urban6 bursts with one antenna at that false-alarm rate.
@@ -224,6 +312,7 @@ Limits of the rules
 
 - With one antenna the timing spread of GMSK bursts at Es/N0 3 dB is 47 to 49/256 sample (standard deviation), so 0.8 to 1.2% of them land beyond half a sample whatever the thresholds. At 30 dB the spread is 10/256, so the loss is noise, not bias. No estimator from the channel estimator's LS taps did better (Channel estimator, Timing from the LS taps).
 - With one antenna, multipath bursts at 3 dB spread their energy over several lags. When the unit decided alone, 2.6% (late5) to 32% (urban6) of them fell below the no-burst threshold that holds false alarms under 1%. After the channel estimator's presence decision 14.4% of urban6 bursts are still lost (Channel estimator, Presence decision).
+- A path weaker than the main path's correlation sidelobe at its delay is held only when the plain window gives the room to its side. On late5 8PSK at Es/N0 30 dB with one antenna 1.9 to 2.2% of the bits are still wrong, and on urban6 1.4% (`Why these rules`_). A window that holds every path of a channel that fits in L symbols, wherever it lies, needs the LS fit to choose the side.
 - A same-midamble burst less than 7 symbols from the peak lies inside the burst's own channel span and is never flagged (0% at 3 and 5 symbols in the table below). The channel estimate then fits the sum of both channels, and the interferer shows only in the record's training-symbol errors and EVM.
 - With one antenna the cross term of two equal-power same-midamble bursts (the other burst's data and midamble sidelobes against the reference) moves the weaker peak by up to about 40% in amplitude, and the correlator sees a signal-to-interference ratio of 0 dB. In 27 to 41% of such pairs 8 to 16 symbols apart the weaker peak does not rise enough above the floor to be flagged.
 
@@ -241,9 +330,9 @@ Implementation
 ~~~~~~~~~~~~~~
 
 - The floor is formed the cycle after the job starts, by a constant multiply of E_R. The correlator's first lag energy comes more than 50 cycles later.
-- The lag energies enter the decision block through one more register stage, which also forms X. The pass stream keeps two running window sums, one of X for M(r, t) and one of E for the placement start of that pass. The energy leaving a window is taken from the history of plain energies and its excess formed again, so no second history is kept.
-- At the end of each pass its M and its placement start are compared with the best so far (strictly greater wins, so ties keep the earlier rotation and TSC), and the plain energies of a better pass are kept.
-- After the last pass the kept energies are scanned twice, one lag per cycle. The first scan finds l* and its neighbours inside the placement window, and forms 3/16 of each new peak beside it. The far floor is added in the cycle between the scans. The second scan sums A over the far lags.
+- The lag energies enter the decision block through one more register stage, which also forms X. The pass stream keeps a running window sum of X for M(r, t), and the largest lag energy of the pass with its first lag (a strictly greater energy replaces it). The energy leaving a window is taken from the history of plain energies and its excess formed again, so no second history is kept.
+- At the end of each pass its M is compared with the best so far (strictly greater wins, so ties keep the earlier rotation and TSC), and the plain energies, E* and l_g of a better pass are kept.
+- After the last pass the kept energies are scanned twice, one lag per cycle. T_P and 3/16 of E* are formed in the cycle before the first scan. The first scan finds l_a and l_b, and the neighbours of l* = l_g. The far floor and the candidate starts are formed in the cycle between the scans, with both margin tests side by side. The second scan keeps a running plain window sum, with the energy that leaves it read D lags back from the kept energies, and takes the first candidate start of maximum W(s). It sums A over the far lags in the same scan.
 - The three energies around l* go through ``pyr_log2db`` (34-bit input, 1/64 dB out, 6 cycles) on three cycles, and the fit divides with the sequential divider at 24 bits.
 - The two ratio products are formed by shift and add while the fit runs. The far excess is compared with the ambiguity product shifted left by 9, as a 49-bit compare.
 
