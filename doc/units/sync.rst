@@ -320,7 +320,7 @@ Limits of the rules
 - With one antenna the timing spread of GMSK bursts at Es/N0 3 dB is 47 to 49/256 sample (standard deviation), so 0.8 to 1.2% of them land beyond half a sample whatever the thresholds. At 30 dB the spread is 10/256, so the loss is noise, not bias. No estimator from the channel estimator's LS taps did better (Channel estimator, Timing from the LS taps).
 - With one antenna, multipath bursts at 3 dB spread their energy over several lags. When the unit decided alone, 2.6% (late5) to 32% (urban6) of them fell below the no-burst threshold that holds false alarms under 1%. After the channel estimator's presence decision 14.4% of urban6 bursts are still lost (Channel estimator, Presence decision).
 - A path weaker than the main path's correlation sidelobe at its delay is held only when the plain window gives the room to its side. On late5 8PSK at Es/N0 30 dB with one antenna 1.9 to 2.2% of the bits are still wrong, and on urban6 1.4% (`Why these rules`_). A window that holds every path of a channel that fits in L symbols, wherever it lies, needs the LS fit to choose the side.
-- A same-midamble burst less than 7 symbols from the peak lies inside the burst's own channel span and is never flagged (0% at 3 and 5 symbols in the table below). The channel estimate then fits the sum of both channels, and the interferer shows only in the record's training-symbol errors and EVM.
+- A same-midamble burst less than 6.5 symbols from the peak lies inside the burst's own channel span and is not flagged (0% at 3 and 5 symbols in the table below). From about 6.5 symbols the second burst's main lobe reaches the first far lag (14 lags from the peak), so the flag rises before 7 symbols. The channel estimate then fits the sum of both channels, and the interferer shows only in the record's training-symbol errors and EVM.
 - With one antenna the cross term of two equal-power same-midamble bursts (the other burst's data and midamble sidelobes against the reference) moves the weaker peak by up to about 40% in amplitude, and the correlator sees a signal-to-interference ratio of 0 dB. In 25 to 30% of such pairs 8 to 16 symbols apart the weaker peak does not rise enough above the far floor to be flagged.
 
 Loop gating
@@ -724,7 +724,7 @@ The detection target is met with four antennas on single path, at the edges and 
 No-burst and ambiguity
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The flag is specified for an equal-power burst at a delay of 8 symbols or more: at least 99.5% of such pairs at Eb/N0 10 dB must be flagged, and at most 0.5% of the bursts of the detection target. ``sync_cochannel_*`` measures the pairs with 800 pairs beside 800 single-path and multipath bursts at 3 dB. ``sync_target_*`` measures the target with 3,000 bursts of the project's own midambles and 3,000 of a set drawn at random within the property under `Ambiguity rule`_. ``sync_cochannel_target_*`` holds the pairs of ``sync_cochannel_*`` and the target on the project's midambles in one run, to the limits in the table of tests. All figures are after the channel estimator's presence decision. The table gives the bit-exact model's decisions on the cases of these tests, drawn as their generator draws them (``make sync-ambiguity-study SYNC_AMBIGUITY_ARGS=--unit-cases``). These are model figures. The testbench measures the same cases on the unit.
+The flag is specified for an equal-power burst at a delay of 8 symbols or more: at least 99.5% of such pairs at Eb/N0 10 dB must be flagged, and at most 0.5% of the bursts of the detection target. ``sync_cochannel_*`` measures the pairs with 800 pairs beside 800 single-path and multipath bursts at 3 dB. ``sync_target_*`` measures the target with 3,000 bursts of the project's own midambles and 3,000 of a set drawn at random within the property under `Ambiguity rule`_. ``sync_cochannel_target_*`` holds the pairs of ``sync_cochannel_*`` and the target on the project's midambles in one run, to the limits in the table of tests. The pairs of these tests are drawn on the testbench's set, with the delay uniform from 8 to 16 symbols (continuous) and both bursts within ±8 symbols, and every figure of this section holds for L = 7 (NUM_TAPS 0). All figures are after the channel estimator's presence decision. The table gives the bit-exact model's decisions on the cases of these tests, drawn as their generator draws them (``make sync-ambiguity-study SYNC_AMBIGUITY_ARGS=--unit-cases``). These are model figures. The testbench measures the same cases on the unit.
 
 .. list-table::
    :header-rows: 1
@@ -978,7 +978,8 @@ A larger run of the project's set (20,000 target bursts per build, 2,000 per mul
 Limits of the ambiguity rule:
 
 - The limit applies to the target's bursts of both modulations together. GMSK alone is flagged on 0.25% (MON4) and 0.43% (MON1) of the project set's bursts in the larger run, and on up to 0.56% (MON1) in the runs of 4,000.
-- The pairs stay below the target of 99.5%. With four antennas the project's set is flagged about as often as with the floor T alone (97.9% against 97.7% in the larger run, 98.1% against 98.4% in the run of 4,000), because all eight of its sequences have a sidelobe of 10 at 16 symbols, where the floor rises to about 0.26 of E*. With one antenna 25 to 30% of the pairs are not flagged, because the cross term of the two bursts hides the weaker peak.
+- The pairs stay below the target of 99.5%. The unit case's 99.6% on the testbench's set is one pair above the test's limit and does not show the target met, because 800 pairs cannot tell 99.5% from 99.2%. With four antennas the project's set is flagged about as often as with the floor T alone (97.9% against 97.7% in the larger run, 98.1% against 98.4% in the run of 4,000), because all eight of its sequences have a sidelobe of 10 at 16 symbols, where the floor rises to about 0.26 of E*. With one antenna 25 to 30% of the pairs are not flagged, because the cross term of the two bursts hides the weaker peak.
+- M* is a window sum over 2L lags while A does not depend on L, so a bank with a shorter window flags more bursts at the same ratio. Only L = 7 was measured.
 - A multipath profile is flagged on up to 1.1% of its bursts with the project's set (MON4, larger run), and on up to 2.0% with one of the uniformly random sets, against 0.65% and 0.25% with the flat floor. The sidelobes of a weaker path sit at distances from the peak where the floor follows the stronger path's sidelobes.
 
 Not tested here
