@@ -223,7 +223,7 @@ Why these rules
 ^^^^^^^^^^^^^^^
 
 - The old window metric summed 14 plain lag energies, so under a wrong hypothesis it collected 14 lags of data and noise correlation, and with one antenna a wrong TSC won on 0.9% of single-path bursts at 3 dB. The excess window counts only lags above the floor. We compared it in the model with the sum of the strongest 2 to 8 lags of the window and with the single strongest lag. All give 99.9% or more on single path. The excess window with β = 2 was the best or equal best on the multipath profiles (urban6 with four antennas, modulation and TSC right: 99.30% against 98.50% for the old metric and 99.25% for the strongest four lags), and it streams through the existing window adder.
-- The LS window must hold the whole channel. A path that reaches T_P is seen in the lag energies, and the rule keeps every such lag within D − 1 lags of the peak in the window, with one more lag on either side where they fit. A weaker path is not seen, because the main path's own correlation sidelobe at its delay (aperiodic autocorrelation up to 10 of 26 for the project's midambles, about −8 dB) adds to it coherently and can cancel it. The plain window then decides which side of the peak gets the rest of the room. Taken over all starts, as before this rule, it put the peak at either end of the window, pulled there by the main path's far sidelobes, and cut the peak's own neighbours (lowest SNR on a single path 14.6 dB against 21.6 dB with the margins).
+- The LS window must hold the whole channel. A path that reaches T_P is seen in the lag energies, and the rule keeps every such lag within D − 1 lags of the peak in the window, with one more lag on either side where they fit. Where they do not fit, for example when the burst's own correlation sidelobes reach T_P more than D − 1 lags from the first lag at T_P, the window falls back to the plain window among the starts that hold l_g and can leave a lag at T_P out. A weaker path is not seen, because the main path's own correlation sidelobe at its delay (aperiodic autocorrelation up to 10 of 26 for the project's midambles, about −8 dB) adds to it coherently and can cancel it. The plain window then decides which side of the peak gets the rest of the room. Taken over all starts, as before this rule, it put the peak at either end of the window, pulled there by the main path's far sidelobes, and cut the peak's own neighbours (lowest SNR on a single path 14.6 dB against 21.6 dB with the margins).
 - We compared placements in ``make sync-late5-study``: the bit-exact sync and channel estimator in the receiver model, 8PSK at Es/N0 30 dB, each path at its profile's power with its own phase, the main path of late5 from −0.5 to +5.5 symbols (mid) and from +5 to +8 symbols (edge), the other multipath profiles within −3 to +6 symbols and the single path within ±8 symbols, 200 late5 bursts and 100 of each other profile with one antenna and half as many with four. The excess window over ``T + κ E*`` among the starts that hold l_g (κ = 1/64 to 1/8, ties to the first, last or centre start) ties whenever every lag above that floor fits, so each tie rule puts the room in one fixed place. Leading and trailing edge put the window two lags before the first or one lag after the last lag at T_P. The tilt takes the first start within E* >> 4 of the best plain window. The fit of two windows lets the channel estimator keep the better LS fit of the leading-edge and trailing-edge windows, and the best fit tries every start. Both need more than one LS fit and are reference only. MON1 bit error rate in percent, with the lowest estimated SNR in dB:
 
   .. list-table::
