@@ -347,6 +347,46 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - low
      - The fixed-point table gives them: T below 2\ :sup:`29`, T_F 34 bits, A at most 38 bits in 40, both products exact in 49 bits.
      - ``sync_exact_a4``, ``sync_exact_a1`` (saturated windows)
+   * - SYNC-21
+     - Equal-power same-midamble pairs with four antennas, with the far floor that follows the chosen midamble's sidelobes. The unit case flags 797 of 800 pairs against a limit of 796, and the project's set 97.9% in the larger model run, so the case could not show the 99.5% target met and the text claimed it did.
+     - medium
+     - No design change. The section states the set, the delay draw and L of the pair figures, says the unit case does not show the target met, and the known-issues list keeps the miss with both sets' figures.
+     - ``sync_cochannel_a4``, ``sync_cochannel_target_a4``
+   * - SYNC-22
+     - Multipath bursts at 3 dB with the project's set and four antennas are flagged ambiguous on up to 1.1% of a profile (2.0% with a random set), against 0.65% with the flat floor, because a weaker path's sidelobes sit where the floor follows only the peak's.
+     - medium
+     - No change in this design. The limits of the rule and the known-issues list give the figures. A floor that follows every strong path of the window was proposed and has not been studied.
+     - ``make sync-ambiguity-study``
+   * - SYNC-23
+     - A bank with NUM_TAPS 1 compares the same far excess with a window sum over 2 lags instead of 14, so it flags more bursts at the same ratio, and no figure said which L it held for.
+     - medium
+     - No design change. Every figure of the ambiguity section is stated for L = 7, and the limits say a shorter window flags more and was not measured.
+     - Document only
+   * - SYNC-24
+     - A same-midamble burst 6.5 symbols from the peak puts its main lobe on the first far lag and is flagged, where the text said a burst closer than 7 symbols is never flagged.
+     - low
+     - Wording: not flagged below about 6.5 symbols, rising from there.
+     - Document only
+   * - SYNC-25
+     - The Implementation text compared the far excess with the ambiguity product shifted left by 9, which read literally is never true except at ratio 0.
+     - low
+     - Wording: 512·A is compared with ambiguity_ratio·M* in 49 bits.
+     - ``sync_exact_a4``, ``sync_exact_a1``
+   * - SYNC-26
+     - The chosen TSC is known only after the last pass, so a read of its midamble word for the sidelobes after the passes could meet a table rewrite and take a word the correlator never used.
+     - low
+     - The word is latched with the kept energies whenever a better pass is taken, so nothing reads the table after the passes. The register block also refuses a rewrite of a bank a job holds.
+     - ``sync_exact_a4``, ``sync_exact_a1`` (both banks, different midambles)
+   * - SYNC-27
+     - A single path whose own correlation sidelobes reach the placement floor more than D − 1 lags from its first lag at the floor falls back to the plain window, which can leave out a lag at the floor, where the text said every such lag is kept.
+     - low
+     - Wording: the text says where the rule falls back. The rule is unchanged.
+     - ``make sync-late5-study``
+   * - SYNC-28
+     - On an all-zero window every M(r, t) is 0, and a strictly-greater compare against a best register that starts at 0 would keep no pass, so the result could carry the previous job's TSC and timing.
+     - low
+     - The first pass of a job always loads the best, and the first lag of a pass always loads the pass's largest lag energy and its lag.
+     - ``sync_exact_a4``, ``sync_exact_a1`` (all-zero windows)
    * - COMB-1
      - A recursion load of 2P scales with the interferer's power, so a strong interferer swamps the nulling (model: 11 dB from Wiener with the interferer 20 dB above the desired signal at SNR 20 dB).
      - high
