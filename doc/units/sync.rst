@@ -153,8 +153,8 @@ Fixed point
      - 13 bits
      - ``3 (u² + 128)`` with ``u = 2ρ + Z``, ρ at most 19 and Z at most 5, so V is at most 5,931
    * - far floor T_F(d)
-     - 34 bits
-     - ``T + ((E* · V) >> 13)``, a 46-bit product, below 2\ :sup:`33` because T is below 2\ :sup:`29`, E* below 2\ :sup:`33` and V below 0.73 · 2\ :sup:`13`
+     - 35 bits
+     - ``T + ((E* · V) >> 13)``, a 47-bit product, below 2\ :sup:`33` because T is below 2\ :sup:`29`, E* below 2\ :sup:`33` and V below 0.73 · 2\ :sup:`13`
    * - far excess A
      - 40 bits
      - sum of ``max(E(l) − T_F(d), 0)`` over up to 32 lags, at most 38 bits
@@ -340,9 +340,10 @@ Implementation
 - The lag energies enter the decision block through one more register stage, which also forms X. The pass stream keeps a running window sum of X for M(r, t), and the largest lag energy of the pass with its first lag (a strictly greater energy replaces it). The energy leaving a window is taken from the history of plain energies and its excess formed again, so no second history is kept.
 - At the end of each pass its M is compared with the best so far (strictly greater wins, so ties keep the earlier rotation and TSC), and the plain energies, E* and l_g of a better pass are kept.
 - After the last pass the kept energies are scanned twice, one lag per cycle. T_P is formed in the cycle before the first scan. The first scan finds l_a and l_b, and the neighbours of l* = l_g. The candidate starts are formed in the cycle between the scans, with both margin tests side by side. The second scan keeps a running plain window sum, with the energy that leaves it read D lags back from the kept energies, and takes the first candidate start of maximum W(s). It forms the far floor of each lag and sums A over the far lags in the same scan.
-- The far floor is formed in a pipeline that runs beside the second scan's energy read. From the scan lag and l* the distance d gives the shifts ⌊d/2⌋ and ⌈d/2⌉. Each sidelobe R(k) is the XOR of w with itself shifted, masked and counted, and the two R of a lag are compared to give ρ. Z(d) comes from two compares on d, u² from a 6-bit squarer, and V from one adder (``2 (u² + 128) + (u² + 128)``). A 34 × 13-bit multiplier forms ``E* · V``, whose upper bits are added to T. The scan still takes one lag per cycle, and the pipeline adds its depth once per job, a few cycles against a budget of 4,000. The near lags go through the same path and their term is forced to zero.
+- The far floor is formed in a pipeline of six stages beside the second scan, which carries each lag energy and its distance d from l* along to meet its floor. The first stage shifts w by ⌊d/2⌋ and by ⌈d/2⌉, XORs each with w and masks it to the overlap. The second counts the ones of both words, and the third forms the magnitudes of both R(k), ρ and u, with Z(d) from two compares on d. The fourth squares u (6 bits) and forms V with one adder (``(u² + 128) + 2 (u² + 128)``). ``E* · V`` takes the last two stages, first as the partial products of E* with the low 7 and the high 6 bits of V, then as one three-input sum with ``T · 2^13`` whose upper bits are T_F. The near lags go through the same path with u forced to zero, and their term is zero. The scan still takes one lag per cycle. The pipeline and the sum of A drain while the logs and the fit run, so they add no cycle to a job.
+- w is latched with the kept energies whenever a better pass is taken, from that pass's TSC in the job's bank, so no table is read after the passes.
 - The three energies around l* go through ``pyr_log2db`` (34-bit input, 1/64 dB out, 6 cycles) on three cycles, and the fit divides with the sequential divider at 24 bits.
-- The two ratio products are formed by shift and add while the fit runs. The far excess is compared with the ambiguity product shifted left by 9, as a 49-bit compare.
+- The two ratio products are formed by shift and add while the fit runs. 512 A (the far excess shifted left by 9) is compared with ``ambiguity_ratio · M*`` as a 49-bit compare, and the job is ambiguous when it is at least as large.
 
 Timing
 ~~~~~~

@@ -178,6 +178,7 @@ module pyr_sync
       .sync_decide_region_energy  (load_bank_energy[comp_bank_q]),
       .sync_decide_noburst_ratio  (regs_sync_cfg.noburst_ratio),
       .sync_decide_ambiguity_ratio(regs_sync_cfg.ambiguity_ratio),
+      .sync_decide_midambles      (regs_sync_midambles[comp_desc.table_bank]),
       .corr_decide_valid          (corr_decide_valid),
       .corr_decide_pass           (corr_decide_pass),
       .corr_decide_lag            (corr_decide_lag),

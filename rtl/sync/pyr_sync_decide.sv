@@ -16,6 +16,7 @@ module pyr_sync_decide
     input logic [RegionEnergyW-1:0] sync_decide_region_energy,
     input logic [RatioW-1:0] sync_decide_noburst_ratio,
     input logic [RatioW-1:0] sync_decide_ambiguity_ratio,
+    input logic [NumTsc-1:0][RefLen-1:0] sync_decide_midambles,  // job's table bank
     // LAG ENERGIES
     input logic corr_decide_valid,
     input logic [PassW-1:0] corr_decide_pass,
@@ -242,13 +243,14 @@ module pyr_sync_decide
 
   // JOB BEST
   // Strictly greater wins, so ties keep the earlier rotation and TSC.
-  lag_energy_t             best_q        [NumLags];
-  win_energy_t             best_excess_q;
-  logic        [ LagW-1:0] best_start_q;
-  logic        [PassW-1:0] best_pass_q;
-  logic                    have_best_q;
-  logic                    take_pass;
-  logic                    scan_step;
+  lag_energy_t              best_q        [NumLags];
+  logic        [RefLen-1:0] best_word_q;
+  win_energy_t              best_excess_q;
+  logic        [  LagW-1:0] best_start_q;
+  logic        [ PassW-1:0] best_pass_q;
+  logic                     have_best_q;
+  logic                     take_pass;
+  logic                     scan_step;
 
   assign take_pass = pass_end_q && (!have_best_q || (pass_excess_q > best_excess_q));
 
@@ -265,6 +267,7 @@ module pyr_sync_decide
   always_ff @(posedge clk) begin
     if (take_pass) begin
       best_q        <= current_q;
+      best_word_q   <= sync_decide_midambles[pass_end_pass_q[TscW-1:0]];
       best_excess_q <= pass_excess_q;
       best_start_q  <= pass_start_q;
       best_pass_q   <= pass_end_pass_q;
@@ -291,7 +294,6 @@ module pyr_sync_decide
   lag_energy_t            peak_right_q;
   logic        [LagW-1:0] peak_lag_q;
   logic                   need_right_q;
-  lag_energy_t            peak_share_q;
 
   assign scanning = (state_q == DC_SCAN) || (state_q == DC_FAR);
   assign scan_step = scanning && (scan_lag_q <= LagLast);
@@ -321,7 +323,6 @@ module pyr_sync_decide
       prev_q <= scan_energy;
       if (scan_inside && ((scan_lag_q == best_start_q) || (scan_energy > peak_q))) begin
         peak_q       <= scan_energy;
-        peak_share_q <= (scan_energy >> 3) + (scan_energy >> 4);
         peak_lag_q   <= scan_lag_q;
         peak_left_q  <= prev_q;
         need_right_q <= 1'b1;
@@ -334,45 +335,187 @@ module pyr_sync_decide
 
   // FAR EXCESS
   // Far lags start 7 symbols from the peak whatever the window, so that a channel of the
-  // longest delay spread never counts against its own burst. Their floor holds 3/16 of the
-  // peak on top of the noise floor, because a single path puts its own sidelobes on every
-  // antenna alike.
-  localparam logic [LagW:0] FarLags = (LagW + 1)'(MaxSpan);
+  // longest delay spread never counts against its own burst. The floor of a far lag follows
+  // the sidelobe of the chosen midamble at its distance from the peak, because a single path
+  // puts its own sidelobes on every antenna alike. The floor is formed in a pipeline beside
+  // the scan, which carries each lag energy along to meet it. The pipeline drains while the
+  // fit runs, long before the result needs the sum.
+  localparam logic [LagW-1:0] FarLags = LagW'(MaxSpan);
+  localparam int unsigned FarDepth = 6;  // stages up to the far floor
+  localparam int unsigned ShiftW = LagW - 1;  // symbol shift of a lag distance
+  localparam int unsigned SideW = LagW + 1;  // signed sidelobe
+  localparam int unsigned RootW = LagW;  // u = 2 rho + Z, at most 43
+  localparam int unsigned FactorW = 13;  // V = 3 (u^2 + 128), at most 5,931
+  localparam int unsigned FactorLowW = 7;
+  localparam int unsigned FactorHighW = FactorW - FactorLowW;
+  localparam int unsigned FarShift = 13;
+  localparam int unsigned FarSumW = LagEnergyW + FactorW + 2;
+  localparam logic [FactorW-1:0] FactorBase = FactorW'(128);
 
-  logic                         far_lag;
-  logic                         far_valid_q;
-  logic        [ FarFloorW-1:0] far_floor_q;
-  lag_energy_t                  far_term_q;
-  logic        [FarEnergyW-1:0] far_sum_q;
-  logic                         far_done;
+  typedef struct packed {
+    logic [LagW-1:0] distance;
+    lag_energy_t     energy;
+  } far_tag_t;
 
-  always_ff @(posedge clk) begin
-    if (scan_restart) begin
-      far_floor_q <= FarFloorW'(floor_q) + FarFloorW'(peak_share_q);
+  // Unequal symbol pairs of w at a shift, within the overlap
+  function automatic logic [RefLen-1:0] sidelobe_differ(input logic [RefLen-1:0] word,
+                                                        input logic [ShiftW-1:0] shift);
+    logic [RefLen-1:0] overlap_mask;
+    overlap_mask = {RefLen{1'b1}} >> shift;
+    return (word ^ (word >> shift)) & overlap_mask;
+  endfunction
+
+  function automatic logic [PopW-1:0] popcount(input logic [RefLen-1:0] bits);
+    logic [PopW-1:0] count;
+    count = '0;
+    for (int unsigned j = 0; j < RefLen; j++) begin
+      count = count + PopW'(bits[j]);
     end
-  end
+    return count;
+  endfunction
 
-  assign far_lag = ({1'b0, scan_lag_q} >= {1'b0, peak_lag_q} + FarLags)
-      || (({1'b0, scan_lag_q} + FarLags) <= {1'b0, peak_lag_q});
-  assign far_done = (state_q == DC_FAR) && (scan_lag_q > LagLast) && !far_valid_q;
+  // |R(k)| = |(26 - k) - 2 popcount|
+  function automatic logic [SideW-1:0] sidelobe_level(input logic [ShiftW-1:0] shift,
+                                                      input logic [PopW-1:0] count);
+    logic signed [SideW:0] side;
+    side = $signed((SideW + 1)'(RefLen) - (SideW + 1)'(shift)) -
+        $signed((SideW + 1)'({count, 1'b0}));
+    return side[SideW] ? SideW'(-side) : SideW'(side);
+  endfunction
+
+  logic        [                  LagW-1:0] scan_distance;
+  logic        [                ShiftW-1:0] scan_shift_low;
+  logic        [                ShiftW-1:0] scan_shift_high;
+  logic        [              FarDepth-1:0] far_valid_q;
+  far_tag_t                                 far_tag_q          [FarDepth];
+  logic        [                RefLen-1:0] far_differ_low_q;
+  logic        [                RefLen-1:0] far_differ_high_q;
+  logic        [                  PopW-1:0] far_count_low_q;
+  logic        [                  PopW-1:0] far_count_high_q;
+  logic        [                ShiftW-1:0] count_shift_low;
+  logic        [                ShiftW-1:0] count_shift_high;
+  logic        [                 SideW-1:0] count_level_low;
+  logic        [                 SideW-1:0] count_level_high;
+  logic        [                 SideW-1:0] count_level;
+  logic        [                       2:0] count_margin;
+  logic        [                 RootW-1:0] far_root_q;
+  logic        [               2*RootW-1:0] root_square;
+  logic        [               FactorW-1:0] root_base;
+  logic        [               FactorW-1:0] far_factor_q;
+  logic        [ LagEnergyW+FactorLowW-1:0] far_product_low_q;
+  logic        [LagEnergyW+FactorHighW-1:0] far_product_high_q;
+  logic        [               FarSumW-1:0] product_sum;
+  logic        [             FarFloorW-1:0] far_floor_q;
+  logic                                     far_floor_valid;
+  logic        [                  LagW-1:0] far_floor_distance;
+  logic                                     far_term_valid_q;
+  lag_energy_t                              far_term_q;
+  logic        [            FarEnergyW-1:0] far_sum_q;
+  logic                                     far_busy;
+  logic                                     far_done;
+
+  assign scan_distance = (scan_lag_q >= peak_lag_q) ? scan_lag_q - peak_lag_q
+      : peak_lag_q - scan_lag_q;
+  assign scan_shift_low = scan_distance[LagW-1:1];
+  assign scan_shift_high = scan_distance[LagW-1:1] + ShiftW'(scan_distance[0]);
+  assign far_busy = (|far_valid_q) || far_term_valid_q;
+  assign far_done = (state_q == DC_FAR) && (scan_lag_q > LagLast);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      far_valid_q <= 1'b0;
+      far_valid_q      <= '0;
+      far_term_valid_q <= 1'b0;
     end else if (regs_dp_clear) begin
-      far_valid_q <= 1'b0;
+      far_valid_q      <= '0;
+      far_term_valid_q <= 1'b0;
     end else begin
-      far_valid_q <= (state_q == DC_FAR) && scan_step;
+      far_valid_q      <= {far_valid_q[FarDepth-2:0], (state_q == DC_FAR) && scan_step};
+      far_term_valid_q <= far_floor_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if ((state_q == DC_FAR) && scan_step) begin
-      far_term_q <= far_lag ? far_excess(scan_energy, far_floor_q) : '0;
+      far_tag_q[0].distance <= scan_distance;
+      far_tag_q[0].energy   <= scan_energy;
+    end
+    for (int unsigned k = 1; k < FarDepth; k++) begin
+      if (far_valid_q[k-1]) begin
+        far_tag_q[k] <= far_tag_q[k-1];
+      end
+    end
+  end
+
+  // Stage 1: unequal symbol pairs at both shifts
+  always_ff @(posedge clk) begin
+    if ((state_q == DC_FAR) && scan_step) begin
+      far_differ_low_q  <= sidelobe_differ(best_word_q, scan_shift_low);
+      far_differ_high_q <= sidelobe_differ(best_word_q, scan_shift_high);
+    end
+  end
+
+  // Stage 2: popcounts
+  always_ff @(posedge clk) begin
+    if (far_valid_q[0]) begin
+      far_count_low_q  <= popcount(far_differ_low_q);
+      far_count_high_q <= popcount(far_differ_high_q);
+    end
+  end
+
+  // Stage 3: u = 2 rho + Z, zero on the near lags
+  assign count_shift_low = far_tag_q[1].distance[LagW-1:1];
+  assign count_shift_high = far_tag_q[1].distance[LagW-1:1] + ShiftW'(far_tag_q[1].distance[0]);
+  assign count_level_low = sidelobe_level(count_shift_low, far_count_low_q);
+  assign count_level_high = sidelobe_level(count_shift_high, far_count_high_q);
+  assign count_level = (count_level_low > count_level_high) ? count_level_low : count_level_high;
+  assign count_margin = (far_tag_q[1].distance >= LagW'(41)) ? 3'd5
+      : (far_tag_q[1].distance >= LagW'(25)) ? 3'd4 : 3'd3;
+
+  always_ff @(posedge clk) begin
+    if (far_valid_q[1]) begin
+      far_root_q <= (far_tag_q[1].distance >= FarLags) ? RootW'({count_level, 1'b0}) +
+          RootW'(count_margin) : '0;
+    end
+  end
+
+  // Stage 4: V = 3 (u^2 + 128)
+  assign root_square = (2 * RootW)'(far_root_q) * (2 * RootW)'(far_root_q);
+  assign root_base   = FactorW'(root_square) + FactorBase;
+
+  always_ff @(posedge clk) begin
+    if (far_valid_q[2]) begin
+      far_factor_q <= root_base + (root_base << 1);
+    end
+  end
+
+  // Stages 5 and 6: E* V in two halves of V, then T + (E* V >> 13) in one three-input sum
+  assign product_sum = FarSumW'(far_product_low_q) + (FarSumW'(far_product_high_q) << FactorLowW)
+      + (FarSumW'(floor_q) << FarShift);
+
+  always_ff @(posedge clk) begin
+    if (far_valid_q[3]) begin
+      far_product_low_q  <= (LagEnergyW + FactorLowW)'(peak_q)
+          * (LagEnergyW + FactorLowW)'(far_factor_q[FactorLowW-1:0]);
+      far_product_high_q <= (LagEnergyW + FactorHighW)'(peak_q)
+          * (LagEnergyW + FactorHighW)'(far_factor_q[FactorW-1:FactorLowW]);
+    end
+    if (far_valid_q[4]) begin
+      far_floor_q <= FarFloorW'(product_sum >> FarShift);
+    end
+  end
+
+  // Stages 7 and 8: excess over the floor and its sum
+  assign far_floor_valid = far_valid_q[FarDepth-1];
+  assign far_floor_distance = far_tag_q[FarDepth-1].distance;
+
+  always_ff @(posedge clk) begin
+    if (far_floor_valid) begin
+      far_term_q <= (far_floor_distance >= FarLags) ?
+          far_excess(far_tag_q[FarDepth-1].energy, far_floor_q) : '0;
     end
     if (state_q == DC_PASSES) begin
       far_sum_q <= '0;
-    end else if (far_valid_q) begin
+    end else if (far_term_valid_q) begin
       far_sum_q <= far_sum_q + FarEnergyW'(far_term_q);
     end
   end

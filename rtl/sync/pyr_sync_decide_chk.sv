@@ -18,6 +18,10 @@ module pyr_sync_decide_chk
     input logic         [WinEnergyW-1:0] best_excess_q,
     input logic         [LagEnergyW-1:0] floor_q,
     input logic         [  LagEnergyW:0] far_floor_q,
+    input logic                          far_floor_valid,
+    input logic         [      LagW-1:0] far_floor_distance,
+    input logic         [    RefLen-1:0] best_word_q,
+    input logic                          far_busy,
     input logic signed  [     FracW-1:0] frac,
     input logic                          ratio_done
 );
@@ -39,10 +43,35 @@ module pyr_sync_decide_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     decide_sync_valid |-> 39'(peak_q) <= 39'(best_excess_q) + 39'(floor_q));
 
-  // The far floor is the noise floor and 3/16 of the peak that the result reports.
+  // Far floor of a lag at distance d, from the equal and unequal symbol pairs of the kept word
+  function automatic int unsigned far_factor(input logic [RefLen-1:0] word, input int unsigned d);
+    int side  [2];
+    int level;
+    int root;
+    for (int unsigned h = 0; h < 2; h++) begin
+      int unsigned shift;
+      shift   = (d + h) / 2;
+      side[h] = 0;
+      for (int unsigned j = 0; j + shift < RefLen; j++) begin
+        side[h] += (word[j] == word[j+shift]) ? 1 : -1;
+      end
+      if (side[h] < 0) side[h] = -side[h];
+    end
+    level = (side[0] > side[1]) ? side[0] : side[1];
+    root  = 2 * level + ((d >= 41) ? 5 : (d >= 25) ? 4 : 3);
+    return 3 * (root * root + 128);
+  endfunction
+
   a_far_floor :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    decide_sync_valid |-> far_floor_q == 35'(floor_q) + 35'(peak_q >> 3) + 35'(peak_q >> 4));
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+    far_floor_valid && (far_floor_distance >= 6'd14) |-> 64'(far_floor_q) == 64'(floor_q)
+        + ((64'(peak_q) * 64'(far_factor(
+      best_word_q, 32'(far_floor_distance)
+  ))) >> 13));
+
+  // The far sum is complete before a result is offered.
+  a_far_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_sync_valid |-> !far_busy);
 
   // The no-burst and ambiguity limits are complete before a result is offered.
   a_result_after_ratio :
@@ -96,6 +125,10 @@ bind pyr_sync_decide pyr_sync_decide_chk u_pyr_sync_decide_chk (
     .best_excess_q     (best_excess_q),
     .floor_q           (floor_q),
     .far_floor_q       (far_floor_q),
+    .far_floor_valid   (far_floor_valid),
+    .far_floor_distance(far_floor_distance),
+    .best_word_q       (best_word_q),
+    .far_busy          (far_busy),
     .frac              (frac),
     .ratio_done        (ratio_done)
 );
