@@ -14,7 +14,7 @@ The unit is built from four blocks.
 
 - The loader (``pyr_sync_load``) accepts a job, reads its 96-sample region from burst memory and writes it, derotated both ways, into the free bank of a two-bank region buffer. It computes the region energy on the way.
 - The correlator (``pyr_sync_corr``) reads a full bank in 16 passes, one per rotation and TSC. It produces one lag energy per cycle.
-- The decision block (``pyr_sync_decide``) forms the window sums of excess and plain energy as the energies stream past and keeps the energies of the best pass. After the last pass it scans them twice, for the peak and its neighbours and for the far excess, takes the log of the three energies around the peak through ``pyr_log2db``, runs the fit through ``pyr_div_seq`` and makes the no-burst and ambiguity decisions.
+- The decision block (``pyr_sync_decide``) forms the window sums of excess energy and the largest lag energy of each pass as the energies stream past, and keeps the energies of the best pass. After the last pass it scans them twice, first for the lags at the placement floor and the peak's neighbours, then for the LS window and the far excess. It takes the log of the three energies around the peak through ``pyr_log2db``, runs the fit through ``pyr_div_seq`` and makes the no-burst and ambiguity decisions.
 - The top (``pyr_sync``) holds the job control, the output register and the release and timing pulses.
 
 The release pulse of a no-burst job goes to the channel estimator, which passes it on to the scheduler together with its own.
@@ -144,7 +144,7 @@ Fixed point
      - 38 bits
      - sum of X or E over a window of lags
    * - placement floor T_P
-     - 34 bits
+     - 35 bits
      - ``T + (E* >> 4)``, below 2\ :sup:`30` because T is below 2\ :sup:`29` and E* below 2\ :sup:`33`
    * - sidelobe R(k)
      - signed 6 bits
@@ -337,11 +337,10 @@ Implementation
 ~~~~~~~~~~~~~~
 
 - The floor is formed the cycle after the job starts, by a constant multiply of E_R. The correlator's first lag energy comes more than 50 cycles later.
-- The lag energies enter the decision block through one more register stage, which also forms X. The pass stream keeps a running window sum of X for M(r, t), and the largest lag energy of the pass with its first lag (a strictly greater energy replaces it). The energy leaving a window is taken from the history of plain energies and its excess formed again, so no second history is kept.
-- At the end of each pass its M is compared with the best so far (strictly greater wins, so ties keep the earlier rotation and TSC), and the plain energies, E* and l_g of a better pass are kept.
-- After the last pass the kept energies are scanned twice, one lag per cycle. T_P is formed in the cycle before the first scan. The first scan finds l_a and l_b, and the neighbours of l* = l_g. The candidate starts are formed in the cycle between the scans, with both margin tests side by side. The second scan keeps a running plain window sum, with the energy that leaves it read D lags back from the kept energies, and takes the first candidate start of maximum W(s). It forms the far floor of each lag and sums A over the far lags in the same scan.
+- The lag energies enter the decision block through one more register stage, which also forms X. The pass stream keeps a running window sum of X for M(r, t), and the largest lag energy of the pass with its first lag. The first lag of a pass always loads them, and after it only a strictly greater energy replaces them. The energy leaving a window is taken from the history of plain energies and its excess formed again, so no second history is kept.
+- At the end of each pass its M is compared with the best so far (strictly greater wins, so ties keep the earlier rotation and TSC). The first pass of a job is always kept. The plain energies, E*, l_g and the midamble word w of a kept pass are taken together, w from the job's table bank for that pass's TSC, so no table is read after the passes. T_P is formed from E* in the same cycle.
+- After the last pass the kept energies are scanned twice, one lag per cycle. The first scan finds l_a and l_b, the first and last lag within D − 1 lags of l_g at or above T_P, and the neighbours of l* = l_g. The candidate starts are formed in one cycle between the scans, with both margin tests and the fallback side by side. The second scan keeps a running plain window sum, with the energy that leaves it registered one lag ahead from the kept energies, and a candidate's sum is compared a cycle after it is formed. The far floor and A are formed beside the same scan.
 - The far floor is formed in a pipeline of six stages beside the second scan, which carries each lag energy and its distance d from l* along to meet its floor. The first stage shifts w by ⌊d/2⌋ and by ⌈d/2⌉, XORs each with w and masks it to the overlap. The second counts the ones of both words, and the third forms the magnitudes of both R(k), ρ and u, with Z(d) from two compares on d. The fourth squares u (6 bits) and forms V with one adder (``(u² + 128) + 2 (u² + 128)``). ``E* · V`` takes the last two stages, first as the partial products of E* with the low 7 and the high 6 bits of V, then as one three-input sum with ``T · 2^13`` whose upper bits are T_F. The near lags go through the same path with u forced to zero, and their term is zero. The scan still takes one lag per cycle. The pipeline and the sum of A drain while the logs and the fit run, so they add no cycle to a job.
-- w is latched with the kept energies whenever a better pass is taken, from that pass's TSC in the job's bank, so no table is read after the passes.
 - The three energies around l* go through ``pyr_log2db`` (34-bit input, 1/64 dB out, 6 cycles) on three cycles, and the fit divides with the sequential divider at 24 bits.
 - The two ratio products are formed by shift and add while the fit runs. 512 A (the far excess shifted left by 9) is compared with ``ambiguity_ratio · M*`` as a 49-bit compare, and the job is ambiguous when it is at least as large.
 

@@ -39,6 +39,7 @@ module pyr_sync_decide
   localparam int unsigned NoBurstW = WinEnergyW + 9;  // 47, holds either shift
   localparam int unsigned AmbigW = FarEnergyW + RatioW;  // 48
   localparam int unsigned FarFloorW = LagEnergyW + 1;
+  localparam int unsigned PlaceShift = 4;  // T_P = T + (E* >> 4)
 
   localparam logic signed [FracW-1:0] FracZero = '0;
   localparam logic signed [TimeW-1:0] TimeZero = '0;
@@ -53,7 +54,8 @@ module pyr_sync_decide
     DC_IDLE,
     DC_PASSES,
     DC_SCAN,
-    DC_FAR,
+    DC_PLACE,
+    DC_WINDOW,
     DC_LOG,
     DC_FIT,
     DC_FIT_SUM,
@@ -147,8 +149,8 @@ module pyr_sync_decide
 
   // The energy that leaves a window is registered one lag ahead, as entry 47 - span before the
   // shift and zero while the next lag is below the span, to keep the span select and compare
-  // out of the window sums' cycle. Lags come in order, and the first lag of a pass loads the
-  // sums without it. A job's span is in force for as many shifts as the lag has reached.
+  // out of the window sums' cycle. Lags come in order, and the first lag of a pass or scan loads
+  // the sums without it. A job's span is in force for as many shifts as the lag has reached.
   function automatic lag_energy_t span_ahead(input lag_energy_t history[NumLags],
                                              input logic [SpanW-1:0] span);
     lag_energy_t value;
@@ -162,19 +164,19 @@ module pyr_sync_decide
   endfunction
 
   // STREAMING WINDOW SUMS
-  // Plain energy places the LS window, excess energy chooses the pass.
+  // Excess energy chooses the pass. The largest lag energy of each pass, first of equals, is
+  // kept beside its window sums.
   lag_energy_t             current_q           [NumLags];
   lag_energy_t             leaving;
-  win_energy_t             plain_sum_q;
   win_energy_t             excess_sum_q;
   logic                    stream_full;
-  lag_energy_t             stream_old_q;
   lag_energy_t             stream_old_excess_q;
   logic                    stream_win_valid_q;
   logic                    stream_first_q;
   logic                    stream_last_q;
-  logic        [ LagW-1:0] stream_start_q;
   logic        [PassW-1:0] stream_pass_q;
+  lag_energy_t             stream_top_q;
+  logic        [ LagW-1:0] stream_top_lag_q;
 
   assign stream_full = (in_lag_q + 1'b1 >= LagW'(span_q));
   assign leaving     = span_ahead(current_q, span_q);
@@ -185,16 +187,16 @@ module pyr_sync_decide
         current_q[k] <= current_q[k+1];
       end
       current_q[NumLags-1] <= in_energy_q;
-      stream_old_q         <= stream_full ? leaving : '0;
       stream_old_excess_q  <= stream_full ? excess(leaving, floor_q) : '0;
       if (in_lag_q == '0) begin
-        plain_sum_q  <= WinEnergyW'(in_energy_q);
         excess_sum_q <= WinEnergyW'(in_excess_q);
       end else begin
-        plain_sum_q  <= plain_sum_q + WinEnergyW'(in_energy_q) - WinEnergyW'(stream_old_q);
         excess_sum_q <= excess_sum_q + WinEnergyW'(in_excess_q) - WinEnergyW'(stream_old_excess_q);
       end
-      stream_start_q <= in_lag_q + 1'b1 - LagW'(span_q);
+      if ((in_lag_q == '0) || (in_energy_q > stream_top_q)) begin
+        stream_top_q     <= in_energy_q;
+        stream_top_lag_q <= in_lag_q;
+      end
       stream_first_q <= (in_lag_q == LagW'(span_q) - 1'b1);
       stream_last_q  <= (in_lag_q == LagLast);
       stream_pass_q  <= in_pass_q;
@@ -213,18 +215,12 @@ module pyr_sync_decide
 
   // PASS BEST
   win_energy_t             pass_excess_q;
-  win_energy_t             pass_plain_q;
-  logic        [ LagW-1:0] pass_start_q;
   logic                    pass_end_q;
   logic        [PassW-1:0] pass_end_pass_q;
 
   always_ff @(posedge clk) begin
     if (stream_win_valid_q && (stream_first_q || (excess_sum_q > pass_excess_q))) begin
       pass_excess_q <= excess_sum_q;
-    end
-    if (stream_win_valid_q && (stream_first_q || (plain_sum_q > pass_plain_q))) begin
-      pass_plain_q <= plain_sum_q;
-      pass_start_q <= stream_start_q;
     end
     if (stream_win_valid_q) begin
       pass_end_pass_q <= stream_pass_q;
@@ -242,15 +238,20 @@ module pyr_sync_decide
   end
 
   // JOB BEST
-  // Strictly greater wins, so ties keep the earlier rotation and TSC.
-  lag_energy_t              best_q        [NumLags];
-  logic        [RefLen-1:0] best_word_q;
-  win_energy_t              best_excess_q;
-  logic        [  LagW-1:0] best_start_q;
-  logic        [ PassW-1:0] best_pass_q;
-  logic                     have_best_q;
-  logic                     take_pass;
-  logic                     scan_step;
+  // Strictly greater wins, so ties keep the earlier rotation and TSC. The first pass of a job
+  // is always taken. Every window that the placement can choose holds the pass's largest lag
+  // energy, so its first lag is the peak, and the placement floor is formed as the pass is taken.
+  lag_energy_t                 best_q        [NumLags];
+  logic        [   RefLen-1:0] best_word_q;
+  win_energy_t                 best_excess_q;
+  logic        [     LagW-1:0] best_start_q;
+  logic        [    PassW-1:0] best_pass_q;
+  logic                        have_best_q;
+  logic                        take_pass;
+  logic                        scan_step;
+  lag_energy_t                 peak_q;
+  logic        [     LagW-1:0] peak_lag_q;
+  logic        [FarFloorW-1:0] place_floor_q;
 
   assign take_pass = pass_end_q && (!have_best_q || (pass_excess_q > best_excess_q));
 
@@ -269,8 +270,10 @@ module pyr_sync_decide
       best_q        <= current_q;
       best_word_q   <= sync_decide_midambles[pass_end_pass_q[TscW-1:0]];
       best_excess_q <= pass_excess_q;
-      best_start_q  <= pass_start_q;
       best_pass_q   <= pass_end_pass_q;
+      peak_q        <= stream_top_q;
+      peak_lag_q    <= stream_top_lag_q;
+      place_floor_q <= FarFloorW'(floor_q) + FarFloorW'(stream_top_q >> PlaceShift);
     end else if (scan_step) begin
       // Each scan turns the array once round, one lag per cycle.
       for (int unsigned k = 0; k + 1 < NumLags; k++) begin
@@ -281,26 +284,25 @@ module pyr_sync_decide
   end
 
   // SCANS OF THE BEST PASS
-  // The first scan finds the peak in the LS window, the second sums the excess far from it.
+  // The first scan finds the lags at the placement floor within D - 1 lags of the peak, and
+  // the peak's neighbours. The second takes the LS window among the candidate starts and sums
+  // the far excess.
   logic                   scanning;
   logic                   scan_restart;
   logic        [LagW-1:0] scan_lag_q;
   lag_energy_t            scan_energy;
-  logic        [  LagW:0] scan_end;
-  logic                   scan_inside;
-  lag_energy_t            prev_q;
-  lag_energy_t            peak_q;
+  logic        [LagW-1:0] scan_distance;
+  logic                   scan_near;
   lag_energy_t            peak_left_q;
   lag_energy_t            peak_right_q;
-  logic        [LagW-1:0] peak_lag_q;
-  logic                   need_right_q;
 
-  assign scanning = (state_q == DC_SCAN) || (state_q == DC_FAR);
+  assign scanning = (state_q == DC_SCAN) || (state_q == DC_WINDOW);
   assign scan_step = scanning && (scan_lag_q <= LagLast);
   assign scan_restart = (state_q == DC_SCAN) && (scan_lag_q > LagLast);
   assign scan_energy = best_q[0];
-  assign scan_end = {1'b0, best_start_q} + (LagW + 1)'(span_q);
-  assign scan_inside = (scan_lag_q >= best_start_q) && ({1'b0, scan_lag_q} < scan_end);
+  assign scan_distance = (scan_lag_q >= peak_lag_q) ? scan_lag_q - peak_lag_q
+      : peak_lag_q - scan_lag_q;
+  assign scan_near = ({1'b0, scan_distance} < (LagW + 1)'(span_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,24 +314,138 @@ module pyr_sync_decide
     end
   end
 
-  // Strongest lag in the LS window, first of equals, with both neighbours. The neighbours start
-  // at zero so that a peak at either end of the lags never reads an old value.
+  // Neighbours of the peak. They start at zero so that a peak at either end of the lags never
+  // reads an old value.
   always_ff @(posedge clk) begin
     if (state_q == DC_PASSES) begin
-      need_right_q <= 1'b0;
-      prev_q       <= '0;
+      peak_left_q  <= '0;
       peak_right_q <= '0;
     end else if ((state_q == DC_SCAN) && scan_step) begin
-      prev_q <= scan_energy;
-      if (scan_inside && ((scan_lag_q == best_start_q) || (scan_energy > peak_q))) begin
-        peak_q       <= scan_energy;
-        peak_lag_q   <= scan_lag_q;
-        peak_left_q  <= prev_q;
-        need_right_q <= 1'b1;
-      end else if (need_right_q) begin
-        peak_right_q <= scan_energy;
-        need_right_q <= 1'b0;
+      if (scan_lag_q + 1'b1 == peak_lag_q) begin
+        peak_left_q <= scan_energy;
       end
+      if (scan_lag_q == peak_lag_q + 1'b1) begin
+        peak_right_q <= scan_energy;
+      end
+    end
+  end
+
+  // LS PLACEMENT
+  // First and last lag at T_P near the peak, both the peak where there is none
+  logic            place_found_q;
+  logic [LagW-1:0] place_lead_q;
+  logic [LagW-1:0] place_trail_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == DC_PASSES) begin
+      place_found_q <= 1'b0;
+    end else if ((state_q == DC_SCAN) && scan_step && scan_near
+                 && ({1'b0, scan_energy} >= place_floor_q)) begin
+      if (!place_found_q) begin
+        place_lead_q <= scan_lag_q;
+      end
+      place_trail_q <= scan_lag_q;
+      place_found_q <= 1'b1;
+    end
+  end
+
+  // Candidate starts, with both margin tests side by side
+  localparam int unsigned PlaceW = LagW + 2;  // signed lag arithmetic
+  localparam logic signed [PlaceW-1:0] PlaceZero = '0;
+
+  function automatic logic signed [PlaceW-1:0] place_max(input logic signed [PlaceW-1:0] a,
+                                                         input logic signed [PlaceW-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic logic signed [PlaceW-1:0] place_min(input logic signed [PlaceW-1:0] a,
+                                                         input logic signed [PlaceW-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  logic signed [PlaceW-1:0] place_lead;
+  logic signed [PlaceW-1:0] place_trail;
+  logic signed [PlaceW-1:0] place_peak;
+  logic signed [PlaceW-1:0] place_span;
+  logic signed [PlaceW-1:0] place_limit;
+  logic signed [PlaceW-1:0] wide_first;
+  logic signed [PlaceW-1:0] wide_last;
+  logic signed [PlaceW-1:0] tight_first;
+  logic signed [PlaceW-1:0] tight_last;
+  logic signed [PlaceW-1:0] peak_first;
+  logic signed [PlaceW-1:0] peak_last;
+  logic        [  LagW-1:0] place_first_q;
+  logic        [  LagW-1:0] place_last_q;
+
+  assign place_lead  = $signed(PlaceW'(place_found_q ? place_lead_q : peak_lag_q));
+  assign place_trail = $signed(PlaceW'(place_found_q ? place_trail_q : peak_lag_q));
+  assign place_peak  = $signed(PlaceW'(peak_lag_q));
+  assign place_span  = $signed(PlaceW'(span_q));
+  assign place_limit = $signed(PlaceW'(NumLags)) - place_span;
+  assign wide_first  = place_max(place_trail + 8'sd2 - place_span, PlaceZero);
+  assign wide_last   = place_min(place_lead - 8'sd1, place_limit);
+  assign tight_first = place_max(place_trail + 8'sd1 - place_span, PlaceZero);
+  assign tight_last  = place_min(place_lead, place_limit);
+  assign peak_first  = place_max(place_peak + 8'sd1 - place_span, PlaceZero);
+  assign peak_last   = place_min(place_peak, place_limit);
+
+  // The fallback starts lie within the lags, so their sign and top bits are always zero.
+  logic unused_peak_bounds;
+  assign unused_peak_bounds = ^{peak_first[PlaceW-1:LagW], peak_last[PlaceW-1:LagW]};
+
+  always_ff @(posedge clk) begin
+    if (state_q == DC_PLACE) begin
+      if (wide_first <= wide_last) begin
+        place_first_q <= LagW'(wide_first);
+        place_last_q  <= LagW'(wide_last);
+      end else if (tight_first <= tight_last) begin
+        place_first_q <= LagW'(tight_first);
+        place_last_q  <= LagW'(tight_last);
+      end else begin
+        place_first_q <= LagW'(peak_first);
+        place_last_q  <= LagW'(peak_last);
+      end
+    end
+  end
+
+  // Plain window sums of the second scan, the first candidate of the largest taken as s*
+  win_energy_t            window_sum_q;
+  lag_energy_t            window_old_q;
+  logic                   window_valid_q;
+  logic                   window_first_q;
+  logic        [LagW-1:0] window_start_q;
+  win_energy_t            window_best_q;
+  logic        [LagW-1:0] scan_start;
+  logic                   scan_candidate;
+
+  assign scan_start = scan_lag_q + 1'b1 - LagW'(span_q);
+  assign scan_candidate = (scan_lag_q + 1'b1 >= LagW'(span_q)) && (scan_start >= place_first_q)
+      && (scan_start <= place_last_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_q <= 1'b0;
+    end else if (regs_dp_clear) begin
+      window_valid_q <= 1'b0;
+    end else begin
+      window_valid_q <= (state_q == DC_WINDOW) && scan_step && scan_candidate;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state_q == DC_WINDOW) && scan_step) begin
+      window_old_q <= (scan_lag_q + 1'b1 >= LagW'(span_q)) ? span_ahead(best_q, span_q) : '0;
+      if (scan_lag_q == '0) begin
+        window_sum_q <= WinEnergyW'(scan_energy);
+      end else begin
+        window_sum_q <= window_sum_q + WinEnergyW'(scan_energy) - WinEnergyW'(window_old_q);
+      end
+      window_start_q <= scan_start;
+      window_first_q <= (scan_start == place_first_q);
+    end
+    if (window_valid_q && (window_first_q || (window_sum_q > window_best_q))) begin
+      window_best_q <= window_sum_q;
+      best_start_q  <= window_start_q;
     end
   end
 
@@ -383,7 +499,6 @@ module pyr_sync_decide
     return side[SideW] ? SideW'(-side) : SideW'(side);
   endfunction
 
-  logic        [                  LagW-1:0] scan_distance;
   logic        [                ShiftW-1:0] scan_shift_low;
   logic        [                ShiftW-1:0] scan_shift_high;
   logic        [              FarDepth-1:0] far_valid_q;
@@ -414,12 +529,10 @@ module pyr_sync_decide
   logic                                     far_busy;
   logic                                     far_done;
 
-  assign scan_distance = (scan_lag_q >= peak_lag_q) ? scan_lag_q - peak_lag_q
-      : peak_lag_q - scan_lag_q;
   assign scan_shift_low = scan_distance[LagW-1:1];
   assign scan_shift_high = scan_distance[LagW-1:1] + ShiftW'(scan_distance[0]);
   assign far_busy = (|far_valid_q) || far_term_valid_q;
-  assign far_done = (state_q == DC_FAR) && (scan_lag_q > LagLast);
+  assign far_done = (state_q == DC_WINDOW) && (scan_lag_q > LagLast);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -429,13 +542,13 @@ module pyr_sync_decide
       far_valid_q      <= '0;
       far_term_valid_q <= 1'b0;
     end else begin
-      far_valid_q      <= {far_valid_q[FarDepth-2:0], (state_q == DC_FAR) && scan_step};
+      far_valid_q      <= {far_valid_q[FarDepth-2:0], (state_q == DC_WINDOW) && scan_step};
       far_term_valid_q <= far_floor_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((state_q == DC_FAR) && scan_step) begin
+    if ((state_q == DC_WINDOW) && scan_step) begin
       far_tag_q[0].distance <= scan_distance;
       far_tag_q[0].energy   <= scan_energy;
     end
@@ -448,7 +561,7 @@ module pyr_sync_decide
 
   // Stage 1: unequal symbol pairs at both shifts
   always_ff @(posedge clk) begin
-    if ((state_q == DC_FAR) && scan_step) begin
+    if ((state_q == DC_WINDOW) && scan_step) begin
       far_differ_low_q  <= sidelobe_differ(best_word_q, scan_shift_low);
       far_differ_high_q <= sidelobe_differ(best_word_q, scan_shift_high);
     end
@@ -794,10 +907,11 @@ module pyr_sync_decide
         end
         DC_SCAN: begin
           if (scan_restart) begin
-            state_q <= DC_FAR;
+            state_q <= DC_PLACE;
           end
         end
-        DC_FAR: begin
+        DC_PLACE: state_q <= DC_WINDOW;
+        DC_WINDOW: begin
           if (far_done) begin
             state_q <= DC_LOG;
           end

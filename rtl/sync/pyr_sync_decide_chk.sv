@@ -22,6 +22,7 @@ module pyr_sync_decide_chk
     input logic         [      LagW-1:0] far_floor_distance,
     input logic         [    RefLen-1:0] best_word_q,
     input logic                          far_busy,
+    input logic         [LagEnergyW-1:0] best_q            [NumLags],
     input logic signed  [     FracW-1:0] frac,
     input logic                          ratio_done
 );
@@ -68,6 +69,75 @@ module pyr_sync_decide_chk
         + ((64'(peak_q) * 64'(far_factor(
       best_word_q, 32'(far_floor_distance)
   ))) >> 13));
+
+  // LS placement from the kept energies, which the two scans leave in place. Returns s*, and
+  // the first lag of the largest energy in top.
+  function automatic int place_start(input logic [LagEnergyW-1:0] energy[NumLags], input int span,
+                                     input logic [LagEnergyW-1:0] floor, output int top);
+    longint level;
+    longint sum;
+    longint best_sum;
+    int lead;
+    int trail;
+    int first;
+    int last;
+    int best;
+    int lags;
+    lags = NumLags;
+    top  = 0;
+    for (int l = 1; l < lags; l++) begin
+      if (energy[l] > energy[top]) top = l;
+    end
+    level = longint'(floor) + longint'(energy[top][LagEnergyW-1:4]);
+    lead  = -1;
+    trail = -1;
+    for (int l = top - span + 1; l < top + span; l++) begin
+      if (l >= 0 && l < lags && longint'(energy[l]) >= level) begin
+        if (lead < 0) lead = l;
+        trail = l;
+      end
+    end
+    if (lead < 0) begin
+      lead  = top;
+      trail = top;
+    end
+    first = (top - span + 1 > 0) ? top - span + 1 : 0;
+    last  = (top < lags - span) ? top : lags - span;
+    for (int margin = 1; margin >= 0; margin--) begin
+      int low;
+      int high;
+      low  = (trail + margin - span + 1 > 0) ? trail + margin - span + 1 : 0;
+      high = (lead - margin < lags - span) ? lead - margin : lags - span;
+      if (low <= high) begin
+        first = low;
+        last  = high;
+        break;
+      end
+    end
+    best     = first;
+    best_sum = -1;
+    for (int start = first; start <= last; start++) begin
+      sum = 0;
+      for (int l = start; l < start + span; l++) sum += longint'(energy[l]);
+      if (sum > best_sum) begin
+        best     = start;
+        best_sum = sum;
+      end
+    end
+    return best;
+  endfunction
+
+  int place_top;
+  int place_expected;
+
+  always_comb begin
+    place_expected = place_start(best_q, int'(span_q), floor_q, place_top);
+  end
+
+  a_place_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_sync_valid |-> (32'(best_start_q) == place_expected)
+        && (32'(peak_lag_q) == place_top) && (peak_q == best_q[peak_lag_q]));
 
   // The far sum is complete before a result is offered.
   a_far_drained :
@@ -129,6 +199,7 @@ bind pyr_sync_decide pyr_sync_decide_chk u_pyr_sync_decide_chk (
     .far_floor_distance(far_floor_distance),
     .best_word_q       (best_word_q),
     .far_busy          (far_busy),
+    .best_q            (best_q),
     .frac              (frac),
     .ratio_done        (ratio_done)
 );
