@@ -66,12 +66,12 @@ Missed targets and weaknesses
 - **Test time limits on a loaded machine.** Every top-level case ends on its own cycle budget, and the wall-clock limits (1,800 s in ``make test``, 3,600 s in ``make regress``) only catch a simulator that hangs. The unit tests keep the 900 s limit, and two formal proofs needed more than their 600 s on a machine at a load of about 40.
 - **Formal sizes and progress.** The DMA ring proof runs on two rings of two slots and the dispatch proof on two carriers. Larger rings, rings 2 and 3, and 35 carriers at dispatch rest on the unit tests. The proofs are safety properties, so that a queued job or record eventually leaves rests on simulation. The DMA cover run takes about 4 minutes and is outside the formal stage (``make formal-dma_rings-cover``).
 - **Dispatch checker in simulation.** It has not been seen failing on a deliberate bug in simulation, because the scheduler's own checker fires first.
-- **Timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 77 ps to spare and MON4 with 65 ps, both with the slow corner's port range (``make synth`` at RTL 1e24dbd). The MON4 run also lists a path of −21 ps inside the kept module ``pyr_comb_ref_lane`` (``acc_init`` to ``acc_q``) while its verdict is met. The path was not traced, and the reference unit laid out alone meets setup at WC by 387.9 ps. Synthesis draws its cells anew on any change of the text. Neither build has been placed and routed whole.
+- **Timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 22 ps to spare and MON4 with 61 ps, both with the slow corner's port range (``make synth`` at RTL 8ed2795). The MON4 run also lists a path of −3 ps inside the kept module ``pyr_comb_ref_lane`` (``acc_init`` to ``acc_q``) while its verdict is met. The path was not traced, and the reference unit laid out alone meets setup at WC by 387.9 ps. Synthesis draws its cells anew on any change of the text. Neither build has been placed and routed whole.
 
 Not yet built or not yet measured
 ---------------------------------
 
 - **Layout of the whole combiner.** The combiner is laid out by its seven submodule units. The logic of ``pyr_combiner`` outside them (job banks, arbiter, operand selection and the input buffer with 32 register files, about 30,000 cells) has no layout, because a run of the whole combiner (498,399 cells) did not get past detailed placement in five hours on two cores. Its proof of the RTL against the synthesized netlist passed (1,850 s) on the RTL before the recursion change, and its second proof was not run.
-- **Layout rows and settings.** Every unit of the layout note (21, the combiner by its seven submodules) was laid out again with each corner timed with its own port range and with the present settings, at RTL 553a59a or 1e24dbd, and passes both corners, the router and both proofs (``make pnr-<unit>``). The scheduler keeps 19.5 ps of setup slack at WC on an input path and comb_recomb 54.6 ps. Neither build has been placed and routed whole.
+- **Layout rows and settings.** Every unit of the layout note (21, the combiner by its seven submodules) was laid out again with each corner timed with its own port range and with the present settings, at RTL 553a59a or 1e24dbd and the sync unit at 8ed2795, and passes both corners, the router and both proofs (``make pnr-<unit>``). The scheduler keeps 19.5 ps of setup slack at WC on an input path and comb_recomb 54.6 ps. Neither build has been placed and routed whole.
 - **Hold at the ports.** Hold binds at BC on registered outputs. A unit whose own clock tree is shallower than the neighbours' range pays hold buffers there (loader 17,289 for 19,045 cells of logic, selector 3,427 for 10,595). The repair reaches a clean extracted result only with a margin of 50 ps on registered outputs, because its wire estimate puts the unit's own tree up to 47 ps later than extraction finds it. Sign-off takes the margin off and times the constraints as written.
 - **Netlists in simulation.** Neither build runs whole as a netlist. MON1 runs with its channelizer, prefilter, equalizer and demapper as netlists and MON4 with its combiner, prefilter, equalizer and demapper (``make gates``). The MON4 channelizer stays RTL, because with it the run did not finish in 6,000 s. Checkers bound inside a unit that runs as a netlist are not part of those runs.

@@ -137,7 +137,7 @@ Each unit takes two proofs, each with a wall budget of ``PNR_EQUIV_BUDGET`` seco
 
 Only a proof that ends equivalent passes. An answer of "no answer" fails the unit. ``PNR_LAYOUT=0`` stops a run after synthesis and the first proof, so a netlist and its proof take minutes instead of a layout.
 
-Both proofs ended equivalent on every unit of the results table, within the budget of 3,600 s. Times are wall seconds on two cores of a shared, heavily loaded machine and are given in the table.
+Both proofs ended equivalent on every unit of the results table, within the budget of 3,600 s. Times are wall seconds on two cores of a shared, heavily loaded machine (three for the sync unit) and are given in the table.
 
 The whole combiner (498,399 cells) was also proved equal to its synthesized netlist at deaa12d, before the recursion change, in 1,850 s with a peak of 9.4 GB. Its layout had not finished, so its second proof has not been run. Its seven submodule units in the results table pass on their own.
 
@@ -161,7 +161,7 @@ Units past 40,000 cells may be laid out by their submodules or at a reduced size
 Results
 -------
 
-Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured with ``make pnr-<unit>`` on two cores (``PNR_CORES=2``) of a shared, heavily loaded machine, with the present constraints and settings and with both proofs. Cells are those of the synthesized netlist and of the routed one, and macros the memory macros that the netlist holds. Unrouted nets are signal nets left without wire. Slack is the worst slack in ps, and the total negative slack was 0 in every row. The equivalence column gives the wall time of the proof of the RTL against the synthesized netlist and of the synthesized netlist against the routed one. The RTL commit is the last commit that changed ``rtl/`` in the tree that was laid out.
+Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured with ``make pnr-<unit>`` on two cores (``PNR_CORES=2``) of a shared, heavily loaded machine, the sync row on three (``PNR_CORES=3``), with the present constraints and settings and with both proofs. Cells are those of the synthesized netlist and of the routed one, and macros the memory macros that the netlist holds. Unrouted nets are signal nets left without wire. Slack is the worst slack in ps, and the total negative slack was 0 in every row. The equivalence column gives the wall time of the proof of the RTL against the synthesized netlist and of the synthesized netlist against the routed one. The RTL commit is the last commit that changed ``rtl/`` in the tree that was laid out.
 
 .. list-table::
    :header-rows: 1
@@ -324,17 +324,17 @@ Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured wit
      - 553a59a
      - pass, ``make pnr-chanest``
    * - sync
-     - 56,963
-     - 67,394
+     - 60,630
+     - 71,584
      - 16 RF 64x64
      - 0
      - 0
-     - 458.2
-     - 54.7
-     - 781.6
-     - 15.0
-     - 26 s, 3 s
-     - 553a59a
+     - 360.7
+     - 48.0
+     - 769.1
+     - 13.7
+     - 38 s, 6 s
+     - 8ed2795
      - pass, ``make pnr-sync``
    * - scheduler
      - 78,462
@@ -454,7 +454,7 @@ Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured wit
      - 553a59a
      - pass, ``make pnr-dfe_solver``
 
-Every unit of the table passes every check. The combiner as a whole is laid out by its seven submodule units (see `Glue and large units`_). The units laid out at 553a59a have the same RTL at 1e24dbd, whose changes touched only the NCO, resampler, scheduler and channelizer and the carrier word that they pass.
+Every unit of the table passes every check. The combiner as a whole is laid out by its seven submodule units (see `Glue and large units`_). The units laid out at 553a59a have the same RTL at 1e24dbd, whose changes touched only the NCO, resampler, scheduler and channelizer and the carrier word that they pass. Since 1e24dbd only the sync unit has changed, and it was laid out again at 8ed2795 with its new LS placement and far floor, so every row holds for the RTL at 8ed2795. Its latest path at WC is in the far floor's product (``u_decide.far_factor_q`` to ``far_product_low_q``). The whole run took 300 s, 247 s of it in the flow.
 
 Gate-level simulation
 ---------------------

@@ -14,7 +14,7 @@ We judge timing by the verdict that synthesis gives on its estimate of the layou
 Present figures
 ---------------
 
-The present tree (RTL 1e24dbd) was synthesized with the port delays of the slow corner's range (302 to 332 ps of insertion delay, interface document, Clock and resets). MON1 came to 676,775 cells, 155,985 registers and 166,898 µm² and met the clock with 77 ps to spare, its latest path inside the loader's derotator in ``u_sync.u_load`` and its worst input path 1,197 ps clear. MON4 came to 1,170,961 cells, 220,296 registers and 357,876 µm² and met it with 65 ps to spare, its latest path inside the combiner's ``u_dot`` and its worst input path 597 ps clear. The MON4 report also lists a path of −21 ps inside the kept module ``pyr_comb_ref_lane`` (``acc_init`` to ``acc_q``), which was not traced. The columns below are earlier trees with the fast corner's range.
+The present tree (RTL 8ed2795) was synthesized with the port delays of the slow corner's range (302 to 332 ps of insertion delay, interface document, Clock and resets). MON1 came to 678,348 cells, 156,432 registers and 167,249 µm² and met the clock with 22 ps to spare. Its latest path is in the sync unit's far floor (``u_sync.u_decide.far_factor_q`` to ``far_product_low_q``, a carry chain of 34 full adders), and its worst input path is 628 ps clear. MON4 came to 1,179,257 cells, 220,744 registers and 358,821 µm² and met it with 61 ps to spare, its latest path inside the combiner's ``u_dot`` (``lane_q_s2`` to ``half_q_s3``) and its worst input path 583 ps clear. The MON4 report also lists a path of −3 ps inside the kept module ``pyr_comb_ref_lane`` (``acc_init`` to ``acc_q``), which was not traced. The columns below are earlier trees with the fast corner's range.
 
 Each column is one ``make synth`` run. "Before" is the tree before the reset change described below, "after" the tree with it and with the registered demapper clear. For MON4 the column "gain shift" adds the gain shift of the combiner's recursion summed a stage earlier (see below), the column "narrowed" the combiner's words narrowed to its error budget (`Word lengths from the error budget`_), and the last column the work store read of the combiner's reference unit with registered selects (`Work store read of the reference unit`_), which is the present RTL.
 
@@ -279,7 +279,7 @@ Open items
 
 - The thirteen history banks of the channelizer (64 x 32 each) stay in flops in MON1, about 26,600 registers and a tenth of the gates. Moving them into macros would need a wrapper limit below 4,096 bits.
 - The channelizer's 64-bit input count is reached from the antenna ``tvalid`` ports through the input handshake (50 ps to spare in the MON1 "after" run).
-- MON4 meets the clock with 78 ps to spare after the reference unit's work store read was changed (`Work store read of the reference unit`_). That margin rests on one run (see the draw of cells under `Present figures`_).
+- MON1 meets the clock with 22 ps to spare and MON4 with 61 ps at RTL 8ed2795 (`Present figures`_). Each margin rests on one run (see the draw of cells under `Present figures`_).
 - ``doc/known_issues.rst`` still lists many small macros as an issue, and ``doc/units/prefilter.rst`` still gives 12 register files of 32x46 for the burst buffer.
 - The 128x64 register file does not route clean in any floorplan we tried, because of the supply rails of its LEF view (see ``doc/layout.rst``). The wrapper no longer takes that shape, and the present builds hold none.
 

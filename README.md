@@ -78,12 +78,13 @@ Figures below were measured by the make target named with them, on this tree unl
 | combiner cycles per job in a stream | 3,892 at most | 4,000 | `make test-comb_stage` |
 | combiner cycles for the first job into an empty stage | 4,466 (4,484 for GMSK, L = 5) | 4,500 | `make test-combiner_flow`, `make test-comb_stage` |
 | combiner area at 360 MHz | 443,841 cells, met by 73 ps (missed) | 300,000 cells | `make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f` |
-| MON1 synthesis at the slow corner, 2,778 ps, slow port range | met by 77 ps on the layout estimate, 676,775 cells (RTL 1e24dbd) | met | `make synth` |
-| MON4 synthesis at the slow corner, 2,778 ps, slow port range | met by 65 ps on the layout estimate, 1,170,961 cells (RTL 1e24dbd); a −21 ps path inside the kept reference lane is listed in the known issues | met | `make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4` |
+| MON1 synthesis at the slow corner, 2,778 ps, slow port range | met by 22 ps on the layout estimate, 678,348 cells (RTL 8ed2795) | met | `make synth` |
+| MON4 synthesis at the slow corner, 2,778 ps, slow port range | met by 61 ps on the layout estimate, 1,179,257 cells (RTL 8ed2795); a −3 ps path inside the kept reference lane is listed in the known issues | met | `make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4` |
 | DMA: 35 records of 416 bytes back to back | 48,513 cycles worst | 207,690 | `make test-dma_backpressure` |
 | line and branch coverage of the RTL, `make test` set alone | 99.0 % and 98.0 % | 90 % | `make coverage` after `make test` |
 | formal proofs (regions, index bound, dispatch order, equalizer banks, DMA rings, stream output, antenna join) | 12 of 12 tasks pass, all unbounded | all | `make formal` |
-| layout, unit by unit (the combiner by its seven submodules), each corner with its own port range | 21 of 21 units routed with no DRC and no unrouted net, setup and hold met at WC and BC (lowest: scheduler setup at WC 19.5 ps, comb_recomb hold at BC 7.0 ps), at RTL 553a59a or 1e24dbd | all | `make pnr-<unit>` |
+| layout, unit by unit (the combiner by its seven submodules), each corner with its own port range | 21 of 21 units routed with no DRC and no unrouted net, setup and hold met at WC and BC (lowest: scheduler setup at WC 19.5 ps, comb_recomb hold at BC 7.0 ps), at RTL 553a59a or 1e24dbd, the sync unit at 8ed2795 | all | `make pnr-<unit>` |
+| layout of the sync unit with its present LS placement and far floor | 60,630 cells (71,584 routed, 16 RF 64x64), no DRC and no unrouted net, setup 360.7 ps and hold 48.0 ps at WC, 769.1 and 13.7 ps at BC, both proofs passed (38 s and 6 s) | all | `make pnr-sync` (commit 8ed2795) |
 | equivalence of routed units, RTL to synthesized and synthesized to routed | 21 of 21 units proved at the RTL they were laid out from | proved | `make pnr-<unit>` |
 | MON1 with channelizer, prefilter, equalizer and demapper as netlists, from x | 2,577 checks and 14 records pass, every control output known on 1,414,481 edges; earlier tree | pass | `make test-top_directed_gates` |
 | MON4 with combiner, prefilter, equalizer and demapper as netlists, from x | records passed; the rerun after the DMA's reset fix stopped at the script's 900 s limit; earlier tree | pass | `make test-mon4_directed_gates` |
