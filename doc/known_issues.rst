@@ -18,21 +18,27 @@ Failing tests
      - Four antennas on the multipath profiles reach 99.75 to 100 % of 4,000 bursts each in ``make sync-rates`` (modulation and TSC, the same midamble sets), but urban6 reaches 98.78 % (95 % bounds 98.45 to 99.05 %), with 23 bursts found empty.
    * - ``sync_rate_multi_a1``
      - One antenna on the multipath profiles reaches, in ``make sync-rates`` (4,000 bursts each, the same midamble sets), 93.85 % on two_path, 83.40 % on urban6, 94.30 % on weak_lead and 99.03 % on late5, mostly bursts found empty by the channel estimator (242, 641, 216 and 37).
-   * - ``sync_cochannel_a4``
-     - An equal-power interferer with the same midamble 8 to 16 symbols away is flagged ambiguous in 98.1 % of 800 pairs (target 99.5 %), measured after the channel estimator's presence decision. The far floor that holds clean bursts under the 0.5 % limit costs about 0.7 points against a floor of the noise alone.
    * - ``sync_cochannel_a1``
-     - The same case with one antenna is flagged in 56.1 % of 800 pairs, because the two bursts' cross term hides the weaker peak and the far floor holds 3/16 of the stronger one, and 21.5 % of the pairs are found empty by the channel estimator.
+     - The same-midamble case with one antenna is flagged in 73.8 % of 800 pairs (target 99.5 %), because the two bursts' cross term hides the weaker peak, and 161 of the test's jobs are found empty by the channel estimator. The far floor that follows the chosen midamble's sidelobes raised it from 56.1 %, and ``sync_cochannel_target_a1`` holds it at 67.0 % or more.
    * - ``mon4_detect``
      - The block flags 2 of the case's 244 detection-target bursts ambiguous, where the case allows 1 (0.5 % rounded down), and the model flags the same two. The ambiguity rule flags 0.30 % of 20,000 such bursts in the model (``make sync-ambiguity-study``), at which 2 or more flags in 244 bursts come with a chance of about 17 %, and the longer ``mon4_detect_long`` (``make regress``) flags 3 of 1,012 (0.30 %) within its limit of 5. A case of 244 bursts cannot tell a rule at 0.3 % from one at the limit, so this one fails on its fixed seed.
+   * - ``sync_late5_a4``, ``sync_late5_a1``
+     - On late5 at Es/N0 30 dB (a −10 dB path 5 symbols before the 0 dB path) the LS window misses one lag before the lead path's noiseless peak or one after the main path's on 914 (four antennas) and 756 (one antenna) of 2,400 bursts, and leaves the lead path's peak itself out on 396 and 411. The lead path lies under the main path's correlation sidelobe at that delay and does not show in the lag energies (LS placement on a channel with a weak path, below).
+   * - ``top_late5``
+     - MON1, 8PSK on late5 at Es/N0 30 dB with the main path from +3 to +8 symbols: 404 of the 12,528 hard bits of the 36 bursts detected as sent are wrong (3.22 %), where the case allows at most 1 per burst. Every record equals the model's. The bursts whose window leaves the lead path out lose their bits, and with one antenna the frequency loop is also steered by estimates that the 7-tap fit biases on this channel (model, 80 dB, main path 3 to 8 symbols late: 62 Hz rms with the best LS placement, 0.2 Hz with 9 or 11 taps). The receiver has no phase tracking within a burst, so an NCO 200 Hz off loses the ends of both halves.
+   * - ``mon4_late5``
+     - MON4, the same case: 150 of 12,528 hard bits wrong (1.20 %) in 4 bursts. Every record equals the model's. The cause is the window of the row above.
 
 Missed targets and weaknesses
 -----------------------------
 
 - **MON1 detection at the top level.** With the project's own eight midambles (aperiodic autocorrelation sidelobes up to 10 within 14 symbols, cross-correlations up to 17), ``make top-rates`` gets 2,095 of 2,106 bursts right on carriers without a neighbour bin (99.48 %, 95 % bounds 99.14 to 99.71 %), so the 99.5 % target is missed (earlier tree, before the per-antenna input FIFOs, which change nothing for one antenna in step). The model has the same figure on the same bursts. All 11 misses are GMSK bursts at one antenna (8 timing only, 2 found empty, 1 with modulation, TSC and timing wrong). Beside an equal-power neighbour 692 of 729 are right (94.92 %). A narrower prototype of the same length (120 kHz) raised that to 98.41 % in the model but raised the clear carriers' 8PSK BER at 10 dB from 1.23 % to 1.42 %, so the reference prototype was kept. ``make top-rates-mon4`` gets 862 of 862 on clear carriers (lower bound 99.65 %) and 298 of 298 beside a neighbour.
 - **Record check of the MON4 rates run.** ``make top-rates-mon4`` fails one check of 206,990: carrier 27, frame 31, slot 0, an 8PSK burst (TSC 6) with 10 training errors where the model has 0 (tolerance 2), EVM −5.9 dB against −9.75 dB and 131 bit errors against the model's 81. SNR, C/I, noise, timing and frequency error match exactly. The loaded samples have not been compared, so the cause is not known and the release has an unexplained record mismatch. ``make top-rates`` now passes every check (143,248 over 2,835 records), the earlier gain mismatch included.
-- **LS placement on a channel with a weak path.** A path weaker than the main path's own correlation sidelobe at its delay (about −8 dB for the project's midambles) does not show in the lag energies, so sync cannot tell on which side of the peak it lies. The placement keeps every lag that reaches the placement floor in the window and lets the plain window give the rest of the room to one side (sync document, Rules). In ``make sync-late5-study`` one antenna loses 1.90 % of the bits of 8PSK bursts at Es/N0 30 dB on late5 (a −10 dB path 5 symbols before the 0 dB path, main path from −0.5 to +5.5 symbols, 38 of 200 bursts in error), 2.18 % with the main path from +5 to +8 symbols and 1.35 % on urban6, where the best LS fit over every start loses none on late5 and 0.01 % on urban6. With four antennas no bit is wrong, but the estimated SNR falls to 7.9 dB. Keeping the better LS fit of two windows, one that ends one lag after the last lag at the floor and one that starts two lags before the first, loses 0.01 % and none on late5 and 0.66 % on urban6, and needs a second fit in the channel estimator. With the main path anywhere within ±8 symbols, a lead path before the correlator's first lag is outside the search region altogether.
-- **Same-midamble interferer closer than 7 symbols.** It is never flagged ambiguous. It shows only in the training errors and the EVM.
-- **Ambiguity limit and the loaded midambles.** The limit of 0.5 % of the detection target's bursts flagged ambiguous is met on sets whose far response is at most 0.20 of the peak (sync document, Ambiguity rule), which the project's own set meets at 0.188. A set outside it, for example one with aperiodic sidelobes of 12 to 14 at 8 symbols, is flagged far above the limit, and no test loads one. GMSK alone is flagged on 0.45 % (MON4) and 0.51 % (MON1) of the project set's target bursts in the model, and one multipath profile on up to 0.65 % (MON4).
+- **LS placement on a channel with a weak path.** A path weaker than the main path's own correlation sidelobe at its delay (about −8 dB for the project's midambles) does not show in the lag energies, so sync cannot tell on which side of the peak it lies. The placement keeps every lag that reaches the placement floor in the window and lets the plain window give the rest of the room to one side (sync document, Rules). In ``make sync-late5-study`` one antenna loses 1.90 % of the bits of 8PSK bursts at Es/N0 30 dB on late5 (a −10 dB path 5 symbols before the 0 dB path, main path from −0.5 to +5.5 symbols, 38 of 200 bursts in error), 2.18 % with the main path from +5 to +8 symbols and 1.35 % on urban6, where the best LS fit over every start loses none on late5 and 0.01 % on urban6. With four antennas no bit is wrong, but the estimated SNR falls to 7.9 dB. Keeping the better LS fit of two windows, one that ends one lag after the last lag at the floor and one that starts two lags before the first, loses 0.01 % and none on late5 and 0.66 % on urban6, and needs a second fit in the channel estimator. With the main path anywhere within ±8 symbols, a lead path before the correlator's first lag is outside the search region altogether. Bursts on this channel therefore still lose data in both builds (``top_late5``, ``mon4_late5``), after two placement rules. A window chosen by the LS fit would need a second fit per burst in the channel estimator, which is not built.
+- **Same-midamble interferer closer than 7 symbols.** Below about 6.5 symbols it is not flagged ambiguous and shows only in the training errors and the EVM. From 6.5 symbols its main lobe reaches the first far lag and it is flagged on part of the pairs, which no bit-exact run has measured.
+- **Ambiguity limit and the loaded midambles.** The limit of 0.5 % of the detection target's bursts flagged ambiguous is met on sets whose far response is at most 0.20 of the peak (sync document, Ambiguity rule), which the project's own set meets at 0.188. Two sets of uniformly random sequences beyond it (0.258 and 0.273) stayed within the limit in the model, but no set outside the property is qualified and no test loads one. GMSK alone is flagged on 0.25 % (MON4) and 0.43 % (MON1) of the project set's target bursts in the model. Every figure holds for L = 7; a shorter window flags more at the same ratio and has not been measured.
+- **Same-midamble pairs with four antennas.** ``sync_cochannel_a4`` flags 797 of 800 pairs (99.6 %) on the testbench's set, one pair above its limit, which cannot tell 99.5 % from 99.2 %. On the project's set the model flags 97.9 % of 8,000 pairs (``make sync-ambiguity-study``), because all eight of its sequences have a sidelobe of 10 at 16 symbols where the far floor rises to about 0.26 of the peak, so the 99.5 % target is missed there.
+- **Multipath bursts flagged ambiguous.** With the far floor that follows the peak's own sidelobes, the model flags up to 1.1 % of a multipath profile's bursts at 3 dB with the project's set and four antennas, and up to 2.0 % with one of the uniformly random sets (0.65 % and 0.25 % with the former flat floor), because a weaker path's sidelobes sit where the floor follows only the peak's. A flagged burst updates no loop. A floor that follows every strong path of the window has not been studied.
 - **Combiner area.** The combiner alone is 443,841 cells at 360 MHz (``make synth SYNTH_TOP=pyr_combiner SYNTH_FLIST=rtl/combiner/synth.f``), 1.48 times the 300,000 cells aimed at. Narrowing the recursion's words to the error budget took it from 498,767. The next step is the reference unit's work store, behind 108-to-1 read multiplexers, to which synthesis attributes about half of the combiner's word-level gates. The breakdown and the steps left are in the synthesis notes.
 - **Combiner solver and job banks.** The combiner keeps its own DFE solver and both banks of the channel result in flops. The two solves overlap by about 1,000 cycles in every stage period, and a RAM for the banks would delay the reference of a first job, which has 16 of its 4,500 cycles to spare (combiner document, Solver and job banks).
 - **MON4 timing in the combiner's reference unit.** ``make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4`` missed the clock by 221 ps from a lane address of the reference unit through its 108-to-1 work store read and the normalizing shift. The sequencer now registers each address decoded to a one-hot select, and the same run meets the clock with 78 ps to spare, with no path of the reference unit among the 20 it lists. The cycle counts did not change (393 for the reference, at most 3,892 per job in a stream and 4,419 to 4,484 for a first job into an empty stage, ``make test-comb_ref_cycles`` and ``make test-comb_stage``). The margin rests on one run, and MON4 has not been placed and routed.
