@@ -32,8 +32,8 @@ Unit tests
      - ``scheduler_{frame,aligned,backlog,commit,agc,mon1,reset,release_fault}``, ``scheduler_chain``, ``scheduler_chain4``
      - quarter-symbol slot starts, all carriers aligned without a drop (DR-9), a backlog that drops exactly what it counts, releases of no-burst jobs (DR-5), commits and ±100 quarter-symbol moves (DR-6, R2-5), strobes at quarter symbol 616 and power between strobes (R2-2, R2-6), release faults caught by the checker, the timestamp of every window from the bank frame of its first sample with the front end at the full input rate and with gaps (FRONT-R9)
    * - sync
-     - ``sync_derot``, ``sync_exact_{a4,a1}``, ``sync_corner_{a4,a1}``, ``sync_rate_single_{a4,a1}``, ``sync_rate_multi_{a4,a1}``, ``sync_cochannel_{a4,a1}``, ``sync_reset_{a4,a1}``, ``sync_reset_a4_4state``, ``sync_cycles_a4``
-     - bit-exact decisions, every TSC and modulation, ±8-symbol edges, a late burst with a weak leading tap (R2-4), the detection target after the channel estimator's presence decision (DR-1, SYNC-11), at most 1 % of empty windows reported as bursts, the same-midamble interferer flagged and clean bursts not, cycle count
+     - ``sync_derot``, ``sync_exact_{a4,a1}``, ``sync_corner_{a4,a1}``, ``sync_ratio_zero_a4``, ``sync_ratio_full_a1``, ``sync_rate_single_{a4,a1}``, ``sync_rate_multi_{a4,a1}``, ``sync_cochannel_{a4,a1}``, ``sync_target_{a4,a1}``, ``sync_cochannel_target_{a4,a1}``, ``sync_late5_{a4,a1}``, ``sync_reset_{a4,a1}``, ``sync_reset_a4_4state``, ``sync_cycles_a4``
+     - bit-exact decisions, every TSC and modulation, ±8-symbol edges, a late burst with a weak leading tap (R2-4), the detection target after the channel estimator's presence decision (DR-1, SYNC-11), at most 1 % of empty windows reported as bursts, the same-midamble interferer flagged, clean bursts and the detection target on the project's and a random midamble set not flagged, the LS window holding both late5 paths, cycle count
    * - chanest
      - ``chanest_{mon4,mon1,release1,freq4,freq1,cir1,range4,range1,reset4,reset1,budget4}`` and a four-state run
      - bit-exact taps, noise, covariance mantissas and exponent from a few LSB to full scale (CHANEST-6), the presence decision one below, at and one above either threshold, releases of jobs found empty meeting sync releases (SYNC-10), SNR and C/I within stated bounds, frequency at ±1 and ±5 kHz for L = 5 and 7 with the mean error inside the spread, one-antenna C/I with and without an interferer, cycle count against 4,000
@@ -182,7 +182,7 @@ Measured targets
    * - timing within half a sample of the true delay, with modulation and TSC right and the burst not flagged no-burst, on at least 99.5 % of bursts at Eb/N0 3 dB, with at most 1 % of empty windows reported as bursts. The requirements give no channel, so the target is judged on the static single path (delay within ±8 symbols, carrier offset up to ±1 kHz, every TSC, both modulations, one and four antennas). Multipath and co-channel figures are measured and reported beside it, and their tests keep the 99.5 % limits.
      - ``sync_rate_single_*`` in CI and ``make sync-rates`` (sync and channel estimator together, RTL and model), ``make top-rates`` and ``make top-rates-mon4`` (top level), ``sync_rate_multi_*`` and ``sync_cochannel_*`` beside it
    * - equal-power co-channel burst with the same midamble 8 symbols or more away flagged ambiguous on 99.5 % of bursts at Eb/N0 10 dB, bursts of the detection target flagged on at most 0.5 %
-     - ``sync_cochannel_*``, ``sync_target_*`` (the project's midambles and a set drawn at random), ``make sync-ambiguity-study`` (model), and ``mon4_detect`` and ``mon4_detect_random`` at the top level (at most 0.5 % of about 244 bursts, one flag)
+     - ``sync_cochannel_*``, ``sync_target_*`` (the project's midambles and a set drawn at random), ``sync_cochannel_target_*`` (pairs and target in one run), ``make sync-ambiguity-study`` (model), and ``mon4_detect`` and ``mon4_detect_random`` at the top level (at most 0.5 % of about 244 bursts, one flag)
    * - equalizer at most 3,000 cycles per 8PSK burst, for layouts whose longer half has at most 96 data symbols
      - ``equalizer_8psk``, ``equalizer_lopsided``
    * - every back-end stage at most 4,000 cycles per burst, and the combiner's first job into an empty stage at most 4,500

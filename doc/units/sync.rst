@@ -479,16 +479,16 @@ The bursts of the rate and co-channel tests carry a carrier offset drawn uniform
      - pass
    * - ``sync_cochannel_a4``, ``_a1``
      - 800 equal-power co-channel pairs with the same midamble, 8 to 16 symbols apart, at 10 dB (target 99.5% ambiguous), and 800 single-path and multipath bursts at 3 dB (target 99.5% not ambiguous), reset values, through the channel estimator
-     - fail, see below
+     - MON4 pass, MON1 fail (see below)
    * - ``sync_target_a4``, ``_a1``
      - 3,000 bursts of the detection target at 3 dB with the project's midambles (bank 0) and 3,000 with a set drawn at random within the set property (bank 1), reset values, through the channel estimator (target at most 0.5% ambiguous each)
      - pass
    * - ``sync_cochannel_target_a4``, ``_a1``
      - the 800 pairs of ``sync_cochannel_*`` (testbench's set, bank 0) beside 3,000 bursts of the detection target at 3 dB with the project's midambles (bank 1), reset values, through the channel estimator. At least 98.8% (MON4) and 67.0% (MON1) of the pairs must be flagged ambiguous, the rates that a far floor of T alone gives on these pairs, and at most 0.5% of the target's bursts.
-     - fail, pairs MON4 98.1% and MON1 56.1% flagged, target 0.33% and 0.37%
+     - pass, pairs MON4 99.6% and MON1 73.8% flagged, target 0.20% and 0.17%
    * - ``sync_late5_a4``, ``_a1``
      - 2,400 bursts on late5 at Es/N0 30 dB, three in four 8PSK and the rest GMSK, with the project's midambles (bank 0) and the testbench's set (bank 1), L = 7, through the channel estimator. Two bursts in three have the 0 dB path from the nominal position to +8 symbols, and the rest have both paths anywhere within ±8 symbols. Besides the bit-exact checks, the LS window that ``mid_start`` gives must reach from one lag before the lead path's noiseless peak to one lag after the main path's, on every burst.
-     - fail, the window misses the channel on MON4 532 (8PSK 408, GMSK 124) and MON1 582 (417, 165) bursts, and leaves the lead peak out on 394 and 422
+     - fail, the window misses the channel on MON4 914 (8PSK 714, GMSK 200) and MON1 756 (550, 206) bursts, and leaves the lead peak out on 396 and 411. Modulation and TSC are right on every burst.
    * - ``sync_ratio_zero_a4``, ``sync_ratio_full_a1``
      - the corner jobs with ``ambiguity_ratio`` 0 and 255
      - pass
@@ -536,7 +536,7 @@ The CI runs use fixed seeds, reset values and the run sizes in the table of test
    * - two_path, urban6, weak_lead, late5, right (multipath: modulation and TSC)
      - 300 each
      - 100.0%, 98.3%, 99.6%, 100.0%
-     - 92.0%, 80.6%, 91.6%, 99.6%
+     - 92.3%, 80.6%, 91.6%, 99.6%
      - 99.5%
    * - single path within 1 symbol of ±8 symbols, late5 from +6 to +8 symbols, right
      - 150 each
@@ -545,28 +545,28 @@ The CI runs use fixed seeds, reset values and the run sizes in the table of test
      - 99.5%
    * - equal-power co-channel pairs flagged ambiguous
      - 800
-     - 98.1%
-     - 56.1%
+     - 99.6%
+     - 73.8%
      - 99.5%
    * - equal-power co-channel pairs found empty
      - 800
-     - 0.1%
-     - 21.5%
+     - 0
+     - 16.5%
      -
-   * - single-path and multipath bursts at 3 dB not flagged ambiguous
+   * - single-path and multipath bursts at 3 dB flagged ambiguous
      - 800
-     - 100.0%
-     - 100.0%
-     - 99.5%
-   * - detection target not flagged ambiguous, project's and random midambles
+     - 0.12%
+     - 0.12%
+     - at most 0.5%
+   * - detection target flagged ambiguous, project's and random midambles
      - 3,000 each
-     - 99.83%, 99.93%
-     - 99.80%, 99.87%
-     - 99.5%
+     - 0.13%, 0.03%
+     - 0.07%, 0.13%
+     - at most 0.5%
 
-``make sync-rates`` has not been run since the change. With one antenna the misses are GMSK bursts beyond half a sample, as the channel estimator's timing study predicts.
+With one antenna 8 of the 10 single-path misses are GMSK bursts beyond half a sample, as the channel estimator's timing study predicts. Of the other two, one is found empty and one GMSK burst is taken for 8PSK with the wrong TSC. ``make sync-rates`` was last run after the presence decision moved to the channel estimator but before the present LS placement and far floor, and its figures are in the known-issues list.
 
-The tables that follow up to `No-burst and ambiguity`_ were measured before the change, with the sync unit deciding alone at k = 6 (MON1) and 7 (MON4).
+The tables that follow up to `No-burst and ambiguity`_ were measured before the final no-burst decision moved to the channel estimator, with the sync unit deciding alone at k = 6 (MON1) and 7 (MON4), and so also before the present LS placement and far floor.
 
 .. list-table::
    :header-rows: 1
@@ -724,32 +724,44 @@ The detection target is met with four antennas on single path, at the edges and 
 No-burst and ambiguity
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The flag is specified for an equal-power burst at a delay of 8 symbols or more: at least 99.5% of such pairs at Eb/N0 10 dB must be flagged, and at most 0.5% of the bursts of the detection target. ``sync_cochannel_*`` measures the pairs with 800 pairs beside 800 single-path and multipath bursts at 3 dB. ``sync_target_*`` measures the target with 3,000 bursts of the project's own midambles and 3,000 of a set drawn at random within the property under `Ambiguity rule`_. ``sync_cochannel_target_*`` holds the pairs of ``sync_cochannel_*`` and the target on the project's midambles in one run, to the limits in the table of tests. The pairs of these tests are drawn on the testbench's set, with the delay uniform from 8 to 16 symbols (continuous) and both bursts within ±8 symbols, and every figure of this section holds for L = 7 (NUM_TAPS 0). All figures are after the channel estimator's presence decision. The table gives the bit-exact model's decisions on the cases of these tests, drawn as their generator draws them (``make sync-ambiguity-study SYNC_AMBIGUITY_ARGS=--unit-cases``). These are model figures. The testbench measures the same cases on the unit.
+The flag is specified for an equal-power burst at a delay of 8 symbols or more: at least 99.5% of such pairs at Eb/N0 10 dB must be flagged, and at most 0.5% of the bursts of the detection target. ``sync_cochannel_*`` measures the pairs with 800 pairs beside 800 single-path and multipath bursts at 3 dB. ``sync_target_*`` measures the target with 3,000 bursts of the project's own midambles and 3,000 of a set drawn at random within the property under `Ambiguity rule`_. ``sync_cochannel_target_*`` holds the pairs of ``sync_cochannel_*`` and the target on the project's midambles in one run, to the limits in the table of tests. The pairs of these tests are drawn on the testbench's set, with the delay uniform from 8 to 16 symbols (continuous) and both bursts within ±8 symbols, and every figure of this section holds for L = 7 (NUM_TAPS 0). All figures are after the channel estimator's presence decision. The model columns give the bit-exact model's decisions on cases drawn as the tests' generator draws them (``make sync-ambiguity-study SYNC_AMBIGUITY_ARGS=--unit-cases``). The unit columns give the RTL's figures in ``sync_cochannel_*`` and ``sync_target_*``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 15 15 20
+   :widths: 40 12 12 12 12 12
 
-   * - case (model)
-     - MON4
-     - MON1
+   * - case
+     - MON4 model
+     - MON4 unit
+     - MON1 model
+     - MON1 unit
      - target
    * - equal-power pairs 8 to 16 symbols apart, 10 dB, flagged (800)
      - 99.6%
+     - 99.6%
      - 74.3%
+     - 73.8%
      - at least 99.5%
    * - single-path and multipath bursts at 3 dB, flagged (800)
      - 0.12%
+     - 0.12%
      - 0.0%
+     - 0.12%
      - at most 0.5%
    * - detection target, project's midambles, flagged (3,000)
      - 0.13%
      - 0.13%
+     - 0.13%
+     - 0.07%
      - at most 0.5%
    * - detection target, random set, flagged (3,000)
      - 0.03%
+     - 0.03%
      - 0.17%
+     - 0.13%
      - at most 0.5%
+
+``sync_cochannel_target_*`` draws the same pairs as ``sync_cochannel_*`` and flags the same 797 (MON4) and 591 (MON1) of them. Its target figures are in the table of tests.
 
 The next table gives the percentage of pairs flagged ambiguous against the relative power and the delay of a co-channel burst with the same midamble, modulation and TSC (bit-exact model, reset values, the testbench's midambles, ``make sync-ambiguity-study SYNC_AMBIGUITY_ARGS="--pairs 250"``). Both bursts are single-path with their own random phase and direction and lie within ±8 symbols. The first burst is at Eb/N0 10 dB and the second at the relative power given, 250 pairs per cell.
 
@@ -838,7 +850,7 @@ The next table gives the percentage of pairs flagged ambiguous against the relat
      - 8.0%
      - 0.4%
 
-With one antenna 16.1% of the test's pairs are also found empty by the channel estimator, because each burst sees the other at 0 dB and a pair that is not flagged meets the stricter region test.
+With one antenna 16.1% of the pairs in the model and 16.5% in ``sync_cochannel_a1`` (132 of 800) are also found empty by the channel estimator, because each burst sees the other at 0 dB and a pair that is not flagged meets the stricter region test.
 
 Ambiguity rule
 ^^^^^^^^^^^^^^
