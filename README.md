@@ -34,7 +34,7 @@ The units themselves take the antenna count as a parameter and are tested with o
 - 64-bin 2x-oversampled polyphase filter bank with a loadable 768-tap prototype, radix-2^2 streaming FFT, 35 selectable bins and per-(carrier, slot) AGC switched at guard strobes.
 - 35 NCO contexts with a second-order frequency loop and a per-carrier acquisition gear (a programmable number of estimates at a larger gain, restarted on a retune), and a cubic Farrow resampler at exactly 65/48 with a per-carrier timing loop applied as a bounded ramp in the guard period. Both loops hold up to two estimates per carrier, each until its own guard strobe, so windows that close early lose none.
 - Quarter-symbol TDMA frame model per carrier, capture windows up to 188 symbols into double-buffered burst memory, frame-boundary commits of shadowed settings, drops counted when the back end falls behind. A disabled carrier keeps its frame phase and finishes its last window with a record. Input stalls of 2,048 cycles or more are counted, flagged in every record whose window spans one, and raise a status bit and an interrupt.
-- Blind TSC and modulation detection by a sign-only sliding correlator over 46 lags, decided on lag energy above a noise floor, with sub-sample timing from a parabola on log energy and same-midamble ambiguity decisions against a far floor that holds 3/16 of the peak lag. The sync unit screens out empty windows loosely, and the channel estimator decides presence on the strongest window energy against both the region energy and the residual of its LS fit.
+- Blind TSC and modulation detection by a sign-only sliding correlator over 46 lags, decided on lag energy above a noise floor, with the LS window placed around the lags above a floor of 1/16 of the peak, sub-sample timing from a parabola on log energy, and same-midamble ambiguity decisions against a far floor that follows the chosen midamble's own sidelobes. The sync unit screens out empty windows loosely, and the channel estimator decides presence on the strongest window energy against both the region energy and the residual of its LS fit.
 - Least-squares channel estimate of up to 7 taps per T/2 stream from a loadable pseudo-inverse, residual covariance under one block exponent per burst, SNR, C/I and a per-burst frequency estimate refined three times, unbiased within ±5 kHz.
 - MON4 space-time combiner: inverse QR-RLS over 4 antennas x 2 T/2 taps with Givens rotations from prefix sums (17 cycles per update), trained on a reference built from the whitened antenna channels and continued decision-directed over both halves.
 - MMSE-DFE prefilter per burst half, solved by Cholesky, and a DDFSE equalizer (8 states for 8PSK, 2 for GMSK) with max-log soft output relative to the decision, so no soft-bit sign contradicts it.
