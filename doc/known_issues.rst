@@ -13,11 +13,11 @@ Failing tests
    * - test
      - reason
    * - ``sync_rate_single_a1``
-     - One antenna on a single path, after the channel estimator's presence decision, reaches 99.0 % of 1,000 bursts at Eb/N0 3 dB in this test. With the sync testbench's random midamble sets (sidelobes at most 4 up to 14 symbols, cross-correlations at most 9) the long run of ``make sync-rates`` gives 19,857 of 20,000 (99.29 %, 95 % bounds 99.18 to 99.38 %, target 99.5 %), with 23 bursts found empty and 0.40 % of 20,000 empty windows reported as bursts, and 99.05 % at the ±8-symbol edges. The misses are GMSK bursts whose timing lands beyond half a sample. The sync unit's timing fit has a spread of 48.5/256 sample at one antenna, and no estimator from the channel estimator's LS taps did better (``make sync-timing-study``). Two reworks of the detection have not reached the target, so it is missed in this release.
+     - One antenna on a single path, after the channel estimator's presence decision, reaches 99.0 % of 1,000 bursts at Eb/N0 3 dB in this test. With the sync testbench's random midamble sets (sidelobes at most 4 up to 14 symbols, cross-correlations at most 9) the long run of ``make sync-rates`` gives 19,860 of 20,000 (99.30 %, 95 % bounds 99.18 to 99.41 %, target 99.5 %), with 21 bursts found empty and 0.39 % of 20,000 empty windows reported as bursts, and 99.15 % at the ±8-symbol edges. The misses are GMSK bursts whose timing lands beyond half a sample. The sync unit's timing fit has a spread of 48.5/256 sample at one antenna, and no estimator from the channel estimator's LS taps did better (``make sync-timing-study``). Two reworks of the detection have not reached the target, so it is missed in this release.
    * - ``sync_rate_multi_a4``
-     - Four antennas on the multipath profiles reach 99.75 to 100 % of 4,000 bursts each in ``make sync-rates`` (modulation and TSC, the same midamble sets), but urban6 reaches 98.78 % (95 % bounds 98.45 to 99.05 %), with 23 bursts found empty.
+     - Four antennas on the multipath profiles reach 99.75 to 100 % of 4,000 bursts each in ``make sync-rates`` (modulation and TSC, the same midamble sets), but urban6 reaches 98.78 % (95 % bounds 98.45 to 99.05 %), with 23 bursts found empty and 20 flagged ambiguous.
    * - ``sync_rate_multi_a1``
-     - One antenna on the multipath profiles reaches, in ``make sync-rates`` (4,000 bursts each, the same midamble sets), 93.85 % on two_path, 83.40 % on urban6, 94.30 % on weak_lead and 99.03 % on late5, mostly bursts found empty by the channel estimator (242, 641, 216 and 37).
+     - One antenna on the multipath profiles reaches, in ``make sync-rates`` (4,000 bursts each, the same midamble sets), 93.88 % on two_path, 83.38 % on urban6, 94.30 % on weak_lead and 99.00 % on late5, mostly bursts found empty by the channel estimator (241, 641, 216 and 38).
    * - ``sync_cochannel_a1``
      - The same-midamble case with one antenna is flagged in 73.8 % of 800 pairs (target 99.5 %), because the two bursts' cross term hides the weaker peak, and 161 of the test's jobs are found empty by the channel estimator. The far floor that follows the chosen midamble's sidelobes raised it from 56.1 %, and ``sync_cochannel_target_a1`` holds it at 67.0 % or more.
    * - ``mon4_detect``

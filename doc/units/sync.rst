@@ -564,7 +564,7 @@ The CI runs use fixed seeds, reset values and the run sizes in the table of test
      - 0.07%, 0.13%
      - at most 0.5%
 
-With one antenna 8 of the 10 single-path misses are GMSK bursts beyond half a sample, as the channel estimator's timing study predicts. Of the other two, one is found empty and one GMSK burst is taken for 8PSK with the wrong TSC. ``make sync-rates`` was last run after the presence decision moved to the channel estimator but before the present LS placement and far floor, and its figures are in the known-issues list.
+With one antenna 8 of the 10 single-path misses are GMSK bursts beyond half a sample, as the channel estimator's timing study predicts. Of the other two, one is found empty and one GMSK burst is taken for 8PSK with the wrong TSC. ``make sync-rates`` (20,000 single-path bursts, 4,000 per multipath profile, 2,000 per edge case and 20,000 empty windows per build) gives single path right on 100.00 % (MON4) and 99.30 % (MON1), empty windows reported as bursts on 0.24 % and 0.39 %, and modulation and TSC right on 98.78 to 100 % (MON4) and 83.38 to 99.75 % (MON1) of the multipath and edge cases, urban6 the lowest. The known-issues list gives each profile.
 
 The tables that follow up to `No-burst and ambiguity`_ were measured before the final no-burst decision moved to the channel estimator, with the sync unit deciding alone at k = 6 (MON1) and 7 (MON4), and so also before the present LS placement and far floor.
 
