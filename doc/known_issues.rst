@@ -20,8 +20,6 @@ Failing tests
      - One antenna on the multipath profiles reaches, in ``make sync-rates`` (4,000 bursts each, the same midamble sets), 93.88 % on two_path, 83.38 % on urban6, 94.30 % on weak_lead and 99.00 % on late5, mostly bursts found empty by the channel estimator (241, 641, 216 and 38).
    * - ``sync_cochannel_a1``
      - The same-midamble case with one antenna is flagged in 73.8 % of 800 pairs (target 99.5 %), because the two bursts' cross term hides the weaker peak, and 161 of the test's jobs are found empty by the channel estimator. The far floor that follows the chosen midamble's sidelobes raised it from 56.1 %, and ``sync_cochannel_target_a1`` holds it at 67.0 % or more.
-   * - ``mon4_detect``
-     - The block flags 2 of the case's 244 detection-target bursts ambiguous, where the case allows 1 (0.5 % rounded down), and the model flags the same two. The ambiguity rule flags 0.30 % of 20,000 such bursts in the model (``make sync-ambiguity-study``), at which 2 or more flags in 244 bursts come with a chance of about 17 %, and the longer ``mon4_detect_long`` (``make regress``) flags 3 of 1,012 (0.30 %) within its limit of 5. A case of 244 bursts cannot tell a rule at 0.3 % from one at the limit, so this one fails on its fixed seed.
    * - ``sync_late5_a4``, ``sync_late5_a1``
      - On late5 at Es/N0 30 dB (a −10 dB path 5 symbols before the 0 dB path) the LS window misses one lag before the lead path's noiseless peak or one after the main path's on 914 (four antennas) and 756 (one antenna) of 2,400 bursts, and leaves the lead path's peak itself out on 396 and 411. The lead path lies under the main path's correlation sidelobe at that delay and does not show in the lag energies (LS placement on a channel with a weak path, below).
    * - ``top_late5``

@@ -313,7 +313,7 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
      - 45 records, all field by field, 3,939 checks, every timestamp and every step from the carrier's last record equal to the model's, no bit error in 10,556 bits, 399,089 cycles in the four-state simulator
    * - ``top_late5``
      - fail
-     - 42 records, all field by field, 4,922 checks. All 36 bursts detected as sent, 12 of them with 3 to 62 wrong bits, 395 wrong bits in 12,528 in block and model alike. The worst burst is carrier 18, frame 1620, slot 6 (62 bits, timing 3,282/256 sample, SNR 8.45 dB). 411,153 cycles and 19 s in the four-state simulator, generation included, on one core with ``SEED`` 1.
+     - 42 records, all field by field, 4,919 checks. All 36 bursts detected as sent, 15 of them with 3 to 62 wrong bits, 404 wrong bits in 12,528 in block and model alike. The worst burst is carrier 18, frame 1620, slot 6 (62 bits, timing 3,282/256 sample, SNR 8.45 dB). 411,153 cycles in the four-state simulator with ``SEED`` 1.
 
 The machine ran at a load of about 21 on its 8 cores, and the tests took 8 to 20 minutes each, two at a time. ``top_agc`` passed the 900 s limit of the test script once under that load, so the runs after it were made with ``TEST_TIMEOUT`` 2700. The build takes 5 to 8 minutes with two jobs under the same load.
 
@@ -452,19 +452,19 @@ The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned
      - 1.1
      - the detection-target scene on 32 carriers, every slot busy, the default midamble set (`Ambiguity on the detection target`_)
      - record checks, at most 0.5 % of the bursts flagged ambiguous
-     - fails, 5 of 244 bursts flagged (1 allowed), as the model's sync, every record field by field as the model's
+     - passes, 0 of 244 bursts flagged, every record field by field as the model's
    * - ``mon4_detect_random``
      - test
      - 1.1
      - as ``mon4_detect``, with a set of eight midambles drawn at random by the generator and their pseudo-inverses
      - as ``mon4_detect``
-     - fails, 4 of 244 bursts flagged (1 allowed), as the model's sync, every record field by field as the model's
+     - passes, 0 of 244 bursts flagged, every record field by field as the model's
    * - ``mon4_late5``
      - test
      - 1.0
      - the scene of ``top_late5`` on four antennas with the same channel on each, its six carriers on rings 0 to 3 in turn (`Weak lead path`_)
      - record checks, at most one wrong hard bit in a burst detected as sent, at least 95 % of the bursts detected as sent
-     - fails, all 36 bursts detected as sent, 4 of them with 39 to 59 wrong bits, 190 wrong bits in 12,528 (model 191), worst carrier 0, frame 0, slot 4 (59 bits, timing 4,031/256 sample, SNR 10.83 dB), every record field by field as the model's, 883,904 cycles and 33 s in the four-state simulator, generation included
+     - fails, all 36 bursts detected as sent, 4 of them with 8 to 49 wrong bits, 150 wrong bits in 12,528 in block and model alike, worst carrier 9, frame 810, slot 4 (49 bits, timing 3,270/256 sample, SNR 9.27 dB), every record field by field as the model's, 883,904 cycles in the four-state simulator
    * - ``mon4_detect_long``
      - regress
      - 4.1
@@ -500,7 +500,7 @@ Ambiguity on the detection target
 
 Every record is checked against the model, and the run fails when the count of bursts flagged ambiguous passes 0.5 % of the bursts, rounded down. With about 244 bursts a run may have one flag. This is a check at the limit's expected count, not a measurement of the share. A decision rule that flags a share p of these bursts passes with a probability of 0.99 at p = 0.05 %, 0.91 at 0.2 %, 0.66 at 0.5 % and 0.04 at 2 %. A rule that is to pass on any seed must therefore stay well below the limit. A share with confidence bounds needs the longer runs below.
 
-In ``mon4_detect`` the five flagged bursts (four GMSK, one 8PSK) all have the sent TSC, modulation and timing, and so do the four of ``mon4_detect_random`` (one GMSK, three 8PSK, all on its TSC 7). The block takes the same decisions as the model's sync, which follows the unit's own integer rules.
+With the far floor that follows the chosen midamble's sidelobes (sync document, Rules) neither case flags a burst, and the block takes the same decisions as the model's sync, which follows the unit's own integer rules.
 
 ``mon4_detect_long`` and ``mon4_detect_random_long`` run the same scenes for 4.1 frames (1,012 bursts each) in ``make regress``, with the same rule, so five flags are allowed. A rule at 0.2 % passes there with a probability of 0.98, at 0.5 % with 0.60 and at 1 % with 0.06. Their counts also give the share with one-sided Clopper-Pearson bounds at 95 %: 1.19 % (0.69 % to 1.91 %) for the default set and 1.78 % (1.15 % to 2.63 %) for the drawn set, so both miss the limit at that confidence. Each took about 7 processor minutes (435 s and 390 s, 7 million cycles) and 9 to 10 minutes of wall time with two runs side by side.
 
