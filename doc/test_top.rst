@@ -470,13 +470,13 @@ The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned
      - 4.1
      - the scene of ``mon4_detect`` on another seed
      - as ``mon4_detect``
-     - fails, 12 of 1,012 bursts flagged (5 allowed), 9 of 499 GMSK and 3 of 513 8PSK
+     - passes, 1 of 1,012 bursts flagged (5 allowed)
    * - ``mon4_detect_random_long``
      - regress
      - 4.1
      - the scene of ``mon4_detect_random`` on another seed, with the same drawn midambles
      - as ``mon4_detect``
-     - fails, 18 of 1,012 bursts flagged (5 allowed), all on the set's TSC 7
+     - passes, 0 of 1,012 bursts flagged (5 allowed)
 
 In ``mon4_interferer`` the block makes 1.21 times the model's errors. The comparison of loaded bursts below was made with an earlier model, when the counts were 53 and 45. ``make mon4-front`` runs the case with the back-end tap and compares every loaded burst with the model's window: 13 of 15 are equal within the derotator's rounding, one has a gain one code apart and one took the other side of a marginal TSC decision. The channel estimates agree to −55 dB. The excess sits on one 8PSK burst (carrier 34, frame 1360, slot 0), where the decision-directed combiner has a decision with no slicer margin. The model's combiner on the block's loaded burst and channel codes makes 12 errors there, the block 10 and the model on its own input 3. ``make top-front-random`` does the same for MON1: the sync decision and mid_start agree on 268 of 271 bursts, and by the equalizer's decisions the block makes 4,316 errors against the model's 4,287 on the same 266 bursts. The loaded samples there differ by up to 1.5 LSB on a part of each burst (median −44 dB), where the NCO word switches at a different bank frame.
 
@@ -502,7 +502,7 @@ Every record is checked against the model, and the run fails when the count of b
 
 With the far floor that follows the chosen midamble's sidelobes (sync document, Rules) neither case flags a burst, and the block takes the same decisions as the model's sync, which follows the unit's own integer rules.
 
-``mon4_detect_long`` and ``mon4_detect_random_long`` run the same scenes for 4.1 frames (1,012 bursts each) in ``make regress``, with the same rule, so five flags are allowed. A rule at 0.2 % passes there with a probability of 0.98, at 0.5 % with 0.60 and at 1 % with 0.06. Their counts also give the share with one-sided Clopper-Pearson bounds at 95 %: 1.19 % (0.69 % to 1.91 %) for the default set and 1.78 % (1.15 % to 2.63 %) for the drawn set, so both miss the limit at that confidence. Each took about 7 processor minutes (435 s and 390 s, 7 million cycles) and 9 to 10 minutes of wall time with two runs side by side.
+``mon4_detect_long`` and ``mon4_detect_random_long`` run the same scenes for 4.1 frames (1,012 bursts each) in ``make regress``, with the same rule, so five flags are allowed. A rule at 0.2 % passes there with a probability of 0.98, at 0.5 % with 0.60 and at 1 % with 0.06. Their counts give the share with one-sided Clopper-Pearson bounds at 95 %: 0.10 % (at most 0.47 %) for the default set and 0 (at most 0.30 %) for the drawn set (``make regress``, run alone on this tree). Each took about 7 processor minutes (435 s and 390 s, 7 million cycles) and 9 to 10 minutes of wall time with two runs side by side.
 
 Each of the four cases of ``make test`` takes one to two and a half processor minutes, generation included: 68 s (``mon4_two_wave_agc``), 72 s (``mon4_two_wave_fixed``), 135 s (``mon4_detect``) and 126 s (``mon4_detect_random``), about 2 million cycles each in the four-state simulator. Generating the 32 carriers takes about half of the detection cases' time.
 

@@ -53,7 +53,7 @@ Figures below were measured by the make target named with them, on this tree unl
 | timing, modulation and TSC right at Eb/N0 3 dB, single path, after the channel estimator's presence decision, with the sync testbench's random midamble sets (autocorrelation sidelobes at most 4 up to 14 symbols, cross-correlations at most 9) | MON4 20,000 of 20,000 (95 % lower bound 99.985 %), MON1 19,860 of 20,000 (99.30 %, 95 % bounds 99.18 to 99.41 %, missed) | 99.5 % | `make sync-rates` |
 | same, multipath profiles (measured beside the target, modulation and TSC) | MON4 98.78 % (urban6) to 100 %, MON1 83.38 % (urban6) to 99.00 % (late5) of 4,000 each | 99.5 % | `make sync-rates` |
 | empty windows reported as bursts | MON4 0.24 %, MON1 0.39 % of 20,000 | 1 % at most | `make sync-rates` |
-| MON4 top level, detection-target bursts flagged ambiguous | project's midambles 0 of 244; a random set 0 of 244; before the present far floor, 3 and 2 of 1,012 (commit 8e01ff0) | 0.5 % at most | `make test-mon4_detect`, `make test-mon4_detect_random`, `make regress` (`mon4_detect_long`, `mon4_detect_random_long`) |
+| MON4 top level, detection-target bursts flagged ambiguous | project's midambles 0 of 244 and 1 of 1,012; a random set 0 of 244 and 0 of 1,012 | 0.5 % at most | `make test-mon4_detect`, `make test-mon4_detect_random`, `make regress` (`mon4_detect_long`, `mon4_detect_random_long`) |
 | same-midamble interferer 8 to 16 symbols away flagged ambiguous | MON4 797 of 800 (99.6 %, one pair above the test's limit), MON1 591 of 800 (73.8 %, missed) | 99.5 % | `make test-sync_cochannel_a4`, `make test-sync_cochannel_a1` |
 | bursts of the detection target flagged ambiguous, after the channel estimator's presence decision | project's midambles MON4 0.13 %, MON1 0.07 % of 3,000, a random set 0.03 % and 0.13 %; project's midambles beside the pairs 0.20 % and 0.17 % of 3,000 (model, project's set, 20,000 per build: 0.15 % and 0.22 %) | 0.5 % at most | `make test-sync_target_a4`, `make test-sync_target_a1`, `make test-sync_cochannel_target_a4`, `make test-sync_cochannel_target_a1`, `make sync-ambiguity-study` |
 | all 35 carriers aligned, every slot captured | 0 drops over 3 frames (scheduler alone) | no drop | `make test-scheduler_aligned` |
