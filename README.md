@@ -74,6 +74,7 @@ Figures below were measured by the make target named with them, on this tree unl
 | 8PSK flat BER above AWGN theory with the 6.02 dB array gain | block 3.63 dB, model 3.62 dB (the measured ladder's budget, not a target); earlier tree | none stated | `make ber`, `make ber-ladder` |
 | combiner SINR against Wiener, two-wave case, λ = 1 (GMSK 10/20 dB, 8PSK 10/20 dB), narrowed words | 0.25 / 0.23 / 0.48 / 0.22 dB on 48 bursts (the model on 256: 0.24 / 0.23 / 0.38 / 0.24) | 0.5 dB | `make test-combiner_two_wave` |
 | MON4 top level, two-wave case at Es/N0 20 dB, co-channel burst from −40° at C/I 0 and −6 dB, AGC at its target and off at a fixed gain near full scale | no bit error in the 3,016 and 8,236 bits of the bursts detected as sent (12 of 24 and 37 of 45; sync takes most C/I −6 dB bursts wrongly, as the model does) | essentially none | `make test-mon4_two_wave_agc`, `make test-mon4_two_wave_fixed` |
+| 8PSK on late5 (a −10 dB path 5 symbols before the main path) at Es/N0 30 dB, bursts detected as sent | MON1 404, MON4 150 of 12,528 hard bits wrong (missed, the LS window can leave the weak path out; known issues) | at most 1 per burst | `make test-top_late5`, `make test-mon4_late5` |
 | combiner at λ = 0xE000, the lower end of the register's range, two-wave case | every cell within 0.01 dB of the fixed-point model, invariants held | 0.1 dB of the model | `make test-combiner_lambda_low` |
 | combiner cycles per job in a stream | 3,892 at most | 4,000 | `make test-comb_stage` |
 | combiner cycles for the first job into an empty stage | 4,466 (4,484 for GMSK, L = 5) | 4,500 | `make test-combiner_flow`, `make test-comb_stage` |
