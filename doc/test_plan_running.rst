@@ -42,7 +42,7 @@ Every check starts from the Makefile at the repository root and writes only belo
 
 CI runs ``.ci/run``. It installs its Debian packages, checks that every tool it needs is present, runs ``make ci`` with as many jobs as ``nproc`` gives and ends with one line ``N passed, N failed``, the sum over all six stages. It fails if any stage fails. Each stage prints its own count first, and the summary ends with the wall seconds of each stage. Tests named in ``dv/known_failures.txt`` are counted apart as known failures and do not fail the run, and every one of them is listed in the known issues.
 
-We ran ``.ci/run`` on a clean clone of commit 00eb2e5 with an empty HOME on two cores (``taskset -c 0,1``, so ``nproc`` gave 2). Every other process on the machine was kept on the other six cores for the whole run, though they shared its memory bandwidth, and for its last 24 minutes a second ``.ci/run`` ran there. The stages took:
+We ran ``.ci/run`` on a clean clone of commit c5b1fd4 with an empty HOME on two cores (``taskset -c 0,1``, so ``nproc`` gave 2). Every other process on the machine was kept on other cores for the whole run, though they shared its memory bandwidth, and for most of it a ``make test`` with three jobs, ``make sync-rates`` and two long detection runs ran there. The stages took:
 
 .. list-table::
    :header-rows: 1
@@ -57,19 +57,19 @@ We ran ``.ci/run`` on a clean clone of commit 00eb2e5 with an empty HOME on two 
      - 4 s
      - 31 passed
    * - test
-     - 44 min 33 s
-     - 185 passed, 0 failed, 6 known failures
+     - 52 min 33 s
+     - 189 passed, 0 failed, 8 known failures
    * - coverage
-     - 3 s
-     - lines 99.0 %, branches 98.0 %, every cover point hit
+     - 4 s
+     - lines 99.0 %, branches 98.1 %, every cover point hit
    * - formal
-     - 1 min 47 s
+     - 1 min 44 s
      - 12 passed
    * - mutants
-     - 5 min 49 s
+     - 5 min 56 s
      - 30 passed
 
-The whole run took 52 minutes 46 seconds and counted 312 passed and 0 failed. The test stage grew by about 12 minutes over the run before, mostly from the two ``sync_target`` tests (about 7 processor minutes) and the six new top-level cases. The second run, on a clean clone of commit 5f39e4b (later by the estimate hold's shared bench model and documents) on six cores (``taskset -c 2-7``), took 22 minutes 20 seconds (test stage 17 min) with the same counts.
+The whole run took 60 minutes 53 seconds and counted 316 passed and 0 failed. The test stage grew by about 8 minutes over the run before, from the four new sync tests (``sync_late5_*``, ``sync_cochannel_target_*``), the two late5 top-level cases and the heavier load beside it. After commit c5b1fd4 only documents and ``dv/known_failures.txt`` changed (``mon4_detect``, which passes in that run, left the list).
 
 The MON1 part of ``make test`` has since been cut. Its set-up commits every carrier before the input starts, instead of feeding some 235,000 cycles of zeros until the first frame decisions, every MON1 case of ``make test`` simulates at most 1.18 frames, and the three runs of several frames went to ``make regress``. We ran each MON1 case alone with ``make test-top_<name>`` (``SEED`` 1), first in Verilator and then in the four-state simulator, two runs at a time on the shared eight-core machine at a load of 8 to 30 (Verilator) and 9 to 14 (four-state). ``make times`` gave the Verilator processor seconds, and the four-state figures are the user and system seconds of the make call, compile included.
 

@@ -120,4 +120,4 @@ make top-rates   # detection at the MON1 top level (top-rates-mon4 for MON4), ou
 make ber-top     # MON4 top-level BER at ±1 kHz against the model, outside CI
 ```
 
-The test command for CI is `make ci`. `.ci/run` on a clean clone with an empty HOME took 52 minutes 46 seconds on two cores (`taskset -c 0,1`, commit 00eb2e5) and 22 minutes 20 seconds on six (commit 5f39e4b), each with 312 passed, 0 failed and 6 known failures apart (test plan running note). Every top-level case except `top_directed` and `mon4_directed` runs in the four-state simulator (`tools/README.rst`). The multi-frame runs are in `make regress`. Its last whole run (commit f3db314) passed the five it then held (`top_agc`, `top_enable`, `top_geometry`, `mon4_aligned`, `mon4_ber`), and the two detection-target runs added since (`mon4_detect_long`, `mon4_detect_random_long`) pass on this tree (commit ac25b0f, with 3 and 2 flags of 1,012), each run alone; the whole set was not run again. Measurement runs (`make sync-rates`, `make top-rates`, `make top-rates-mon4`, `make ber-top`, `make ber`, `make loop-study`) stay outside CI. It needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3 with NumPy, and the tools named in `tools/README.rst`.
+The test command for CI is `make ci`. `.ci/run` on a clean clone with an empty HOME took 60 minutes 53 seconds on two cores (`taskset -c 0,1`, commit c5b1fd4), with 316 passed, 0 failed and 8 known failures apart (test plan running note). Every top-level case except `top_directed` and `mon4_directed` runs in the four-state simulator (`tools/README.rst`). The multi-frame runs are in `make regress`. Its last whole run (commit f3db314) passed the five it then held (`top_agc`, `top_enable`, `top_geometry`, `mon4_aligned`, `mon4_ber`), and the two detection-target runs added since (`mon4_detect_long`, `mon4_detect_random_long`) pass on this tree (RTL 8ed2795, with 1 and 0 flags of 1,012), run alone; the whole set was not run again. Measurement runs (`make sync-rates`, `make top-rates`, `make top-rates-mon4`, `make ber-top`, `make ber`, `make loop-study`) stay outside CI. It needs Verilator 5.052, slang, SymbiYosys with Yosys, Python 3 with NumPy, and the tools named in `tools/README.rst`.
