@@ -70,7 +70,7 @@ Missed targets and weaknesses
 - **Test time limits on a loaded machine.** Every top-level case ends on its own cycle budget, and the wall-clock limits (1,800 s in ``make test``, 3,600 s in ``make regress``) only catch a simulator that hangs. The unit tests keep the 900 s limit, and two formal proofs needed more than their 600 s on a machine at a load of about 40.
 - **Formal sizes and progress.** The DMA ring proof runs on two rings of two slots and the dispatch proof on two carriers. Larger rings, rings 2 and 3, and 35 carriers at dispatch rest on the unit tests. The proofs are safety properties, so that a queued job or record eventually leaves rests on simulation. The DMA cover run takes about 4 minutes and is outside the formal stage (``make formal-dma_rings-cover``).
 - **Dispatch checker in simulation.** It has not been seen failing on a deliberate bug in simulation, because the scheduler's own checker fires first.
-- **Timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 22 ps to spare and MON4 with 61 ps, both with the slow corner's port range (``make synth`` at RTL 8ed2795). The MON4 run also lists a path of −3 ps inside the kept module ``pyr_comb_ref_lane`` (``acc_init`` to ``acc_q``) while its verdict is met. The path was not traced, and the reference unit laid out alone meets setup at WC by 387.9 ps. Synthesis draws its cells anew on any change of the text. Neither build has been placed and routed whole.
+- **Timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 22 ps to spare (latest path in the sync unit's far-floor product, 77 ps before that floor) and MON4 with 61 ps, both with the slow corner's port range (``make synth`` at RTL 8ed2795). The MON4 run also lists a path of −3 ps inside the kept module ``pyr_comb_ref_lane`` (``acc_init`` to ``acc_q``) while its verdict is met. The path was not traced, and the reference unit laid out alone meets setup at WC by 387.9 ps. Synthesis draws its cells anew on any change of the text. Neither build has been placed and routed whole.
 
 Not yet built or not yet measured
 ---------------------------------
