@@ -172,7 +172,8 @@ def synchronize(window, tables, cfg):
     # Far excess over a floor that follows the chosen midamble's sidelobes, against 1/512 of the ratio
     distance = np.abs(np.arange(lags) - peak)
     far = distance >= FAR_LAGS
-    factor = np.array([sidelobe_factor(reference_symbols(tables, t), d) for d in distance[far]])
+    reference = reference_symbols(tables, t)
+    factor = np.array([sidelobe_factor(reference, d) for d in distance[far]])
     far_floor = floor + e[peak] * FAR_FLOOR_SCALE * (factor + FAR_FLOOR_BASE)
     far_excess = float(np.sum(np.maximum(e[far] - far_floor, 0.0)))
     ambiguous = 512.0 * far_excess >= cfg.glob.ambiguity_ratio * best
