@@ -27,6 +27,7 @@ stimulus.PROFILES.setdefault("late5", stimulus.Profile("late5", (0.0, 5.0), (-10
 # CELLS
 # name: profile, modulation, Es/N0 (30) or Eb/N0 (3), fading, range of the main path in symbols
 # against nominal, count weight. A 30 dB cell counts bit errors, a 3 dB cell the target's figures.
+# The empty cell holds only the noise of a 3 dB burst, so its "found" is the false-alarm rate.
 CELLS = {
     "late5_mid": ("late5", stimulus.PSK8, 30, "phase", (-0.5, 5.5), 1.0),
     "late5_edge": ("late5", stimulus.PSK8, 30, "phase", (5.0, 8.0), 1.0),
@@ -40,6 +41,7 @@ CELLS = {
     "urban6_3": ("urban6", None, 3, "rayleigh", (-5.0, 7.0), 1.0),
     "weak_lead_3": ("weak_lead", None, 3, "rayleigh", (-5.0, 7.0), 1.0),
     "late5_3": ("late5", None, 3, "rayleigh", (-3.0, 8.0), 1.0),
+    "empty": ("single", None, 3, "static", (-8.0, 8.0), 10.0),
 }
 
 
@@ -157,6 +159,46 @@ def rule_hold(shift, margins):
     return place
 
 
+def hold_candidates(e, floor, span, shift=4, margins=((1, 1), (0, 0))):
+    """The candidate starts of hold/16 1:1, before the plain window chooses among them."""
+    g, lo, hi, lead, trail, _ = visible(e, floor, span, shift)
+    for before, after in margins:
+        first = max(trail + after - span + 1, 0)
+        last = min(lead - before, len(e) - span)
+        if first <= last:
+            return first, last
+    return lo, hi
+
+
+def residual_energy(samples, sres, start, tables):
+    """Sum of |y - A h|^2 over every stream of the integer LS fit at one start."""
+    unit = fixed.chanest_unit
+    taps = tables.num_taps
+    n_obs = P.MIDAMBLE_LEN + 1 - taps
+    antennas = samples.shape[0]
+    wi, wq = fixed.buffers(samples)
+    mod = 0 if sres.modulation == stimulus.GMSK else 1
+    mid = (sres.mid_start - sres.start + start) & unit.ADDR_MASK
+    y = np.zeros((2 * antennas, n_obs), dtype=np.int64)
+    yq = np.zeros_like(y)
+    for j in range(2 * n_obs):
+        addr = (mid + j) & unit.ADDR_MASK
+        for a in range(antennas):
+            di, dq = unit.derotate(int(wi[a, addr]), int(wq[a, addr]), addr, mod)
+            y[2 * a + (j & 1), j >> 1] = di
+            yq[2 * a + (j & 1), j >> 1] = dq
+    pinv = np.array(tables.pinv(sres.tsc, quantized=True), dtype=np.int64)[:taps, :n_obs]
+    word = tables.midamble_words()[sres.tsc]
+    train = np.array([1 - 2 * ((word >> b) & 1) for b in range(P.MIDAMBLE_LEN)], dtype=np.int64)
+    a = np.array([[train[taps - 1 + n - k] for k in range(taps)] for n in range(n_obs)], dtype=np.int64)
+    half = 1 << (unit.PINV_SHIFT - 1)
+    hi = np.clip((y @ pinv.T + half) >> unit.PINV_SHIFT, -32768, 32767)
+    hq = np.clip((yq @ pinv.T + half) >> unit.PINV_SHIFT, -32768, 32767)
+    ei = np.clip(y - hi @ a.T, -32768, 32767)
+    eq = np.clip(yq - hq @ a.T, -32768, 32767)
+    return int(np.sum(ei * ei) + np.sum(eq * eq))
+
+
 RULES = {"present": rule_present}
 for _shift in (6, 5, 4, 3):
     for _tie in ("first", "last", "centre"):
@@ -176,6 +218,8 @@ RULES["model"] = None  # the rule of sync_model.decide
 MODEL_RULE = "hold/16 1:1"
 RULES["fit2"] = None  # the better LS fit of lead/16 -2 and trail/16 +1, 30 dB cells only
 RULES["oracle"] = None  # the best LS fit of every start, 30 dB cells only
+RULES["resid"] = None  # least LS residual among the candidate starts of hold/16 1:1
+RULES["resid_all"] = None  # least LS residual among the starts that hold l_g
 
 
 # ONE BURST
@@ -191,7 +235,7 @@ def quantized_case(rng, tables, cell, antennas, tsc):
         ebn0 = level
         freq = rng.uniform(-1000.0, 1000.0)
     case = stimulus.make_case(rng, tables, modulation, tsc, profile, fading, ebn0, antennas,
-                              angle=rng.uniform(-60, 60), timing=timing, freq_hz=freq)
+                              angle=rng.uniform(-60, 60), timing=timing, freq_hz=freq, empty=cell == "empty")
     # 12-bit samples 12 dB below full scale, as the loader holds them
     x = case.window.samples
     scale = 2048 * 10 ** (-12 / 20) / math.sqrt(np.mean(np.abs(x) ** 2))
@@ -253,6 +297,14 @@ def run_burst(rng, tables, cfg, cell, index, rules):
                 continue
             picks = [outcome(RULES[r](e, floor, span)) for r in ("trail/16 +1", "lead/16 -2")]
             out[name] = max(picks, key=lambda v: v[2])
+        elif name in ("resid", "resid_all"):
+            if name == "resid":
+                lo, hi = hold_candidates(e, floor, span)
+            else:
+                g = int(np.argmax(e))
+                lo, hi = max(g - span + 1, 0), min(g, len(e) - span)
+            fits = [residual_energy(samples, sres, s, tables) for s in range(lo, hi + 1)]
+            out[name] = outcome(lo + int(np.argmin(fits)))
         elif name == "oracle":
             if not ber_cell:
                 continue
