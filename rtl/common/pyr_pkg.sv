@@ -48,6 +48,7 @@ package pyr_pkg;
   localparam int unsigned MidambleLen = 26;
   localparam int unsigned MaxTaps = 7;
   localparam int unsigned TapsW = 3;
+  localparam int unsigned StartsW = 4;  // candidate LS window starts after the first, 0 to 2 MaxTaps - 1
   localparam int unsigned PinvW = 16;  // pseudo-inverse entry, signed Q1.15
   localparam int unsigned PinvAddrW = 12;  // {bank, tsc[2:0], tap[2:0], index[4:0]}
   localparam int unsigned BurstSymbols = 148;
