@@ -17,8 +17,6 @@ FAR_LAGS = 14  # far excess starts 7 symbols from the peak
 FAR_FLOOR_GAIN = 3  # far floor: noise floor + (3 E* (u(d)^2 + 128)) >> 13, E* the peak lag energy
 FAR_FLOOR_BASE = 128
 FAR_FLOOR_SHIFT = 13
-PLACE_SHIFT = 4  # placement floor: noise floor + (E* >> 4), E* the largest lag energy of the pass
-PLACE_MARGINS = ((1, 1), (0, 0))  # lags kept before and after the lags at the placement floor
 AMBIGUITY_SHIFT = 9  # 2^9 A >= ratio * M*
 FLOOR_SHIFT = 10
 FLOOR_GAIN = {1: 69, 4: 35}  # noise floor per lag, E_R * gain / 2^10, by antenna count
@@ -170,26 +168,13 @@ def decide(job, tables, noburst_ratio, ambiguity_ratio, antennas, lag_energy=Non
     rot, tsc = np.unravel_index(best, pass_best.shape)
     best_win = int(pass_best[rot, tsc])
 
-    # LS placement: the first best window of plain energy among the starts that hold the lags
-    # at or above the placement floor near the largest lag, with the widest margins that fit
+    # Candidate LS window starts: every start whose window holds l*, the first largest lag.
+    # The channel estimator chooses among them by its own residual.
     e = lag_energy[rot, tsc]
-    top = int(np.argmax(e))
-    place_floor = floor + (int(e[top]) >> PLACE_SHIFT)
-    near = np.arange(max(top - span + 1, 0), min(top + span, NUM_LAGS))
-    above = near[e[near] >= place_floor]
-    lead = int(above[0]) if len(above) else top
-    trail = int(above[-1]) if len(above) else top
-    first, last = max(top - span + 1, 0), min(top, NUM_LAGS - span)
-    for before, after in PLACE_MARGINS:
-        if max(trail + after - span + 1, 0) <= min(lead - before, NUM_LAGS - span):
-            first, last = max(trail + after - span + 1, 0), min(lead - before, NUM_LAGS - span)
-            break
-    start = first + int(np.argmax(windows(e)[first : last + 1]))
-
-    # Strongest lag inside the window, first of equals
-    inside = e[start : start + span]
-    peak_lag = int(start + np.argmax(inside))
+    peak_lag = int(np.argmax(e))
     peak = int(e[peak_lag])
+    first = max(peak_lag - span + 1, 0)
+    last = min(peak_lag, NUM_LAGS - span)
 
     # Gaussian fit: parabola through the log energies of the peak and its neighbours
     frac = 0
@@ -206,7 +191,7 @@ def decide(job, tables, noburst_ratio, ambiguity_ratio, antennas, lag_energy=Non
     timing = (peak_lag - LAG_NOMINAL) * 256 + frac - 128 * job.half_sample
     timing = ((timing + (1 << 15)) & 0xFFFF) - (1 << 15)
     p0 = job.nominal + 2 * tables.training_start[bank]
-    mid_start = (p0 + int(start) - LAG_NOMINAL + span - 2) & ADDR_MASK
+    mid_start = (p0 + first - LAG_NOMINAL + span - 2) & ADDR_MASK
 
     no_burst = (best_win << NOBURST_SHIFT[antennas]) <= noburst_ratio * region_energy
 
@@ -230,14 +215,12 @@ def decide(job, tables, noburst_ratio, ambiguity_ratio, antennas, lag_energy=Non
         "modulation": int(rot),
         "tsc": int(tsc),
         "mid_start": int(mid_start),
+        "starts": last - first,
         "timing": int(timing),
         "peak_energy": best_win,
         "region_energy": int(region_energy),
         # search internals
-        "window_start": int(start),
-        "place_floor": place_floor,
-        "place_lead": lead,
-        "place_trail": trail,
+        "first_start": first,
         "peak_lag": peak_lag,
         "peak_lag_energy": peak,
         "far_excess": other,
