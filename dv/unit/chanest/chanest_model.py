@@ -383,6 +383,83 @@ def residual_noise(window_i, window_q, mid_start, modulation, num_taps, midamble
     return total
 
 
+# PLACEMENT SEARCH
+# Sync passes the first candidate start and the count starts = C - 1. Here mid_start is the
+# job's own field, the window sample of training symbol L - 1 at the first candidate, which is
+# 2 (L - 1) samples later than the mid_start argument of estimate().
+def fetch_len(num_taps, starts):
+    return 2 * (27 - taps_used(num_taps)) + 2 * ((int(starts) + 1) // 2)
+
+
+def search_passes(starts):
+    return 0 if int(starts) == 0 else (int(starts) + 1) // 2 + 1
+
+
+def offset_residuals(window_i, window_q, mid_start, offsets, modulation, num_taps, midamble, pinv, num_ant):
+    """rho[q][a], the exact residual energy of antenna a fitted at sample offset q."""
+    taps = taps_used(num_taps)
+    n_obs = 27 - taps
+    table = np.array([[int(pinv(k, n)) for n in range(n_obs)] for k in range(taps)], dtype=np.int64)
+    train = [1 - 2 * ((midamble >> b) & 1) for b in range(MIDAMBLE_LEN)]
+    basis = np.array([[train[taps - 1 + n - k] for k in range(taps)] for n in range(n_obs)], dtype=np.int64)
+    cos = np.array(ROT_COS, dtype=np.int64)
+    sin = np.array(ROT_SIN, dtype=np.int64)
+    half_lsb = 1 << (PINV_SHIFT - 1)
+    rho = []
+    for q in offsets:
+        addr = (mid_start + q + 2 * np.arange(n_obs)) & ADDR_MASK
+        phase = (-(addr * ROT_STEP[modulation])) & 31
+        c, sn = cos[phase], sin[phase]
+        row = []
+        for a in range(num_ant):
+            wi = np.asarray(window_i[a], dtype=np.int64)[addr]
+            wq = np.asarray(window_q[a], dtype=np.int64)[addr]
+            yi = (wi * c - wq * sn + 1024) >> 11
+            yq = (wi * sn + wq * c + 1024) >> 11
+            h_i = np.clip((table @ yi + half_lsb) >> PINV_SHIFT, CH_MIN, CH_MAX)
+            h_q = np.clip((table @ yq + half_lsb) >> PINV_SHIFT, CH_MIN, CH_MAX)
+            e_i = np.clip(yi - basis @ h_i, CH_MIN, CH_MAX)
+            e_q = np.clip(yq - basis @ h_q, CH_MIN, CH_MAX)
+            row.append(int(np.dot(e_i, e_i) + np.dot(e_q, e_q)))
+        rho.append(row)
+    return rho
+
+
+def search(window_i, window_q, mid_start, starts, modulation, num_taps, midamble, pinv, num_ant):
+    """First candidate of least R(c) = Q(c) + Q(c + 1) among c = 0 .. starts.
+
+    Returns choice (c*), the chosen mid_start, R(c) per candidate, Q(q) per offset that the
+    passes form (0 .. 2 floor(C/2) + 1), rho[q][a], the pass count and the fetch length.
+    A job with starts = 0 has no search pass.
+    """
+    count = int(starts) + 1
+    passes = search_passes(starts)
+    offsets = range(2 * passes)
+    rho = offset_residuals(window_i, window_q, mid_start, offsets, modulation, num_taps, midamble, pinv,
+                           num_ant) if passes else []
+    totals = [sum(row) for row in rho]
+    residuals = [totals[c] + totals[c + 1] for c in range(count)] if passes else []
+    choice = residuals.index(min(residuals)) if passes else 0
+    return {
+        "choice": choice,
+        "mid_start": (mid_start + choice) & ADDR_MASK,
+        "residuals": residuals,
+        "offset_residuals": totals,
+        "rho": rho,
+        "passes": passes,
+        "fetch": fetch_len(num_taps, starts),
+    }
+
+
+def estimate_placed(window_i, window_q, mid_start, starts, modulation, num_taps, midamble, pinv, num_ant):
+    """search(), then estimate() at the chosen start. The dict holds both."""
+    found = search(window_i, window_q, mid_start, starts, modulation, num_taps, midamble, pinv, num_ant)
+    first_symbol = found["mid_start"] - 2 * (taps_used(num_taps) - 1)
+    result = estimate(window_i, window_q, first_symbol & ADDR_MASK, modulation, num_taps, midamble, pinv, num_ant)
+    result.update(found)
+    return result
+
+
 def no_burst_result():
     return {
         "taps": 0,
