@@ -460,6 +460,15 @@ def estimate_placed(window_i, window_q, mid_start, starts, modulation, num_taps,
     return result
 
 
+def placed_residual_noise(window_i, window_q, mid_start, starts, modulation, num_taps, midamble, pinv_table, num_ant):
+    """residual_noise() at the start that search() chooses, mid_start and starts as sync gives them."""
+    table = np.asarray(pinv_table, dtype=np.int64)
+    found = search(window_i, window_q, mid_start, starts, modulation, num_taps, midamble, lambda k, n: table[k, n],
+                   num_ant)
+    first_symbol = (found["mid_start"] - 2 * (taps_used(num_taps) - 1)) & ADDR_MASK
+    return residual_noise(window_i, window_q, first_symbol, modulation, num_taps, midamble, table, num_ant)
+
+
 def no_burst_result():
     return {
         "taps": 0,
