@@ -221,7 +221,7 @@ def hard_errors(res, truth):
 
 def genie_sync(sres_model, truth, mid_start):
     return replace(sres_model, no_burst=False, ambiguous=False, modulation=PSK8, tsc=int(truth.burst.tsc),
-                   mid_start=int(mid_start))
+                   mid_start=int(mid_start), starts=0)
 
 
 def run_back_end(samples, desc, sres, ch, tab, cfg, comb=None, equalize=equalizer.ddfse):

@@ -19,7 +19,7 @@ import numpy as np  # noqa: E402
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
-from pyrmodel import chanest, channelizer, combiner, demap, equalizer, measure, prefilter, pulse, stimulus, sync  # noqa: E402
+from pyrmodel import chanest, channelizer, combiner, demap, equalizer, measure, prefilter, pulse, receiver, stimulus, sync  # noqa: E402
 from pyrmodel import params as P  # noqa: E402
 from pyrmodel.stimulus import POINTS, PSK8, ROTATION  # noqa: E402
 from pyrmodel.tables import Tables  # noqa: E402
@@ -248,16 +248,19 @@ def run_stage(args):
             sigma2 = case.noise_var * rx_noise / ANTENNAS + outside
             known, _ = back_end(zs[stream], inside[stream], sigma2, sres, tab, cfg1)
             ch = chanest.estimate(one, sres, tab, cfg1)
+            sres = receiver.placed(sres, ch)
             sel = combiner.select(one, sres, ch, tab, cfg1)
             estimated, _ = back_end(sel.z, sel.c, sel.sigma2, sres, tab, cfg1)
             rows.append((data_errors(known, case, tab), data_errors(estimated, case, tab)))
         elif stage == "trained":
             ch = chanest.estimate(case.window.samples, sres, tab, cfg4)
+            sres = receiver.placed(sres, ch)
             comb = combiner.combine(case.window.samples, sres, ch, tab, cfg_train)
             points, _ = back_end(comb.z, comb.c, comb.sigma2, sres, tab, cfg4)
             rows.append((data_errors(points, case, tab),))
         else:
             ch = chanest.estimate(case.window.samples, sres, tab, cfg4)
+            sres = receiver.placed(sres, ch)
             comb = combiner.combine(case.window.samples, sres, ch, tab, cfg4)
             points, codes = back_end(comb.z, comb.c, comb.sigma2, sres, tab, cfg4)
             soft_bits = (np.asarray(codes) < 0).astype(int)

@@ -31,6 +31,10 @@ class ChanResult:
     cir_tol: float = 0.0
     freq_tol: float = 0.0
     noise_codes: np.ndarray = None
+    # Placement: the window the estimate was made on, the chosen candidate and R(c) per candidate
+    mid_start: int = None
+    choice: int = 0
+    residuals: np.ndarray = None
 
 
 def to_db(x, floor=1e-30):
@@ -54,6 +58,27 @@ def training_samples(z, mid_start, num_taps):
             row[ok] = z[a, idx[ok]]
             rows.append(row)
     return np.array(rows)
+
+
+def offset_samples(z, mid_start, offset, num_taps):
+    """Derotated samples mid_start + offset + 2n of every antenna, one sample phase."""
+    obs = P.MIDAMBLE_LEN - num_taps + 1
+    idx = mid_start + offset + 2 * np.arange(obs)
+    ok = (idx >= 0) & (idx < z.shape[-1])
+    rows = np.zeros((z.shape[0], obs), dtype=complex)
+    rows[:, ok] = z[:, idx[ok]]
+    return rows
+
+
+def least_residual(z, mid_start, starts, pinv, a, num_taps):
+    """First candidate c of least R(c) = Q(c) + Q(c + 1), Q(q) the LS residual energy of
+    every antenna at sample offset q, and R(c) for c = 0 .. starts."""
+    q = np.zeros(starts + 2)
+    for offset in range(starts + 2):
+        y = offset_samples(z, mid_start, offset, num_taps)
+        q[offset] = float(np.sum(np.abs(y - (y @ pinv.T) @ a.T) ** 2))
+    residuals = q[:-1] + q[1:]
+    return int(np.argmin(residuals)), residuals
 
 
 REFINEMENTS = 3
@@ -132,12 +157,19 @@ def estimate(samples, sync, tables, cfg, quantized_pinv=False):
         return fixed.estimate(samples, sync, tables, cfg)
     L = tables.num_taps
     z = derotate(samples, sync.modulation)
-    y = training_samples(z, sync.mid_start, L)
     pinv = tables.pinv(sync.tsc, quantized=quantized_pinv)
     if quantized_pinv:
         pinv = pinv / float(1 << P.PINV_FRAC)
-    h = y @ pinv.T
     a = ls_matrix(tables.midambles[sync.tsc], L)
+
+    # Placement search over the candidate starts
+    choice, residuals = 0, None
+    if sync.starts > 0:
+        choice, residuals = least_residual(z, sync.mid_start, sync.starts, pinv, a, L)
+    mid_start = sync.mid_start + choice
+
+    y = training_samples(z, mid_start, L)
+    h = y @ pinv.T
     resid = y - h @ a.T
     dof = max(y.shape[1] - L, 1)
     cov = resid @ resid.conj().T / dof
@@ -166,4 +198,7 @@ def estimate(samples, sync, tables, cfg, quantized_pinv=False):
         freq_hz=float(freq),
         freq_word=P.hz_to_nco(freq),
         observations=y,
+        mid_start=int(mid_start),
+        choice=choice,
+        residuals=residuals,
     )

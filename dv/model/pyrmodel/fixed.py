@@ -100,7 +100,7 @@ def synchronize(window, tables, cfg):
         ambiguous=bool(out["ambiguous"]),
         modulation=MODULATIONS[out["modulation"]],
         tsc=out["tsc"],
-        start=out["window_start"],
+        start=out["first_start"],
         peak_lag=out["peak_lag"],
         timing=out["timing"] / float(P.TIME_FRAC),
         timing_code=out["timing"],
@@ -113,6 +113,7 @@ def synchronize(window, tables, cfg):
         excess_metric=windows(excess).astype(float),
         lag_energy=energy.astype(float),
         noburst_limit=cfg.glob.noburst_ratio * float(region) / (1 << sync_unit.NOBURST_SHIFT[antennas]),
+        starts=out["starts"],
     )
 
 
@@ -174,22 +175,24 @@ def estimate(samples, sres, tables, cfg):
     mod = MODULATIONS.index(sres.modulation)
     wi, wq = buffers(samples)
 
-    # Derotated training samples
-    yi = np.zeros((streams, n_obs), dtype=np.int64)
-    yq = np.zeros((streams, n_obs), dtype=np.int64)
-    for j in range(2 * n_obs):
-        addr = (sres.mid_start + j) & unit.ADDR_MASK
-        for a in range(antennas):
-            di, dq = unit.derotate(int(wi[a, addr]), int(wq[a, addr]), addr, mod)
-            yi[2 * a + (j & 1), j >> 1] = di
-            yq[2 * a + (j & 1), j >> 1] = dq
-
     word = tables.midamble_words()[sres.tsc]
     train = [1 - 2 * ((word >> b) & 1) for b in range(P.MIDAMBLE_LEN)]
     table = [[int(v) for v in row] for row in tables.pinv(sres.tsc, quantized=True)]
 
     def pinv(k, n):
         return table[k][n]
+
+    # Placement search, then the training samples of the chosen start
+    found = unit.search(wi, wq, sres.mid_start & unit.ADDR_MASK, sres.starts, mod, taps, word, pinv, antennas)
+    mid_start = found["mid_start"]
+    yi = np.zeros((streams, n_obs), dtype=np.int64)
+    yq = np.zeros((streams, n_obs), dtype=np.int64)
+    for j in range(2 * n_obs):
+        addr = (mid_start + j) & unit.ADDR_MASK
+        for a in range(antennas):
+            di, dq = unit.derotate(int(wi[a, addr]), int(wq[a, addr]), addr, mod)
+            yi[2 * a + (j & 1), j >> 1] = di
+            yq[2 * a + (j & 1), j >> 1] = dq
 
     h_i, h_q, e_i, e_q, energy, x1, x2 = unit.fit(yi, yq, taps, n_obs, streams, train, pinv)
 
@@ -289,6 +292,9 @@ def estimate(samples, sres, tables, cfg):
         cir_tol=cir_tol,
         freq_tol=freq_tol,
         noise_codes=noise,
+        mid_start=mid_start,
+        choice=found["choice"],
+        residuals=np.array(found["residuals"], dtype=np.int64) if found["passes"] else None,
     )
 
 

@@ -87,6 +87,7 @@ def process(samples, job, tables, cfg):
     # CHANNEL ESTIMATE AND PRESENCE
     # A job found empty leaves like one that sync rejected.
     ch = chanest.estimate(samples, sres, tables, cfg)
+    sres = placed(sres, ch)
     found, limit, fit_limit = chanest.presence(sres, ch, cfg)
     sres = replace(sres, noburst_limit=limit, fit_limit=fit_limit)
     if not found:
@@ -100,6 +101,12 @@ def process(samples, job, tables, cfg):
     rec.low_quality = ch.snr_db < cfg.glob.loop_quality / 4.0
     rec.loops_updated = not (rec.ambiguous or rec.low_quality)
     return finish(samples, job, rec, sres, ch, tables, cfg)
+
+
+def placed(sres, ch):
+    """The sync result as the channel estimator passes it on, at the start it chose. The
+    combiner, prefilter and demapper must be given this one."""
+    return replace(sres, start=sres.start + ch.choice, starts=0, mid_start=ch.mid_start)
 
 
 def finish(samples, job, rec, sres, ch, tables, cfg, comb=None, equalize=equalizer.ddfse):

@@ -16,17 +16,16 @@ BURSTS_PER_CASE = 6
 
 
 def given_hypothesis(sres, window, tables, cfg, modulation, tsc):
-    """Sync's LS placement and timing for a given modulation and TSC."""
+    """Sync's candidate LS windows and timing for a given modulation and TSC."""
     m = sync.MODULATIONS.index(modulation)
     span = 2 * tables.num_taps
     energy = sres.lag_energy[m, tsc]
-    start = sync.place(energy, sres.floor, span)
-    peak = start + int(np.argmax(energy[start : start + span]))
+    peak, first, last = sync.candidate_starts(energy, span)
     timing, code = sync.fit_timing(energy, peak, window.half_sample, cfg)
     r0 = sync.region_start(window.nominal, tables, cfg)
     return replace(sres, no_burst=False, ambiguous=False, found_empty=False, modulation=modulation, tsc=tsc,
-                   start=start, peak_lag=peak, timing=timing, timing_code=code,
-                   mid_start=r0 + start + 2 * (tables.num_taps - 1 - P.REF_OFFSET))
+                   start=first, starts=last - first, peak_lag=peak, timing=timing, timing_code=code,
+                   mid_start=r0 + first + 2 * (tables.num_taps - 1 - P.REF_OFFSET))
 
 
 def exact_cases(tables):
@@ -54,6 +53,7 @@ def exact_cases(tables):
                         missed += 1
                         sres = given_hypothesis(res.sync, case.window, tables, cfg, mod, case.burst.tsc)
                         ch = chanest.estimate(case.window.samples, sres, tables, cfg)
+                        sres = receiver.placed(sres, ch)
                         rec = demap.Record(num_taps=tables.num_taps, evm=demap.NO_VALUE)
                         res = receiver.finish(case.window.samples, job, rec, sres, ch, tables, cfg)
                     n = len(case.burst.bits)

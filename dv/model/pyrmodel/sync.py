@@ -1,4 +1,4 @@
-"""Midamble search: modulation, TSC, LS placement, timing, no-burst and ambiguity."""
+"""Midamble search: modulation, TSC, candidate LS windows, timing, no-burst and ambiguity."""
 
 from dataclasses import dataclass
 
@@ -22,11 +22,11 @@ class SyncResult:
     ambiguous: bool
     modulation: str
     tsc: int
-    start: int  # best window start, in lags
+    start: int  # first candidate LS window start, in lags
     peak_lag: int
     timing: float  # samples against nominal, positive is late
     timing_code: int  # 1/256 sample
-    mid_start: int  # window sample of the first LS training sample, phase 0
+    mid_start: int  # window sample of the first LS training sample, phase 0, at start
     peak_energy: float  # best window of excess energy
     region_energy: float  # energy of the region's samples
     far_excess: float  # excess over the far floor, 7 symbols or more from the peak
@@ -37,6 +37,7 @@ class SyncResult:
     noburst_limit: float = None  # best excess window at or below this is no burst
     found_empty: bool = False  # passed by sync, found empty by the channel estimator
     fit_limit: float = None  # the channel estimator's fit test, on the scale of noburst_limit
+    starts: int = 0  # candidate starts after start, for the channel estimator's search
 
 
 # The floor under the lag energies is a fixed multiple of the mean lag energy of a
@@ -48,8 +49,6 @@ FLOOR_GAIN = {1: 69, 4: 35}
 FAR_LAGS = 14
 FAR_FLOOR_SCALE = 3.0 / 8192.0
 FAR_FLOOR_BASE = 128.0
-PLACE_SHARE = 1.0 / 16.0  # placement floor: noise floor and 1/16 of the largest lag energy
-PLACE_MARGINS = ((1, 1), (0, 0))  # lags kept before and after the lags at the placement floor
 NOBURST_SHIFT = {1: 8, 4: 9}
 
 
@@ -96,24 +95,10 @@ def lag_energies(samples, nominal, tables, cfg):
     return out, r0
 
 
-def place(energy, floor, span):
-    """LS window start on one pass's lag energies: the first best plain window among the
-    starts that hold the lags at the placement floor near the largest lag, with the widest
-    margins that fit, or among those that hold the largest lag where none fit."""
-    lags = len(energy)
-    top = int(np.argmax(energy))
-    near = np.arange(max(top - span + 1, 0), min(top + span, lags))
-    above = near[energy[near] >= floor + PLACE_SHARE * energy[top]]
-    lead = int(above[0]) if len(above) else top
-    trail = int(above[-1]) if len(above) else top
-    first, last = max(top - span + 1, 0), min(top, lags - span)
-    for before, after in PLACE_MARGINS:
-        if max(trail + after - span + 1, 0) <= min(lead - before, lags - span):
-            first, last = max(trail + after - span + 1, 0), min(lead - before, lags - span)
-            break
-    csum = np.concatenate([[0.0], np.cumsum(energy)])
-    plain = csum[first + span : last + span + 1] - csum[first : last + 1]
-    return first + int(np.argmax(plain))
+def candidate_starts(energy, span):
+    """The first largest lag of a pass and the first and last window start that hold it."""
+    peak = int(np.argmax(energy))
+    return peak, max(peak - span + 1, 0), min(peak, len(energy) - span)
 
 
 def fit_timing(energy, peak, half_sample, cfg):
@@ -160,11 +145,11 @@ def synchronize(window, tables, cfg):
     m, t = np.unravel_index(int(np.argmax(pass_best)), pass_best.shape)
     best = float(pass_best[m, t])
 
-    # LS placement, then the strongest lag inside the window
+    # Timing from the largest lag. The channel estimator chooses the LS window among the
+    # starts that hold it.
     plain = windows(energy)
     e = energy[m, t]
-    s = place(e, floor, span)
-    peak = s + int(np.argmax(e[s : s + span]))
+    peak, s, last = candidate_starts(e, span)
     timing, timing_code = fit_timing(e, peak, window.half_sample, cfg)
 
     limit = cfg.glob.noburst_ratio * 16.0 / (1 << NOBURST_SHIFT[antennas]) * region
@@ -197,4 +182,5 @@ def synchronize(window, tables, cfg):
         excess_metric=metric,
         lag_energy=energy,
         noburst_limit=limit,
+        starts=int(last - s),
     )
