@@ -214,8 +214,8 @@ for _before, _after in ((1, 1), (2, 2), (2, 1)):
 RULES["hold/16 2:1"] = rule_hold(4, ((2, 1), (1, 1), (0, 0)))
 RULES["hold/8 2:1"] = rule_hold(3, ((2, 1), (1, 1), (0, 0)))
 RULES["hold/16 1:1"] = rule_hold(4, ((1, 1), (0, 0)))
-RULES["model"] = None  # the rule of sync_model.decide
-MODEL_RULE = "hold/16 1:1"
+RULES["model"] = None  # least LS residual R(c) of the estimator model over the starts of sync_model.decide
+MODEL_RULE = "resid_all"
 RULES["fit2"] = None  # the better LS fit of lead/16 -2 and trail/16 +1, 30 dB cells only
 RULES["oracle"] = None  # the best LS fit of every start, 30 dB cells only
 RULES["resid"] = None  # least LS residual among the candidate starts of hold/16 1:1
@@ -251,7 +251,7 @@ def with_start(sres, start, energy, tables, half_sample):
     peak = start + int(np.argmax(e[start : start + span]))
     timing, code = fixed.fit_timing(e, peak, half_sample)
     r0 = sres.mid_start - sres.start
-    return replace(sres, start=start, peak_lag=peak, timing=timing, timing_code=code, mid_start=r0 + start)
+    return replace(sres, start=start, starts=0, peak_lag=peak, timing=timing, timing_code=code, mid_start=r0 + start)
 
 
 def run_burst(rng, tables, cfg, cell, index, rules):
@@ -275,8 +275,12 @@ def run_burst(rng, tables, cfg, cell, index, rules):
     def outcome(start):
         if start in cache:
             return cache[start]
-        s2 = with_start(sres, start, energy, tables, case.window.half_sample)
-        ch = chanest.estimate(samples, s2, tables, cfg)
+        if start is None:
+            ch = chanest.estimate(samples, sres, tables, cfg)
+            s2 = receiver.placed(sres, ch)
+        else:
+            s2 = with_start(sres, start, energy, tables, case.window.half_sample)
+            ch = chanest.estimate(samples, s2, tables, cfg)
         found, _, _ = chanest.presence(s2, ch, cfg)
         found = found and not sres.no_burst
         ok = found and right and abs(s2.timing - case.truth_timing) <= 0.5
@@ -285,13 +289,13 @@ def run_burst(rng, tables, cfg, cell, index, rules):
             rec = replace(res.record, no_burst=False, ambiguous=s2.ambiguous)
             fin = receiver.finish(samples, job, rec, s2, ch, tables, cfg)
             errors = int(np.count_nonzero(fin.hard_bits != case.burst.bits))
-        cache[start] = (errors, len(case.burst.bits), ch.snr_db, start, s2.peak_lag, found, ok)
+        cache[start] = (errors, len(case.burst.bits), ch.snr_db, s2.start, s2.peak_lag, found, ok)
         return cache[start]
 
-    out = {}
+    out = {"candidates": -1 if sres.no_burst else sres.starts + 1}
     for name in rules:
         if name == "model":
-            out[name] = outcome(sres.start)
+            out[name] = outcome(None)
         elif name == "fit2":
             if not ber_cell:
                 continue
@@ -345,8 +349,15 @@ def report(cell, antennas, rows, rules, seconds):
             print(f"  {name:18s} right {100.0 * ok / len(vals):6.2f}%  found {100.0 * found / len(vals):6.2f}%"
                   f"  peak moved {moved}")
     if "model" in rules and MODEL_RULE in rules:
-        differ = sum(r["model"][3] != r[MODEL_RULE][3] for r in rows)
+        differ = sum(r["model"][:4] != r[MODEL_RULE][:4] for r in rows)
         print(f"  model and {MODEL_RULE} differ on {differ} bursts")
+
+    # Candidates C and search passes per job that sync passed
+    counts = np.bincount([r["candidates"] for r in rows if r["candidates"] > 0], minlength=15)
+    passes = np.bincount([c // 2 + 1 if c > 1 else 0 for r in rows for c in [r["candidates"]] if c > 0],
+                         minlength=8)
+    print("  C      " + " ".join(f"{c}:{n}" for c, n in enumerate(counts) if n))
+    print("  passes " + " ".join(f"{k}:{n}" for k, n in enumerate(passes) if n))
     sys.stdout.flush()
 
 
