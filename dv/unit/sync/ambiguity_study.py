@@ -64,7 +64,7 @@ def collect(antennas, mids, count, seed):
             r = model.decide(job, tables, setup.ratios[0], RATIO, antennas, lag_energy=energy, region_energy=region)
             noise = 0
             if not r["no_burst"]:
-                noise = gen.est_model.residual_noise(case.window_i, case.window_q, r["mid_start"] - 2 * (taps - 1),
+                noise = gen.est_model.placed_residual_noise(case.window_i, case.window_q, r["mid_start"], r["starts"],
                                                      r["modulation"], taps, setup.words[0][r["tsc"]],
                                                      setup.pinv(0, r["tsc"]), antennas)
             values = (index, case.modulation, r["tsc"], energy[r["modulation"], r["tsc"]], region, r["peak_lag"],
@@ -239,7 +239,7 @@ def pair_table(antennas, mids, count, seed, delays=(3, 5, 7, 8, 10, 12, 14, 16),
                 job = model.Job(case.nominal, case.half, 0, case.window_i, case.window_q)
                 r = model.decide(job, tables, setup.ratios[0], RATIO, antennas)
                 if r["ambiguous"]:
-                    noise = gen.est_model.residual_noise(case.window_i, case.window_q, r["mid_start"] - 2 * (taps - 1),
+                    noise = gen.est_model.placed_residual_noise(case.window_i, case.window_q, r["mid_start"], r["starts"],
                                                          r["modulation"], taps, setup.words[0][r["tsc"]],
                                                          setup.pinv(0, r["tsc"]), antennas)
                     flagged += gen.est_model.present(r["peak_energy"], r["region_energy"], noise, setup.ratios[0],

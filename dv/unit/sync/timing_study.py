@@ -162,6 +162,13 @@ def run(antennas, count, empties, taps, seed, pulse_count, profile="single"):
         region_energy, lag_energy = model.energies(job, tables)
         r = model.decide(job, tables, nb, amb, antennas, lag_energy, region_energy)
         r["lag_energy"] = lag_energy
+
+        # LS window at the start the channel estimator chooses
+        table = np.asarray(setup.pinv(case.bank, r["tsc"]))
+        found = est_model.search(case.window_i, case.window_q, r["mid_start"], r["starts"], r["modulation"], taps,
+                                 setup.words[case.bank][r["tsc"]], lambda k, n: table[k, n], antennas)
+        r["window_start"] = r["first_start"] + found["choice"]
+        r["mid_start"] = found["mid_start"]
         energy, resid, tap_energy, taps_c = ls_fit(case, r, setup.words, taps, antennas)
 
         base = 256 * (r["window_start"] - model.LAG_NOMINAL) - 128 * case.half
