@@ -28,6 +28,7 @@ module pyr_sync
     input  logic                                                      sync_est_job_ready,
     output job_desc_t                                                 sync_est_job_desc,
     output sync_result_t                                              sync_est_job_result,
+    output starts_t                                                   sync_est_job_starts,
     // RELEASE AND TIMING
     output logic                                                      sync_est_release_valid,
     output region_t                                                   sync_est_release_region,
@@ -113,6 +114,7 @@ module pyr_sync
   logic                     decide_sync_valid;
   logic                     decide_sync_ready;
   sync_result_t             decide_sync_result;
+  starts_t                  decide_sync_starts;
 
   assign sync_start = !comp_busy_q && load_bank_full[comp_bank_q] && !regs_dp_clear;
   assign comp_desc  = load_bank_desc[comp_bank_q];
@@ -185,13 +187,15 @@ module pyr_sync
       .corr_decide_energy         (corr_decide_energy),
       .decide_sync_valid          (decide_sync_valid),
       .decide_sync_ready          (decide_sync_ready),
-      .decide_sync_result         (decide_sync_result)
+      .decide_sync_result         (decide_sync_result),
+      .decide_sync_starts         (decide_sync_starts)
   );
 
   // OUTPUT REGISTER
   logic         est_valid_q;
   job_desc_t    est_desc_q;
   sync_result_t est_result_q;
+  starts_t      est_starts_q;
 
   assign decide_sync_ready = !est_valid_q || sync_est_job_ready;
   assign result_take = decide_sync_valid && decide_sync_ready;
@@ -212,12 +216,14 @@ module pyr_sync
     if (result_take) begin
       est_desc_q   <= comp_desc;
       est_result_q <= decide_sync_result;
+      est_starts_q <= decide_sync_starts;
     end
   end
 
   assign sync_est_job_valid  = est_valid_q;
   assign sync_est_job_desc   = est_desc_q;
   assign sync_est_job_result = est_result_q;
+  assign sync_est_job_starts = est_starts_q;
 
   // RELEASE AND TIMING
   // Both are sent as the result enters the output register, ahead of the job itself.

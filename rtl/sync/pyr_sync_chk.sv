@@ -16,6 +16,7 @@ module pyr_sync_chk
     input logic                     sync_est_job_ready,
     input job_desc_t                sync_est_job_desc,
     input sync_result_t             sync_est_job_result,
+    input starts_t                  sync_est_job_starts,
     input logic                     sync_est_release_valid,
     input logic                     sync_resamp_timing_valid,
     input logic signed  [TimeW-1:0] sync_resamp_timing_error,
@@ -26,7 +27,7 @@ module pyr_sync_chk
     input logic                     decide_sync_valid
 );
 
-  // A job is searched in 16 passes of 96 reads, then scanned and fitted in about 110 cycles.
+  // A job is searched in 16 passes of 96 reads, then scanned and fitted in about 100 cycles.
   localparam int unsigned ComputeBound = NumPasses * RegionLen + 200;
 
   // HANDSHAKES
@@ -51,7 +52,19 @@ module pyr_sync_chk
       sync_est_job_desc
   ) && $stable(
       sync_est_job_result
+  ) && $stable(
+      sync_est_job_starts
   ));
+
+  // The candidate starts of a job fit in its own window, with L from the descriptor (0 as 7).
+  logic [TapsW:0] out_span;
+
+  assign out_span = (sync_est_job_desc.num_taps == '0) ? (TapsW + 1)'(MaxSpan)
+      : {sync_est_job_desc.num_taps, 1'b0};
+
+  a_out_starts :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+    sync_est_job_valid |-> {1'b0, sync_est_job_starts} < (StartsW + 1)'(out_span));
 
   // RELEASE AND TIMING
   a_release_no_burst :
@@ -117,6 +130,7 @@ bind pyr_sync pyr_sync_chk u_pyr_sync_chk (
     .sync_est_job_ready      (sync_est_job_ready),
     .sync_est_job_desc       (sync_est_job_desc),
     .sync_est_job_result     (sync_est_job_result),
+    .sync_est_job_starts     (sync_est_job_starts),
     .sync_est_release_valid  (sync_est_release_valid),
     .sync_resamp_timing_valid(sync_resamp_timing_valid),
     .sync_resamp_timing_error(sync_resamp_timing.error),

@@ -1,4 +1,4 @@
-// Pass choice on excess energy, LS placement, peak fit, no-burst and ambiguity decisions.
+// Pass choice on excess energy, LS candidate starts, peak fit, no-burst and ambiguity decisions.
 module pyr_sync_decide
   import pyr_pkg::*;
   import pyr_sync_pkg::*;
@@ -25,7 +25,8 @@ module pyr_sync_decide
     // RESULT
     output logic decide_sync_valid,
     input logic decide_sync_ready,
-    output sync_result_t decide_sync_result
+    output sync_result_t decide_sync_result,
+    output starts_t decide_sync_starts
 );
 
   localparam logic [LagW-1:0] LagLast = LagW'(NumLags - 1);
@@ -39,7 +40,6 @@ module pyr_sync_decide
   localparam int unsigned NoBurstW = WinEnergyW + 9;  // 47, holds either shift
   localparam int unsigned AmbigW = FarEnergyW + RatioW;  // 48
   localparam int unsigned FarFloorW = LagEnergyW + 1;
-  localparam int unsigned PlaceShift = 4;  // T_P = T + (E* >> 4)
 
   localparam logic signed [FracW-1:0] FracZero = '0;
   localparam logic signed [TimeW-1:0] TimeZero = '0;
@@ -54,8 +54,6 @@ module pyr_sync_decide
     DC_IDLE,
     DC_PASSES,
     DC_SCAN,
-    DC_PLACE,
-    DC_WINDOW,
     DC_LOG,
     DC_FIT,
     DC_FIT_SUM,
@@ -149,8 +147,8 @@ module pyr_sync_decide
 
   // The energy that leaves a window is registered one lag ahead, as entry 47 - span before the
   // shift and zero while the next lag is below the span, to keep the span select and compare
-  // out of the window sums' cycle. Lags come in order, and the first lag of a pass or scan loads
-  // the sums without it. A job's span is in force for as many shifts as the lag has reached.
+  // out of the window sum's cycle. Lags come in order, and the first lag of a pass loads
+  // the sum without it. A job's span is in force for as many shifts as the lag has reached.
   function automatic lag_energy_t span_ahead(input lag_energy_t history[NumLags],
                                              input logic [SpanW-1:0] span);
     lag_energy_t value;
@@ -239,19 +237,16 @@ module pyr_sync_decide
 
   // JOB BEST
   // Strictly greater wins, so ties keep the earlier rotation and TSC. The first pass of a job
-  // is always taken. Every window that the placement can choose holds the pass's largest lag
-  // energy, so its first lag is the peak, and the placement floor is formed as the pass is taken.
-  lag_energy_t                 best_q        [NumLags];
-  logic        [   RefLen-1:0] best_word_q;
-  win_energy_t                 best_excess_q;
-  logic        [     LagW-1:0] best_start_q;
-  logic        [    PassW-1:0] best_pass_q;
-  logic                        have_best_q;
-  logic                        take_pass;
-  logic                        scan_step;
-  lag_energy_t                 peak_q;
-  logic        [     LagW-1:0] peak_lag_q;
-  logic        [FarFloorW-1:0] place_floor_q;
+  // is always taken. The largest lag energy of the kept pass is E*, and its first lag is l*.
+  lag_energy_t              best_q        [NumLags];
+  logic        [RefLen-1:0] best_word_q;
+  win_energy_t              best_excess_q;
+  logic        [ PassW-1:0] best_pass_q;
+  logic                     have_best_q;
+  logic                     take_pass;
+  logic                     scan_step;
+  lag_energy_t              peak_q;
+  logic        [  LagW-1:0] peak_lag_q;
 
   assign take_pass = pass_end_q && (!have_best_q || (pass_excess_q > best_excess_q));
 
@@ -273,9 +268,8 @@ module pyr_sync_decide
       best_pass_q   <= pass_end_pass_q;
       peak_q        <= stream_top_q;
       peak_lag_q    <= stream_top_lag_q;
-      place_floor_q <= FarFloorW'(floor_q) + FarFloorW'(stream_top_q >> PlaceShift);
     end else if (scan_step) begin
-      // Each scan turns the array once round, one lag per cycle.
+      // The scan turns the array once round, one lag per cycle, and leaves it in place.
       for (int unsigned k = 0; k + 1 < NumLags; k++) begin
         best_q[k] <= best_q[k+1];
       end
@@ -283,31 +277,27 @@ module pyr_sync_decide
     end
   end
 
-  // SCANS OF THE BEST PASS
-  // The first scan finds the lags at the placement floor within D - 1 lags of the peak, and
-  // the peak's neighbours. The second takes the LS window among the candidate starts and sums
-  // the far excess.
+  // SCAN OF THE BEST PASS
+  // One scan finds the peak's neighbours and feeds the far floor pipeline.
   logic                   scanning;
-  logic                   scan_restart;
+  logic                   scan_done;
   logic        [LagW-1:0] scan_lag_q;
   lag_energy_t            scan_energy;
   logic        [LagW-1:0] scan_distance;
-  logic                   scan_near;
   lag_energy_t            peak_left_q;
   lag_energy_t            peak_right_q;
 
-  assign scanning = (state_q == DC_SCAN) || (state_q == DC_WINDOW);
+  assign scanning = (state_q == DC_SCAN);
   assign scan_step = scanning && (scan_lag_q <= LagLast);
-  assign scan_restart = (state_q == DC_SCAN) && (scan_lag_q > LagLast);
+  assign scan_done = scanning && (scan_lag_q > LagLast);
   assign scan_energy = best_q[0];
   assign scan_distance = (scan_lag_q >= peak_lag_q) ? scan_lag_q - peak_lag_q
       : peak_lag_q - scan_lag_q;
-  assign scan_near = ({1'b0, scan_distance} < (LagW + 1)'(span_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_lag_q <= '0;
-    end else if (regs_dp_clear || scan_restart || !scanning) begin
+    end else if (regs_dp_clear || !scanning) begin
       scan_lag_q <= '0;
     end else if (scan_step) begin
       scan_lag_q <= scan_lag_q + 1'b1;
@@ -320,7 +310,7 @@ module pyr_sync_decide
     if (state_q == DC_PASSES) begin
       peak_left_q  <= '0;
       peak_right_q <= '0;
-    end else if ((state_q == DC_SCAN) && scan_step) begin
+    end else if (scan_step) begin
       if (scan_lag_q + 1'b1 == peak_lag_q) begin
         peak_left_q <= scan_energy;
       end
@@ -330,127 +320,31 @@ module pyr_sync_decide
     end
   end
 
-  // LS PLACEMENT
-  // First and last lag at T_P near the peak, both the peak where there is none
-  logic            place_found_q;
-  logic [LagW-1:0] place_lead_q;
-  logic [LagW-1:0] place_trail_q;
+  // CANDIDATE STARTS
+  // Every start whose window holds l*, from s_lo to s_hi. l* and D are final once the scan
+  // begins, so the bounds are registered during it and the count is formed at the result.
+  logic [  LagW:0] peak_end;
+  logic [LagW-1:0] start_limit;
+  logic [LagW-1:0] start_first;
+  logic [LagW-1:0] start_last;
+  logic [LagW-1:0] start_first_q;
+  logic [LagW-1:0] start_last_q;
+
+  assign peak_end = {1'b0, peak_lag_q} + 1'b1;
+  assign start_limit = LagW'(NumLags) - LagW'(span_q);
+  assign start_first = (peak_end >= (LagW + 1)'(span_q)) ? LagW'(peak_end - (LagW + 1)'(span_q))
+      : '0;
+  assign start_last = (peak_lag_q < start_limit) ? peak_lag_q : start_limit;
 
   always_ff @(posedge clk) begin
-    if (state_q == DC_PASSES) begin
-      place_found_q <= 1'b0;
-    end else if ((state_q == DC_SCAN) && scan_step && scan_near
-                 && ({1'b0, scan_energy} >= place_floor_q)) begin
-      if (!place_found_q) begin
-        place_lead_q <= scan_lag_q;
-      end
-      place_trail_q <= scan_lag_q;
-      place_found_q <= 1'b1;
-    end
-  end
-
-  // Candidate starts, with both margin tests side by side
-  localparam int unsigned PlaceW = LagW + 2;  // signed lag arithmetic
-  localparam logic signed [PlaceW-1:0] PlaceZero = '0;
-
-  function automatic logic signed [PlaceW-1:0] place_max(input logic signed [PlaceW-1:0] a,
-                                                         input logic signed [PlaceW-1:0] b);
-    return (a > b) ? a : b;
-  endfunction
-
-  function automatic logic signed [PlaceW-1:0] place_min(input logic signed [PlaceW-1:0] a,
-                                                         input logic signed [PlaceW-1:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
-  logic signed [PlaceW-1:0] place_lead;
-  logic signed [PlaceW-1:0] place_trail;
-  logic signed [PlaceW-1:0] place_peak;
-  logic signed [PlaceW-1:0] place_span;
-  logic signed [PlaceW-1:0] place_limit;
-  logic signed [PlaceW-1:0] wide_first;
-  logic signed [PlaceW-1:0] wide_last;
-  logic signed [PlaceW-1:0] tight_first;
-  logic signed [PlaceW-1:0] tight_last;
-  logic signed [PlaceW-1:0] peak_first;
-  logic signed [PlaceW-1:0] peak_last;
-  logic        [  LagW-1:0] place_first_q;
-  logic        [  LagW-1:0] place_last_q;
-
-  assign place_lead  = $signed(PlaceW'(place_found_q ? place_lead_q : peak_lag_q));
-  assign place_trail = $signed(PlaceW'(place_found_q ? place_trail_q : peak_lag_q));
-  assign place_peak  = $signed(PlaceW'(peak_lag_q));
-  assign place_span  = $signed(PlaceW'(span_q));
-  assign place_limit = $signed(PlaceW'(NumLags)) - place_span;
-  assign wide_first  = place_max(place_trail + 8'sd2 - place_span, PlaceZero);
-  assign wide_last   = place_min(place_lead - 8'sd1, place_limit);
-  assign tight_first = place_max(place_trail + 8'sd1 - place_span, PlaceZero);
-  assign tight_last  = place_min(place_lead, place_limit);
-  assign peak_first  = place_max(place_peak + 8'sd1 - place_span, PlaceZero);
-  assign peak_last   = place_min(place_peak, place_limit);
-
-  // The fallback starts lie within the lags, so their sign and top bits are always zero.
-  logic unused_peak_bounds;
-  assign unused_peak_bounds = ^{peak_first[PlaceW-1:LagW], peak_last[PlaceW-1:LagW]};
-
-  always_ff @(posedge clk) begin
-    if (state_q == DC_PLACE) begin
-      if (wide_first <= wide_last) begin
-        place_first_q <= LagW'(wide_first);
-        place_last_q  <= LagW'(wide_last);
-      end else if (tight_first <= tight_last) begin
-        place_first_q <= LagW'(tight_first);
-        place_last_q  <= LagW'(tight_last);
-      end else begin
-        place_first_q <= LagW'(peak_first);
-        place_last_q  <= LagW'(peak_last);
-      end
-    end
-  end
-
-  // Plain window sums of the second scan, the first candidate of the largest taken as s*
-  win_energy_t            window_sum_q;
-  lag_energy_t            window_old_q;
-  logic                   window_valid_q;
-  logic                   window_first_q;
-  logic        [LagW-1:0] window_start_q;
-  win_energy_t            window_best_q;
-  logic        [LagW-1:0] scan_start;
-  logic                   scan_candidate;
-
-  assign scan_start = scan_lag_q + 1'b1 - LagW'(span_q);
-  assign scan_candidate = (scan_lag_q + 1'b1 >= LagW'(span_q)) && (scan_start >= place_first_q)
-      && (scan_start <= place_last_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_valid_q <= 1'b0;
-    end else if (regs_dp_clear) begin
-      window_valid_q <= 1'b0;
-    end else begin
-      window_valid_q <= (state_q == DC_WINDOW) && scan_step && scan_candidate;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if ((state_q == DC_WINDOW) && scan_step) begin
-      window_old_q <= (scan_lag_q + 1'b1 >= LagW'(span_q)) ? span_ahead(best_q, span_q) : '0;
-      if (scan_lag_q == '0) begin
-        window_sum_q <= WinEnergyW'(scan_energy);
-      end else begin
-        window_sum_q <= window_sum_q + WinEnergyW'(scan_energy) - WinEnergyW'(window_old_q);
-      end
-      window_start_q <= scan_start;
-      window_first_q <= (scan_start == place_first_q);
-    end
-    if (window_valid_q && (window_first_q || (window_sum_q > window_best_q))) begin
-      window_best_q <= window_sum_q;
-      best_start_q  <= window_start_q;
+    if (scan_step) begin
+      start_first_q <= start_first;
+      start_last_q  <= start_last;
     end
   end
 
   // FAR EXCESS
-  // Far lags start 7 symbols from the peak whatever the window, so that a channel of the
+  // Far lags start 7 symbols from the peak whatever L, so that a channel of the
   // longest delay spread never counts against its own burst. The floor of a far lag follows
   // the sidelobe of the chosen midamble at its distance from the peak, because a single path
   // puts its own sidelobes on every antenna alike. The floor is formed in a pipeline beside
@@ -527,12 +421,10 @@ module pyr_sync_decide
   lag_energy_t                              far_term_q;
   logic        [            FarEnergyW-1:0] far_sum_q;
   logic                                     far_busy;
-  logic                                     far_done;
 
   assign scan_shift_low = scan_distance[LagW-1:1];
   assign scan_shift_high = scan_distance[LagW-1:1] + ShiftW'(scan_distance[0]);
   assign far_busy = (|far_valid_q) || far_term_valid_q;
-  assign far_done = (state_q == DC_WINDOW) && (scan_lag_q > LagLast);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -542,13 +434,13 @@ module pyr_sync_decide
       far_valid_q      <= '0;
       far_term_valid_q <= 1'b0;
     end else begin
-      far_valid_q      <= {far_valid_q[FarDepth-2:0], (state_q == DC_WINDOW) && scan_step};
+      far_valid_q      <= {far_valid_q[FarDepth-2:0], scan_step};
       far_term_valid_q <= far_floor_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((state_q == DC_WINDOW) && scan_step) begin
+    if (scan_step) begin
       far_tag_q[0].distance <= scan_distance;
       far_tag_q[0].energy   <= scan_energy;
     end
@@ -561,7 +453,7 @@ module pyr_sync_decide
 
   // Stage 1: unequal symbol pairs at both shifts
   always_ff @(posedge clk) begin
-    if ((state_q == DC_WINDOW) && scan_step) begin
+    if (scan_step) begin
       far_differ_low_q  <= sidelobe_differ(best_word_q, scan_shift_low);
       far_differ_high_q <= sidelobe_differ(best_word_q, scan_shift_high);
     end
@@ -857,6 +749,8 @@ module pyr_sync_decide
   logic                        no_burst;
   logic                        ambiguous;
   sync_result_t                result_q;
+  logic         [    LagW-1:0] start_count;
+  starts_t                     starts_q;
 
   assign frac = (fit_edge_q || div_zero) ? FracZero : fit_positive_q ? $signed(
       FracW'(div_quot)
@@ -866,8 +760,9 @@ module pyr_sync_decide
   assign timing = $signed(
       TimeW'({peak_lag_q, 8'h00})
   ) - NominalTime + TimeW'(frac) - (half_sample_q ? HalfTime : TimeZero);
-  assign mid_start = mid_nominal_q + WinAddrW'(best_start_q) + WinAddrW'(span_q)
+  assign mid_start = mid_nominal_q + WinAddrW'(start_first_q) + WinAddrW'(span_q)
       - WinAddrW'(LagNominal + 2);
+  assign start_count = start_last_q - start_first_q;
   assign no_burst = ((NoBurstW'(best_excess_q) << NoBurstShift) <= noburst_limit_q);
   assign ambiguous = !no_burst && ({far_sum_q, (RatioW + 1)'(0)} >= {1'b0, ambig_limit_q});
 
@@ -881,11 +776,17 @@ module pyr_sync_decide
       result_q.timing        <= timing;
       result_q.peak_energy   <= EnergyW'(best_excess_q);
       result_q.region_energy <= EnergyW'(region_energy_q);
+      starts_q               <= start_count[StartsW-1:0];
     end
   end
 
+  // The count is at most D - 1, so its top bits are always zero.
+  logic unused_start_count;
+  assign unused_start_count = ^start_count[LagW-1:StartsW];
+
   assign decide_sync_valid  = (state_q == DC_RESULT);
   assign decide_sync_result = result_q;
+  assign decide_sync_starts = starts_q;
 
   // CONTROL
   always_ff @(posedge clk or negedge rst_n) begin
@@ -906,13 +807,7 @@ module pyr_sync_decide
           end
         end
         DC_SCAN: begin
-          if (scan_restart) begin
-            state_q <= DC_PLACE;
-          end
-        end
-        DC_PLACE: state_q <= DC_WINDOW;
-        DC_WINDOW: begin
-          if (far_done) begin
+          if (scan_done) begin
             state_q <= DC_LOG;
           end
         end

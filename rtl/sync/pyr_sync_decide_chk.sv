@@ -9,11 +9,13 @@ module pyr_sync_decide_chk
     input logic                          decide_sync_valid,
     input logic                          decide_sync_ready,
     input sync_result_t                  decide_sync_result,
+    input starts_t                       decide_sync_starts,
     input logic                          fit_issue,
     input logic                          div_out_valid,
     input logic         [      LagW-1:0] peak_lag_q,
-    input logic         [      LagW-1:0] best_start_q,
+    input logic         [      LagW-1:0] start_first_q,
     input logic         [     SpanW-1:0] span_q,
+    input logic         [  WinAddrW-1:0] mid_nominal_q,
     input logic         [LagEnergyW-1:0] peak_q,
     input logic         [WinEnergyW-1:0] best_excess_q,
     input logic         [LagEnergyW-1:0] floor_q,
@@ -32,18 +34,72 @@ module pyr_sync_decide_chk
     decide_sync_valid && !decide_sync_ready |=> decide_sync_valid
         && $stable(
       decide_sync_result
+  ) && $stable(
+      decide_sync_starts
   ));
-
-  a_peak_inside :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    decide_sync_valid |-> (peak_lag_q >= best_start_q)
-        && (32'(peak_lag_q) < 32'(best_start_q) + 32'(span_q)));
 
   // Some window of the chosen pass holds the peak, so its excess is at most the best window's.
   a_window_holds_peak :
   assert property (@(posedge clk) disable iff (!rst_n)
     decide_sync_valid |-> 39'(peak_q) <= 39'(best_excess_q) + 39'(floor_q));
 
+  // PEAK
+  // First lag of the largest kept energy. The scan leaves the kept energies in place.
+  function automatic int first_top(input logic [LagEnergyW-1:0] energy[NumLags]);
+    int top;
+    top = 0;
+    for (int l = 1; l < int'(NumLags); l++) begin
+      if (energy[l] > energy[top]) top = l;
+    end
+    return top;
+  endfunction
+
+  int peak_expected;
+
+  always_comb begin
+    peak_expected = first_top(best_q);
+  end
+
+  a_peak_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_sync_valid |-> (32'(peak_lag_q) == peak_expected) && (peak_q == best_q[peak_lag_q]));
+
+  // CANDIDATE STARTS
+  int span;
+  int first;
+  int count;
+  int peak;
+
+  always_comb begin
+    span  = int'(span_q);
+    first = int'(start_first_q);
+    count = int'(decide_sync_starts);
+    peak  = int'(peak_lag_q);
+  end
+
+  a_starts_span :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_sync_valid |-> count <= span - 1);
+
+  a_starts_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_sync_valid |-> first + count <= int'(NumLags) - span);
+
+  // The first and the last candidate window both hold l*, so every one between them does.
+  a_peak_in_windows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_sync_valid |-> (first + count <= peak) && (peak <= first + span - 1));
+
+  a_starts_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_sync_valid |-> (first == ((peak - span + 1 > 0) ? peak - span + 1 : 0))
+        && (first + count == ((peak < int'(NumLags) - span) ? peak : int'(NumLags) - span)));
+
+  a_mid_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_sync_valid |-> 32'(decide_sync_result.mid_start) ==
+        (32'(mid_nominal_q) + first + span + 512 - int'(LagNominal) - 2) % 512);
+
+  // FAR FLOOR
   // Far floor of a lag at distance d, from the equal and unequal symbol pairs of the kept word
   function automatic int unsigned far_factor(input logic [RefLen-1:0] word, input int unsigned d);
     int side  [2];
@@ -70,86 +126,14 @@ module pyr_sync_decide_chk
       best_word_q, 32'(far_floor_distance)
   ))) >> 13));
 
-  // LS placement from the kept energies, which the two scans leave in place. Returns s*, and
-  // the first lag of the largest energy in top.
-  function automatic int place_start(input logic [LagEnergyW-1:0] energy[NumLags], input int span,
-                                     input logic [LagEnergyW-1:0] floor, output int top);
-    longint level;
-    longint sum;
-    longint best_sum;
-    int lead;
-    int trail;
-    int first;
-    int last;
-    int best;
-    int lags;
-    lags = NumLags;
-    top  = 0;
-    for (int l = 1; l < lags; l++) begin
-      if (energy[l] > energy[top]) top = l;
-    end
-    level = longint'(floor) + longint'(energy[top][LagEnergyW-1:4]);
-    lead  = -1;
-    trail = -1;
-    for (int l = top - span + 1; l < top + span; l++) begin
-      if (l >= 0 && l < lags && longint'(energy[l]) >= level) begin
-        if (lead < 0) lead = l;
-        trail = l;
-      end
-    end
-    if (lead < 0) begin
-      lead  = top;
-      trail = top;
-    end
-    first = (top - span + 1 > 0) ? top - span + 1 : 0;
-    last  = (top < lags - span) ? top : lags - span;
-    for (int margin = 1; margin >= 0; margin--) begin
-      int low;
-      int high;
-      low  = (trail + margin - span + 1 > 0) ? trail + margin - span + 1 : 0;
-      high = (lead - margin < lags - span) ? lead - margin : lags - span;
-      if (low <= high) begin
-        first = low;
-        last  = high;
-        break;
-      end
-    end
-    best     = first;
-    best_sum = -1;
-    for (int start = first; start <= last; start++) begin
-      sum = 0;
-      for (int l = start; l < start + span; l++) sum += longint'(energy[l]);
-      if (sum > best_sum) begin
-        best     = start;
-        best_sum = sum;
-      end
-    end
-    return best;
-  endfunction
-
-  int place_top;
-  int place_expected;
-
-  always_comb begin
-    place_expected = place_start(best_q, int'(span_q), floor_q, place_top);
-  end
-
-  a_place_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    decide_sync_valid |-> (32'(best_start_q) == place_expected)
-        && (32'(peak_lag_q) == place_top) && (peak_q == best_q[peak_lag_q]));
-
   // The far sum is complete before a result is offered.
   a_far_drained :
   assert property (@(posedge clk) disable iff (!rst_n) decide_sync_valid |-> !far_busy);
 
+  // RESULT
   // The no-burst and ambiguity limits are complete before a result is offered.
   a_result_after_ratio :
   assert property (@(posedge clk) disable iff (!rst_n) decide_sync_valid |-> ratio_done);
-
-  a_start_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    decide_sync_valid |-> 32'(best_start_q) + 32'(span_q) <= NumLags);
 
   a_fit_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -186,11 +170,13 @@ bind pyr_sync_decide pyr_sync_decide_chk u_pyr_sync_decide_chk (
     .decide_sync_valid (decide_sync_valid),
     .decide_sync_ready (decide_sync_ready),
     .decide_sync_result(decide_sync_result),
+    .decide_sync_starts(decide_sync_starts),
     .fit_issue         (fit_issue),
     .div_out_valid     (div_out_valid),
     .peak_lag_q        (peak_lag_q),
-    .best_start_q      (best_start_q),
+    .start_first_q     (start_first_q),
     .span_q            (span_q),
+    .mid_nominal_q     (mid_nominal_q),
     .peak_q            (peak_q),
     .best_excess_q     (best_excess_q),
     .floor_q           (floor_q),

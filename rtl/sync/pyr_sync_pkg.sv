@@ -17,6 +17,7 @@ package pyr_sync_pkg;
   localparam int unsigned MaxSpan = 2 * MaxTaps;  // lags in a window of L = 7
   localparam int unsigned SpanW = 4;
   localparam int unsigned ShiftLen = 2 * (RefLen - 1) + 1;  // correlator window, 51 samples
+  typedef logic [StartsW-1:0] starts_t;  // LS window starts after s_lo, at most 2L - 1
 
   // FIXED POINT
   localparam int unsigned XW = 13;  // derotated sample, integer part
