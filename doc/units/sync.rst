@@ -1,7 +1,7 @@
 Sync and detection
 ==================
 
-The sync unit finds the midamble of every captured burst. For each job it reads the search region from burst memory, derotates it by π/2 and by 3π/8 per symbol, and correlates it with the eight midambles of the job's table bank. From the correlation energies it decides the modulation, the TSC, the placement of the channel estimate and the burst timing, and it screens out windows that clearly hold no burst. The job then goes to the channel estimator with a ``sync_result_t``, and the estimator makes the final no-burst decision against the residual of its fit.
+The sync unit finds the midamble of every captured burst. For each job it reads the search region from burst memory, derotates it by π/2 and by 3π/8 per symbol, and correlates it with the eight midambles of the job's table bank. From the correlation energies it decides the modulation, the TSC, the burst timing and the range of starts from which the channel estimator chooses its LS window, and it screens out windows that clearly hold no burst. The job then goes to the channel estimator with a ``sync_result_t`` and the count of candidate starts. The estimator chooses the start of least LS residual and makes the final no-burst decision against the residual of its fit.
 
 The correlator is the decimated sliding correlator with a sign-only reference of FPGA Implementation of RLS Adaptive Array with Real-time Synchronization Process, section 4.2.1. Each lag takes every second sample (one per symbol at two samples per symbol) against a ±1 reference, so it needs adders only. We use all 26 midamble symbols as the reference.
 
@@ -14,7 +14,7 @@ The unit is built from four blocks.
 
 - The loader (``pyr_sync_load``) accepts a job, reads its 96-sample region from burst memory and writes it, derotated both ways, into the free bank of a two-bank region buffer. It computes the region energy on the way.
 - The correlator (``pyr_sync_corr``) reads a full bank in 16 passes, one per rotation and TSC. It produces one lag energy per cycle.
-- The decision block (``pyr_sync_decide``) forms the window sums of excess energy and the largest lag energy of each pass as the energies stream past, and keeps the energies of the best pass. After the last pass it scans them twice, first for the lags at the placement floor and the peak's neighbours, then for the LS window and the far excess. It takes the log of the three energies around the peak through ``pyr_log2db``, runs the fit through ``pyr_div_seq`` and makes the no-burst and ambiguity decisions.
+- The decision block (``pyr_sync_decide``) forms the window sums of excess energy and the largest lag energy of each pass as the energies stream past, and keeps the energies of the best pass. After the last pass it scans them once for the peak's neighbours and the far excess, and forms the candidate LS window starts from the peak. It takes the log of the three energies around the peak through ``pyr_log2db``, runs the fit through ``pyr_div_seq`` and makes the no-burst and ambiguity decisions.
 - The top (``pyr_sync``) holds the job control, the output register and the release and timing pulses.
 
 The release pulse of a no-burst job goes to the channel estimator, which passes it on to the scheduler together with its own.
@@ -29,9 +29,9 @@ Loading the next job overlaps the search of the current one. A bank is freed whe
                                                            |
                                                   lag energies, 1 per cycle
                                                            |
-                                      decide: window sums, best pass, scans, log fit, ratios
+                                      decide: window sums, best pass, scan, log fit, ratios
                                                            |
-                                      output register --> channel estimator
+                                      output register --> channel estimator (job, result, starts)
                                               +--> release (no burst) to the estimator, timing (good burst)
 
 Ports
@@ -85,6 +85,10 @@ Ports
      - out, in, out, out
      - ``job_desc_t``, ``sync_result_t``
      - jobs to the channel estimator
+   * - ``sync_est_job_starts``
+     - out
+     - ``starts_t`` (4)
+     - candidate LS window starts after the first (s_hi − s_lo, 0 to 2L − 1), a payload of the job under ``sync_est_job_valid`` and ``_ready``
    * - ``sync_est_release_valid``, ``_region``
      - out
      - ``region_t``
@@ -140,12 +144,9 @@ Fixed point
    * - excess X(l)
      - 34 bits
      - ``max(E(l) − T, 0)``
-   * - window sums M, W
+   * - window sum M
      - 38 bits
-     - sum of X or E over a window of lags
-   * - placement floor T_P
-     - 35 bits
-     - ``T + (E* >> 4)``, below 2\ :sup:`30` because T is below 2\ :sup:`29` and E* below 2\ :sup:`33`
+     - sum of X over a window of lags
    * - sidelobe R(k)
      - signed 6 bits
      - ``(26 − k) − 2 popcount((w ⊕ (w >> k)) ∧ (2^(26−k) − 1))``, k = 7 to 23, at most 19 in magnitude
@@ -210,8 +211,8 @@ Rules
 The window length is ``D = 2L`` lags, with L the NUM_TAPS of the job's bank and 0 taken as 7. The starts are s = 0 to 46 − D.
 
 - **Rotation and TSC.** ``M(r, t) = max over s of Σ X(r, t, l)`` for l from s to s + D − 1. The chosen pass (r*, t*) is the first maximum of M in the order rotation, then TSC. r* gives the modulation and t* the TSC. ``M* = M(r*, t*)``.
-- **LS placement.** E* is the largest lag energy E(r*, t*, l) of the chosen pass and l_g its first lag. The placement floor is ``T_P = T + (E* >> 4)``. l_a and l_b are the first and the last lag l from max(l_g − D + 1, 0) to min(l_g + D − 1, 45) with ``E(r*, t*, l) ≥ T_P``, and both are l_g when there is none. The margins (m_a, m_b) are tried in the order (1, 1), (0, 0), and the first with ``max(l_b + m_b − D + 1, 0) ≤ min(l_a − m_a, 46 − D)`` gives the candidate starts from the left side to the right side of that inequality. When none fits, the candidates are the starts from max(l_g − D + 1, 0) to min(l_g, 46 − D). ``W(s) = Σ E(r*, t*, l)`` for l from s to s + D − 1, on the plain energies. s* is the first candidate start of maximum W(s).
-- **Peak.** l* is the first lag of maximum E(r*, t*, l) for l from s* to s* + D − 1. Every candidate window holds l_g, so l* = l_g.
+- **Peak.** l* is the first lag of maximum E(r*, t*, l) over the 46 lags of the chosen pass, and ``E* = E(r*, t*, l*)``.
+- **LS candidates.** The candidate starts are every start whose window holds l*, from ``s_lo = max(l* − D + 1, 0)`` to ``s_hi = min(l*, 46 − D)``. There are 1 to D of them, one only at l* = 0 or 45. The job carries ``mid_start`` of s_lo in its result and ``starts = s_hi − s_lo`` beside it. The unit does not choose among the starts. The channel estimator fits each candidate and keeps the first of least LS residual (Channel estimator).
 - **Fit.** For 0 < l* < 45 the log energies ``Λ(l) = log_db(max(E(r*, t*, l), 1))`` are taken in 1/64 dB by the common log unit (``pyr_log2db``, 64-entry table with linear interpolation). ``a = max(Λ(l*) − Λ(l* − 1), 0)`` and ``b = max(Λ(l*) − Λ(l* + 1), 0)``. If a + b > 0, ``q = floor((256 |a − b| + (a + b)) / (2 (a + b)))`` and ``frac = q`` when a ≥ b, else ``−q``. Otherwise, and at l* = 0 or 45, frac = 0. The division is done by the sequential divider.
 - **No burst.** The job has no burst when ``2^k M* ≤ noburst_ratio · E_R``, with k = 8 when NumAnt is 1 and k = 9 when NumAnt is 4. This is a pre-screen that removes only windows that are clearly empty. A job that passes it goes to the channel estimator, which decides on M* against the residual noise of its own fit (Channel estimator, Presence decision).
 - **Sidelobes.** w is the 26-bit midamble word of t* in the job's bank, bit j being reference symbol j. Its aperiodic autocorrelation at a shift of k symbols is ``R(k) = (26 − k) − 2 · popcount((w ⊕ (w >> k)) ∧ (2^(26−k) − 1))``, the number of equal minus the number of unequal symbol pairs k apart.
@@ -223,84 +224,34 @@ Why these rules
 ^^^^^^^^^^^^^^^
 
 - The old window metric summed 14 plain lag energies, so under a wrong hypothesis it collected 14 lags of data and noise correlation, and with one antenna a wrong TSC won on 0.9% of single-path bursts at 3 dB. The excess window counts only lags above the floor. We compared it in the model with the sum of the strongest 2 to 8 lags of the window and with the single strongest lag. All give 99.9% or more on single path. The excess window with β = 2 was the best or equal best on the multipath profiles (urban6 with four antennas, modulation and TSC right: 99.30% against 98.50% for the old metric and 99.25% for the strongest four lags), and it streams through the existing window adder.
-- The LS window must hold the whole channel. A path that reaches T_P is seen in the lag energies, and the rule keeps every such lag within D − 1 lags of the peak in the window, with one more lag on either side where they fit. Where they do not fit, for example when the burst's own correlation sidelobes reach T_P more than D − 1 lags from the first lag at T_P, the window falls back to the plain window among the starts that hold l_g and can leave a lag at T_P out. A weaker path is not seen, because the main path's own correlation sidelobe at its delay (aperiodic autocorrelation up to 10 of 26 for the project's midambles, about −8 dB) adds to it coherently and can cancel it. The plain window then decides which side of the peak gets the rest of the room. Taken over all starts, as before this rule, it put the peak at either end of the window, pulled there by the main path's far sidelobes, and cut the peak's own neighbours (lowest SNR on a single path 14.6 dB against 21.6 dB with the margins).
-- We compared placements in ``make sync-late5-study``: the bit-exact sync and channel estimator in the receiver model, 8PSK at Es/N0 30 dB, each path at its profile's power with its own phase, the main path of late5 from −0.5 to +5.5 symbols (mid) and from +5 to +8 symbols (edge), the other multipath profiles within −3 to +6 symbols and the single path within ±8 symbols, 200 late5 bursts and 100 of each other profile with one antenna and half as many with four. The excess window over ``T + κ E*`` among the starts that hold l_g (κ = 1/64 to 1/8, ties to the first, last or centre start) ties whenever every lag above that floor fits, so each tie rule puts the room in one fixed place. Leading and trailing edge put the window two lags before the first or one lag after the last lag at T_P. The tilt takes the first start within E* >> 4 of the best plain window. The fit of two windows lets the channel estimator keep the better LS fit of the leading-edge and trailing-edge windows, and the best fit tries every start. Both need more than one LS fit and are reference only. MON1 bit error rate in percent, with the lowest estimated SNR in dB:
+- The LS window must hold the whole channel, and the lag energies cannot show where it lies. A path weaker than the main path's own correlation sidelobe at its delay (aperiodic autocorrelation up to 10 of 26 for the project's midambles, about −8 dB) adds to that sidelobe coherently and can cancel it, so no rule on lag energies can tell on which side of l* it lies. The LS fit does see it, because a window that leaves the path out leaves its energy in the residual. The unit therefore passes every start that holds l* and lets the estimator choose by its residual. We compared rules in ``make sync-late5-study``, with the bit-exact sync and channel estimator in the receiver model at L = 7, 8PSK at Es/N0 30 dB and each path at its profile's power with its own phase. The main path of late5 lies from −0.5 to +5.5 symbols (mid) or from +5 to +8 symbols (edge), the other multipath profiles within −3 to +6 symbols and the single path within ±8 symbols, with 200 late5 bursts and 100 of each other profile on one antenna. Bit error rate in percent, with the lowest estimated SNR in dB:
 
   .. list-table::
      :header-rows: 1
-     :widths: 22 13 13 13 13 13 13
+     :widths: 28 12 12 12 12 12 12
 
-     * - placement
+     * - window start
        - late5 mid
        - late5 edge
        - urban6
        - weak_lead
        - two_path
        - single
-     * - plain window, all starts
-       - 1.95 (7.7)
-       - 2.17 (7.5)
-       - 1.39 (5.5)
-       - 0.64 (3.8)
-       - 0.02 (11.8)
-       - 0.00 (14.6)
-     * - excess over T_P, κ = 1/16, first
-       - 0.07 (6.5)
-       - 0.15 (6.9)
-       - 18.0 (−1.0)
-       - 6.95 (1.8)
-       - 1.14 (1.3)
-       - 0.02 (8.3)
-     * - excess over T_P, κ = 1/16, centre
-       - 8.66 (7.8)
-       - 8.66 (7.7)
-       - 2.94 (6.0)
-       - 0.26 (3.8)
-       - 0 (14.0)
-       - 0 (22.6)
-     * - leading edge, κ = 1/16
-       - 9.31 (7.7)
-       - 8.80 (7.5)
-       - 0.73 (5.4)
-       - 0.14 (8.2)
-       - 0 (27.6)
-       - 0 (27.3)
-     * - trailing edge, κ = 1/16
-       - 0.01 (16.6)
-       - 0 (17.1)
-       - 14.8 (0.7)
-       - 5.04 (0.7)
-       - 0.47 (2.8)
-       - 0 (21.6)
-     * - tilt
-       - 1.17 (7.8)
-       - 1.41 (8.1)
-       - 2.65 (5.5)
-       - 0.70 (3.8)
-       - 0.04 (11.8)
-       - 0.00 (12.5)
-     * - the rule above
+     * - one start chosen on lag energies (floor T + E*/16 and plain window sum)
        - 1.90 (7.8)
        - 2.18 (7.5)
        - 1.35 (6.0)
        - 0.33 (3.8)
        - 0 (15.5)
        - 0 (21.6)
-     * - the rule above, two lags before
-       - 1.53 (8.1)
-       - 1.82 (7.5)
-       - 1.49 (6.0)
-       - 0.26 (3.8)
-       - 0 (15.5)
-       - 0 (21.6)
-     * - fit of two windows
+     * - least residual among the starts of that rule
        - 0.01 (16.6)
        - 0 (17.1)
-       - 0.66 (6.0)
-       - 0.13 (8.2)
+       - 0.20 (6.0)
        - 0 (27.6)
+       - 0 (28.0)
        - 0 (27.3)
-     * - best fit
+     * - least residual among every start that holds l*
        - 0 (19.0)
        - 0 (18.5)
        - 0.01 (18.7)
@@ -308,7 +259,7 @@ Why these rules
        - 0 (28.0)
        - 0 (27.3)
 
-  κ = 1/64, 1/32 and 1/8 rank the same. A rule that gives the room to one side trades late5 for urban6, because late5 hides its weak path before the peak and urban6 after it. Two lags of margin before the first lag at T_P gain a little on late5, but on the static urban6 channel at Eb/N0 40 dB they drop a weak trailing path and a bit of the model's self-test goes wrong, so the rule keeps one lag on either side. It stays within the run's spread of the plain window on late5 and urban6 and is better on the others. With four antennas the rule and the plain window lose no bit (100 late5 bursts, 50 of each other profile), where on urban6 the excess window with ties to the first start loses 0.14%, the trailing edge 0.22% and the tilt 0.05%. The lowest SNR under the rule is 8.2 and 7.9 dB on late5 (plain window 8.0 and 7.6 dB) and rises from 13.0 to 23.1 dB on single path and from 16.0 to 19.7 dB on two_path, while the median on late5 falls by 1.3 to 1.9 dB. At Eb/N0 3 dB, through the presence decision (the detection target with 400 bursts on MON1 and 200 on MON4, each multipath profile with Rayleigh fading and 200 or 100 bursts), the rule moves l* on 1 to 3 bursts of a multipath profile and on none of the target's. Modulation, TSC and timing within half a sample are right as often as with the plain window, within one burst in 200, and on every burst of the target in both builds.
+  With four antennas on late5 mid (200 bursts) the bit error rate falls from 2.68% to 0 and the lowest SNR rises from 7.1 to 18.9 dB. At Eb/N0 3 dB through the presence decision (MON1, 400 single-path bursts and 200 of each multipath profile with Rayleigh fading) the rule finds as many bursts or more: 100% of single path, two_path 83.5% against 81.0% and urban6 83.0% against 79.5%. The price is a few more empty windows reported as bursts, because the least of C residuals is smaller than one residual: MON1 0.67% against 0.40% and MON4 0.29% against 0.29% (10,000 windows each at the noise of a 3 dB burst, limit 1%).
 - The parabola on lag energy has a bias of up to 13/256 sample for this pulse at Eb/N0 30 dB (1,000 bursts, one antenna, worst near 3/8 and 5/8 of a sample). The parabola on log energy (Gaussian fit) has a bias of at most 3.3/256 sample over the fractional range at 30 dB and at most 1.7/256 at 3 dB. Interpolating the complex correlation of each antenna at 1/8-sample steps with 4- to 8-tap windowed-sinc filters gave a larger spread at 3 dB (GMSK standard deviation 52 to 63 against 50 in 1/256 sample), and smoothing across lags with the pulse shape gained at most 2/256.
 - The final no-burst decision is the channel estimator's (Channel estimator, Presence decision), which tests M* against the residual noise of its fit and, at a strict threshold, against the region energy. The unit's own rule is a pre-screen two octaves below the one it used when it decided alone (k = 6 and 7), so that it passes every burst of the target to the estimator (it rejected none of the 1,000 bursts of ``sync_rate_single_a1`` or of ``_a4``). Its figures as the only decision follow.
 - The no-burst rule compares the decision metric M* with the region energy. At a false-alarm rate of 0.5% with one antenna, the plain window would miss 17% of single-path bursts and the excess window with a floor of 2μ 2.2%, against 0.95% for M* with 4μ. No statistic we tried (plain window, excess windows with floors of 1μ to 4μ, excess summed over the whole pass) missed fewer than 16% of two_path or 29% of urban6 bursts with one antenna at that false-alarm rate.
@@ -319,7 +270,7 @@ Limits of the rules
 
 - With one antenna the timing spread of GMSK bursts at Es/N0 3 dB is 47 to 49/256 sample (standard deviation), so 0.8 to 1.2% of them land beyond half a sample whatever the thresholds. At 30 dB the spread is 10/256, so the loss is noise, not bias. No estimator from the channel estimator's LS taps did better (Channel estimator, Timing from the LS taps).
 - With one antenna, multipath bursts at 3 dB spread their energy over several lags. When the unit decided alone, 2.6% (late5) to 32% (urban6) of them fell below the no-burst threshold that holds false alarms under 1%. After the channel estimator's presence decision 14.4% of urban6 bursts are still lost (Channel estimator, Presence decision).
-- A path weaker than the main path's correlation sidelobe at its delay is held only when the plain window gives the room to its side. On late5 8PSK at Es/N0 30 dB with one antenna 1.9 to 2.2% of the bits are still wrong, and on urban6 1.4% (`Why these rules`_). A window that holds every path of a channel that fits in L symbols, wherever it lies, needs the LS fit to choose the side.
+- Every candidate window holds l*, so a channel is held whole only when all its paths and l* lie within one window of D lags. A longer channel, or a path before lag 0 of the search region, is cut whatever start the estimator chooses.
 - A same-midamble burst less than 6.5 symbols from the peak lies inside the burst's own channel span and is not flagged (0% at 3 and 5 symbols in the table below). From about 6.5 symbols the second burst's main lobe reaches the first far lag (14 lags from the peak), so the flag rises before 7 symbols. The channel estimate then fits the sum of both channels, and the interferer shows only in the record's training-symbol errors and EVM.
 - With one antenna the cross term of two equal-power same-midamble bursts (the other burst's data and midamble sidelobes against the reference) moves the weaker peak by up to about 40% in amplitude, and the correlator sees a signal-to-interference ratio of 0 dB. In 25 to 30% of such pairs 8 to 16 symbols apart the weaker peak does not rise enough above the far floor to be flagged.
 
@@ -338,9 +289,9 @@ Implementation
 
 - The floor is formed the cycle after the job starts, by a constant multiply of E_R. The correlator's first lag energy comes more than 50 cycles later.
 - The lag energies enter the decision block through one more register stage, which also forms X. The pass stream keeps a running window sum of X for M(r, t), and the largest lag energy of the pass with its first lag. The first lag of a pass always loads them, and after it only a strictly greater energy replaces them. The energy leaving a window is taken from the history of plain energies and its excess formed again, so no second history is kept.
-- At the end of each pass its M is compared with the best so far (strictly greater wins, so ties keep the earlier rotation and TSC). The first pass of a job is always kept. The plain energies, E*, l_g and the midamble word w of a kept pass are taken together, w from the job's table bank for that pass's TSC, so no table is read after the passes. T_P is formed from E* in the same cycle.
-- After the last pass the kept energies are scanned twice, one lag per cycle. The first scan finds l_a and l_b, the first and last lag within D − 1 lags of l_g at or above T_P, and the neighbours of l* = l_g. The candidate starts are formed in one cycle between the scans, with both margin tests and the fallback side by side. The second scan keeps a running plain window sum, with the energy that leaves it registered one lag ahead from the kept energies, and a candidate's sum is compared a cycle after it is formed. The far floor and A are formed beside the same scan.
-- The far floor is formed in a pipeline of six stages beside the second scan, which carries each lag energy and its distance d from l* along to meet its floor. The first stage shifts w by ⌊d/2⌋ and by ⌈d/2⌉, XORs each with w and masks it to the overlap. The second counts the ones of both words, and the third forms the magnitudes of both R(k), ρ and u, with Z(d) from two compares on d. The fourth squares u (6 bits) and forms V with one adder (``(u² + 128) + 2 (u² + 128)``). ``E* · V`` takes the last two stages, first as the partial products of E* with the low 7 and the high 6 bits of V, then as one three-input sum with ``T · 2^13`` whose upper bits are T_F. The near lags go through the same path with u forced to zero, and their term is zero. The scan still takes one lag per cycle. The pipeline and the sum of A drain while the logs and the fit run, so they add no cycle to a job.
+- At the end of each pass its M is compared with the best so far (strictly greater wins, so ties keep the earlier rotation and TSC). The first pass of a job is always kept. The plain energies, E*, l* and the midamble word w of a kept pass are taken together, w from the job's table bank for that pass's TSC, so no table is read after the passes.
+- After the last pass the kept energies are scanned once, one lag per cycle, for the neighbours of l* and the far excess. The scan turns the kept array once round and leaves it in place. s_lo and s_hi are registered during the scan from l* and D, and ``starts`` is their difference, registered with the result.
+- The far floor is formed in a pipeline of six stages beside the scan, which carries each lag energy and its distance d from l* along to meet its floor. The first stage shifts w by ⌊d/2⌋ and by ⌈d/2⌉, XORs each with w and masks it to the overlap. The second counts the ones of both words, and the third forms the magnitudes of both R(k), ρ and u, with Z(d) from two compares on d. The fourth squares u (6 bits) and forms V with one adder (``(u² + 128) + 2 (u² + 128)``). ``E* · V`` takes the last two stages, first as the partial products of E* with the low 7 and the high 6 bits of V, then as one three-input sum with ``T · 2^13`` whose upper bits are T_F. The near lags go through the same path with u forced to zero, and their term is zero. The scan still takes one lag per cycle. The pipeline and the sum of A drain while the logs and the fit run, so they add no cycle to a job.
 - The three energies around l* go through ``pyr_log2db`` (34-bit input, 1/64 dB out, 6 cycles) on three cycles, and the fit divides with the sequential divider at 24 bits.
 - The two ratio products are formed by shift and add while the fit runs. 512 A (the far excess shifted left by 9) is compared with ``ambiguity_ratio · M*`` as a 49-bit compare, and the job is ambiguous when it is at least as large.
 
@@ -363,7 +314,7 @@ Result fields
    * - ``modulation``, ``tsc``
      - r* and t*
    * - ``mid_start``
-     - ``(P0 + s* − 18 + 2 (L − 1)) mod 512``, the window sample of training symbol L − 1 for the first LS tap, phase 0. Phase 1 is the next sample.
+     - ``(P0 + s_lo − 18 + 2 (L − 1)) mod 512``, the window sample of training symbol L − 1 for the first LS tap of the first candidate start, phase 0. Phase 1 is the next sample. The channel estimator passes on the ``mid_start`` of the start it chooses.
    * - ``timing``
      - as above
    * - ``peak_energy``
@@ -429,17 +380,17 @@ Cycle counts
    * - 16 passes of 96 reads
      - 1,536
      - 1,536
-   * - pipeline, two scans of 46 lags, logs, fit and division
-     - about 150
-     - about 150
+   * - pipeline, one scan of 46 lags, logs, fit and division
+     - about 100
+     - about 100
    * - between results, jobs back to back (measured)
-     - 1,683
-     - 1,683
-   * - longest job in any test, accepted to result
-     - 2,144
-     - 1,905
+     - 1,635
+     - 1,635
+   * - longest job measured, accepted to result
+     - 2,096
+     - 1,855
 
-The budget is 4,000 cycles per burst. Because the load overlaps the search, back-to-back jobs take one result per 1,683 cycles whatever the burst memory does, as long as the load of 96 words finishes within a search. The longest case we measured (``sync_cycles_a4``, burst memory ready 25% of cycles and a latency of 8 cycles) took 2,144 cycles from acceptance. Burst memory requests stop when the responses in flight could fill the 8-word response FIFO, so any read latency is tolerated.
+The budget is 4,000 cycles per burst. Because the load overlaps the search, back-to-back jobs take one result per 1,635 cycles whatever the burst memory does, as long as the load of 96 words finishes within a search. The longest jobs were measured in ``sync_cycles_a4`` (burst memory ready 25% of cycles and a latency of 8 cycles) and ``sync_reset_a1``, from acceptance to result. Burst memory requests stop when the responses in flight could fill the 8-word response FIFO, so any read latency is tolerated.
 
 Resets
 ------
@@ -497,12 +448,12 @@ The bursts of the rate and co-channel tests carry a carrier offset drawn uniform
      - pass
    * - ``sync_cycles_a4``
      - jobs back to back, burst memory ready 25% of cycles, latency 8
-     - pass, 2,144 cycles at most
+     - 2,096 cycles at most
    * - ``sync_reset_a4_4state``
      - 40 jobs with clears and hardware resets, four-state, from a random start state of the unit
      - pass
 
-Every test checks the results bit for bit, and the bound checkers (``pyr_sync_chk``, ``pyr_sync_load_chk``, ``pyr_sync_corr_chk``, ``pyr_sync_decide_chk``, ``pyr_derotator_chk``) run in every test. They cover the handshakes, the request credit and FIFO room, the bank states, the order of the lag stream, the peak inside the window, the peak against the best excess window and the floor, the fit range, and the compute time of a job.
+Every test checks the results bit for bit, and the bound checkers (``pyr_sync_chk``, ``pyr_sync_load_chk``, ``pyr_sync_corr_chk``, ``pyr_sync_decide_chk``, ``pyr_derotator_chk``) run in every test. They cover the handshakes, the request credit and FIFO room, the bank states, the order of the lag stream, the peak, the candidate starts and ``mid_start`` against l* and D, ``starts`` against the descriptor's L at the port, the peak against the best excess window and the floor, the fit range, and the compute time of a job.
 
 Rates at Eb/N0 3 dB
 ~~~~~~~~~~~~~~~~~~~
@@ -566,7 +517,7 @@ The CI runs use fixed seeds, reset values and the run sizes in the table of test
 
 With one antenna 8 of the 10 single-path misses are GMSK bursts beyond half a sample, as the channel estimator's timing study predicts. Of the other two, one is found empty and one GMSK burst is taken for 8PSK with the wrong TSC. ``make sync-rates`` (20,000 single-path bursts, 4,000 per multipath profile, 2,000 per edge case and 20,000 empty windows per build) gives single path right on 100.00 % (MON4) and 99.30 % (MON1), empty windows reported as bursts on 0.24 % and 0.39 %, and modulation and TSC right on 98.78 to 100 % (MON4) and 83.38 to 99.75 % (MON1) of the multipath and edge cases, urban6 the lowest. The known-issues list gives each profile.
 
-The tables that follow up to `No-burst and ambiguity`_ were measured before the final no-burst decision moved to the channel estimator, with the sync unit deciding alone at k = 6 (MON1) and 7 (MON4), and so also before the present LS placement and far floor.
+The tables that follow up to `No-burst and ambiguity`_ were measured before the final no-burst decision moved to the channel estimator, with the sync unit deciding alone at k = 6 (MON1) and 7 (MON4), and so also before the present LS candidate starts and far floor.
 
 .. list-table::
    :header-rows: 1
