@@ -148,6 +148,7 @@ module pyr_rx_core
   logic                                                 sync_est_job_ready;
   job_desc_t                                            sync_est_job_desc;
   sync_result_t                                         sync_est_job_result;
+  logic             [    StartsW-1:0]                   sync_est_job_starts;
   logic                                                 sync_resamp_timing_valid;
   timing_estimate_t                                     sync_resamp_timing;
   logic                                                 est_regs_pinv_rd_en;
@@ -442,6 +443,7 @@ module pyr_rx_core
       .sync_est_job_ready      (sync_est_job_ready),
       .sync_est_job_desc       (sync_est_job_desc),
       .sync_est_job_result     (sync_est_job_result),
+      .sync_est_job_starts     (sync_est_job_starts),
       .sync_est_release_valid  (sync_est_release_valid),
       .sync_est_release_region (sync_est_release_region),
       .sync_resamp_timing_valid(sync_resamp_timing_valid),
@@ -464,6 +466,7 @@ module pyr_rx_core
       .sync_est_job_ready      (sync_est_job_ready),
       .sync_est_job_desc       (sync_est_job_desc),
       .sync_est_job_sync       (sync_est_job_result),
+      .sync_est_job_starts     (sync_est_job_starts),
       .est_bmem_rd_valid       (est_bmem_rd_valid),
       .est_bmem_rd_ready       (est_bmem_rd_ready),
       .est_bmem_rd_req         (est_bmem_rd_req),
