@@ -17,6 +17,7 @@ module pyr_chanest
     output logic                                                        sync_est_job_ready,
     input  job_desc_t                                                   sync_est_job_desc,
     input  sync_result_t                                                sync_est_job_sync,
+    input  logic           [  StartsW-1:0]                              sync_est_job_starts,
     output logic                                                        est_bmem_rd_valid,
     input  logic                                                        est_bmem_rd_ready,
     output bmem_read_t                                                  est_bmem_rd_req,
@@ -58,6 +59,7 @@ module pyr_chanest
   sync_result_t                   job_sync_q;
   logic         [      TapsW-1:0] job_taps_q;
   logic         [MidambleLen-1:0] job_midamble_q;
+  logic         [    StartsW-1:0] job_starts_q;  // candidate starts after the first
 
   assign sync_est_job_ready = rst_n && !regs_dp_clear && (state_q == ST_IDLE);
   assign job_fire           = sync_est_job_valid && sync_est_job_ready;
@@ -69,6 +71,7 @@ module pyr_chanest
       job_sync_q     <= sync_est_job_sync;
       job_taps_q     <= taps_used(sync_est_job_desc.num_taps);
       job_midamble_q <= regs_est_midambles[sync_est_job_desc.table_bank][sync_est_job_sync.tsc];
+      job_starts_q   <= sync_est_job_starts;
     end
   end
 
@@ -157,8 +160,13 @@ module pyr_chanest
   logic    [ReadCountW-1:0] fetch_count;
   logic                     fetch_busy;
 
-  assign fetch_base  = job_sync_q.mid_start;
-  assign fetch_count = {ObsW'(MidambleLen + 1) - ObsW'(job_taps_q), 1'b0};
+  // The search needs floor(C/2) rows beyond the N of every RAM.
+  logic    [      ObsW-1:0] fetch_rows;
+
+  assign fetch_rows  = ObsW'(MidambleLen + 1) - ObsW'(job_taps_q) +
+      ObsW'((job_starts_q + 1'b1) >> 1);
+  assign fetch_base = job_sync_q.mid_start;
+  assign fetch_count = {fetch_rows, 1'b0};
 
   pyr_chanest_fetch #(
       .NumAnt(NumAnt)
@@ -186,19 +194,23 @@ module pyr_chanest
 
   // SAMPLE RAMS
   // One RAM per T/2 phase, so that a read of row n gives every stream's sample n. The fetch
-  // fills them, and a derotate op writes its row back in stage 9.
-  logic                      seq_ram_rd_en;
-  logic   [        ObsW-1:0] seq_ram_rd_addr;
-  logic   [NumAnt*2*ChW-1:0] ram_rd_data     [         2];
-  logic                      derot_wr_s9;
-  ch_iq_t                    lane_derot_s9   [NumStreams];
-  ch_iq_t [      NumAnt-1:0] derot_row_s9    [         2];
+  // fills them, and a derotate op writes its row back in stage 9. A job at an odd start swaps
+  // the RAMs of the two lane phases.
+  logic                        seq_ram_rd_en;
+  ram_row_t [             1:0] seq_ram_rd_addr;
+  ram_row_t [             1:0] row_base;
+  logic                        swap;
+  logic     [NumAnt*2*ChW-1:0] ram_rd_data     [         2];
+  logic                        derot_wr_s9;
+  ch_iq_t                      lane_derot_s9   [NumStreams];
+  ch_iq_t   [      NumAnt-1:0] derot_row_s9    [         2];
 
   assign derot_wr_s9 = valid_q[9] && (tag_q[9].op == OP_DEROT);
 
   always_comb begin
-    for (int unsigned lane = 0; lane < NumStreams; lane++) begin
-      derot_row_s9[lane%2][lane/2] = lane_derot_s9[lane];
+    for (int unsigned ant = 0; ant < NumAnt; ant++) begin
+      derot_row_s9[0][ant] = swap ? lane_derot_s9[2*ant+1] : lane_derot_s9[2*ant];
+      derot_row_s9[1][ant] = swap ? lane_derot_s9[2*ant] : lane_derot_s9[2*ant+1];
     end
   end
 
@@ -208,7 +220,7 @@ module pyr_chanest
     logic [NumAnt*2*ChW-1:0] port_wr_data;
 
     assign port_wr_en = ram_wr_en[phase] || derot_wr_s9;
-    assign port_wr_addr = derot_wr_s9 ? tag_q[9].obs : ram_wr_addr;
+    assign port_wr_addr = derot_wr_s9 ? tag_q[9].obs + row_base[phase] : ram_wr_addr;
     assign port_wr_data = derot_wr_s9 ? (NumAnt * 2 * ChW)'(derot_row_s9[phase]) :
         (NumAnt * 2 * ChW)'(ram_wr_data);
 
@@ -221,17 +233,19 @@ module pyr_chanest
         .wr_addr(port_wr_addr),
         .wr_data(port_wr_data),
         .rd_en  (seq_ram_rd_en),
-        .rd_addr(seq_ram_rd_addr),
+        .rd_addr(seq_ram_rd_addr[phase]),
         .rd_data(ram_rd_data[phase])
     );
   end
 
   // OP SEQUENCER
-  logic                   op_valid;
-  op_tag_t                op_tag;
-  logic                   seq_busy;
-  logic                   freq_step_valid;
-  logic signed [NcoW-1:0] freq_step;
+  logic                      search_chosen;
+  logic        [StartsW-1:0] search_choice;
+  logic                      op_valid;
+  op_tag_t                   op_tag;
+  logic                      seq_busy;
+  logic                      freq_step_valid;
+  logic signed [   NcoW-1:0] freq_step;
 
   pyr_chanest_seq #(
       .NumAnt(NumAnt)
@@ -244,6 +258,9 @@ module pyr_chanest
       .ctl_seq_bank         (job_desc_q.table_bank),
       .ctl_seq_tsc          (job_sync_q.tsc),
       .ctl_seq_midamble     (job_midamble_q),
+      .ctl_seq_starts       (job_starts_q),
+      .search_seq_chosen    (search_chosen),
+      .search_seq_choice    (search_choice),
       .post_seq_freq_valid  (freq_step_valid),
       .post_seq_freq_step   (freq_step),
       .seq_ctl_busy         (seq_busy),
@@ -252,6 +269,8 @@ module pyr_chanest
       .seq_ctl_op_tag       (op_tag),
       .seq_ram_rd_en        (seq_ram_rd_en),
       .seq_ram_rd_addr      (seq_ram_rd_addr),
+      .seq_ctl_row_base     (row_base),
+      .seq_ctl_swap         (swap),
       .est_regs_pinv_rd_en  (est_regs_pinv_rd_en),
       .est_regs_pinv_rd_addr(est_regs_pinv_rd_addr)
   );
@@ -346,7 +365,8 @@ module pyr_chanest
 
     ch_iq_t lane_sample_s1;
 
-    assign lane_sample_s1 = ram_rd_data[Phase][Ant*2*ChW+:2*ChW];
+    assign lane_sample_s1 = swap ? ram_rd_data[1-Phase][Ant*2*ChW+:2*ChW] :
+        ram_rd_data[Phase][Ant*2*ChW+:2*ChW];
 
     pyr_chanest_lane u_lane (
         .clk                  (clk),
@@ -413,6 +433,35 @@ module pyr_chanest
     end
   end
 
+  // PLACEMENT SEARCH
+  logic                search_busy;
+  logic                search_done;
+  logic [WinAddrW-1:0] out_mid_start_q;  // window sample of symbol L - 1 at the chosen start
+
+  pyr_chanest_search #(
+      .NumAnt(NumAnt)
+  ) u_search (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_dp_clear       (regs_dp_clear),
+      .ctl_search_job_start(job_fire),
+      .ctl_search_starts   (job_starts_q),
+      .ctl_search_valid    (dump_s10 && (tag_q[10].op == OP_RESID)),
+      .lane_search_acc_re  (lane_acc_re),
+      .search_ctl_busy     (search_busy),
+      .search_ctl_done     (search_done),
+      .search_seq_chosen   (search_chosen),
+      .search_seq_choice   (search_choice)
+  );
+
+  always_ff @(posedge clk) begin
+    if (job_fire) begin
+      out_mid_start_q <= sync_est_job_sync.mid_start;
+    end else if (search_done) begin
+      out_mid_start_q <= job_sync_q.mid_start + WinAddrW'(search_choice);
+    end
+  end
+
   // COVARIANCE
   logic                                      cov_busy;
   logic                                      cov_overrun;
@@ -454,7 +503,8 @@ module pyr_chanest
 
   // Status of the parts, read only by the bound checker
   logic unused_status;
-  assign unused_status = ^{fetch_busy, seq_busy, cov_overrun, post_busy, post_collide, pres_busy};
+  assign unused_status = ^{fetch_busy, seq_busy, cov_overrun, post_busy, post_collide, pres_busy,
+                           search_busy};
   logic signed [ DbW-1:0] snr_db;
   logic signed [ DbW-1:0] cir_db;
   logic signed [NcoW-1:0] freq_error;
@@ -556,7 +606,8 @@ module pyr_chanest
   end
 
   always_comb begin
-    est_load_job_sync = job_sync_q;
+    est_load_job_sync           = job_sync_q;
+    est_load_job_sync.mid_start = out_mid_start_q;
     if (empty_q) begin
       est_load_job_sync.no_burst  = 1'b1;
       est_load_job_sync.ambiguous = 1'b0;

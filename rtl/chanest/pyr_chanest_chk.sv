@@ -1,4 +1,4 @@
-// Checker for pyr_chanest: handshakes, job phases, loop estimates and result invariants.
+// Checker for pyr_chanest: handshakes, job phases, search, loop estimates and result invariants.
 module pyr_chanest_chk
   import pyr_pkg::*;
   import pyr_chanest_pkg::*;
@@ -10,6 +10,10 @@ module pyr_chanest_chk
     input logic                          regs_dp_clear,
     input logic                          sync_est_job_valid,
     input logic                          sync_est_job_ready,
+    input logic         [     TapsW-1:0] sync_est_job_num_taps,
+    input logic         [  WinAddrW-1:0] sync_est_job_mid_start,
+    input logic         [   StartsW-1:0] sync_est_job_starts,
+    input logic                          sync_est_job_no_burst,
     input logic                          est_bmem_rd_valid,
     input logic                          est_bmem_rd_ready,
     input bmem_read_t                    est_bmem_rd_req,
@@ -47,10 +51,15 @@ module pyr_chanest_chk
     input logic                          op_issue,
     input op_e                           op_issue_op,
     input logic                          op_issue_refine,
+    input logic                          op_issue_last,
     input logic                          ram_rd_en,
-    input logic         [      ObsW-1:0] ram_rd_addr,
+    input ram_row_t     [           1:0] ram_rd_addr,
+    input ram_row_t     [           1:0] row_base,
+    input logic                          search_busy,
+    input logic                          search_done,
+    input logic         [   StartsW-1:0] search_choice,
     input logic         [      Stages:1] pipe_valid,
-    input op_tag_t                       pipe_tag           [Stages+1]
+    input op_tag_t                       pipe_tag              [Stages+1]
 );
 
   localparam int unsigned NumStreams = 2 * NumAnt;
@@ -59,8 +68,50 @@ module pyr_chanest_chk
   localparam logic [2:0] StCompute = 3'd2;
   localparam logic [2:0] StFinish = 3'd3;
   localparam logic [2:0] StOut = 3'd4;
-  localparam int unsigned ComputeBound = 1200;  // worst case is about 1,050 cycles
+  localparam int unsigned ComputeBound = 1200;  // without the search, worst case about 1,050
+  localparam int unsigned ChoiceBound = 24;  // last residual op to the first LS op of the job
   localparam int unsigned CountW = 12;
+
+  // JOB OF THE CHECKER
+  // The checker keeps its own copy of the job's L, C and mid_start as they were taken.
+  logic                       job_fire;
+  logic        [   TapsW-1:0] taps_q;
+  logic        [ StartsW-1:0] starts_q;
+  logic        [WinAddrW-1:0] mid_start_q;
+  logic                       job_no_burst_in_q;  // rejected by sync, nothing is read
+  int unsigned                taps;
+  int unsigned                obs;
+  int unsigned                count;
+  int unsigned                passes;
+  int unsigned                pass_cycles;
+
+  assign job_fire = sync_est_job_valid && sync_est_job_ready;
+
+  always_ff @(posedge clk) begin
+    if (job_fire) begin
+      taps_q            <= taps_used(sync_est_job_num_taps);
+      starts_q          <= sync_est_job_starts;
+      mid_start_q       <= sync_est_job_mid_start;
+      job_no_burst_in_q <= sync_est_job_no_burst;
+    end
+  end
+
+  always_comb begin
+    taps        = int'(taps_q);
+    obs         = MidambleLen + 1 - taps;
+    count       = int'(starts_q) + 1;
+    passes      = (count > 1) ? count / 2 + 1 : 0;
+    pass_cycles = taps * obs + TapGap - 1 + obs;
+  end
+
+  // The candidates must fit the sample RAMs, which hold N + L rows.
+  a_starts_range :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   job_fire |-> int'(sync_est_job_starts) <=
+                   2 * int'(taps_used(
+      sync_est_job_num_taps
+  )) - 1)
+  else $error("pyr_chanest: %0d candidate starts beyond 2L", int'(sync_est_job_starts) + 1);
 
   // RESET AND CLEAR
   a_ready_reset :
@@ -112,7 +163,13 @@ module pyr_chanest_chk
   assert property (@(posedge clk) disable iff (!rst_n) est_regs_pinv_rd_en |-> state == StCompute)
   else $error("pyr_chanest: pseudo-inverse read outside the LS pass");
 
-  // Every job writes exactly its 2N window samples into the sample RAMs.
+  // Every job writes exactly its 2N + 2 floor(C/2) window samples into the sample RAMs.
+  a_fetch_count :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   fetch_start |-> int'(fetch_count) == 2 * obs + 2 * (count / 2))
+  else
+    $error("pyr_chanest: fetch of %0d samples for L = %0d and C = %0d", fetch_count, taps, count);
+
   logic [ReadCountW:0] writes_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,9 +211,14 @@ module pyr_chanest_chk
     end
   end
 
+  // Each search pass adds its LS pass, the gap and the residual pass.
+  int unsigned compute_bound;
+
+  assign compute_bound = ComputeBound + passes * pass_cycles + ((passes > 0) ? ChoiceBound : 0);
+
   a_compute_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) compute_q <= CountW'(ComputeBound))
-  else $error("pyr_chanest: compute phases took more than %0d cycles", ComputeBound);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(compute_q) <= compute_bound)
+  else $error("pyr_chanest: compute phases took more than %0d cycles", compute_bound);
 
   // No tap is written while a later op reads the taps.
   a_tap_hazard :
@@ -168,7 +230,8 @@ module pyr_chanest_chk
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state == StIdle || state == StOut |-> !fetch_busy && !seq_busy && !post_busy)
+                   state == StIdle || state == StOut |-> !fetch_busy && !seq_busy && !post_busy &&
+                   !search_busy)
   else $error("pyr_chanest: a part is busy between jobs");
 
   a_cov_overrun :
@@ -269,9 +332,11 @@ module pyr_chanest_chk
   always_comb begin
     derot_row_pending = 1'b0;
     for (int unsigned stage = 1; stage <= DerotWriteStage; stage++) begin
-      if (pipe_valid[stage] && (pipe_tag[stage].op == OP_DEROT) &&
-          (pipe_tag[stage].obs == ram_rd_addr)) begin
-        derot_row_pending = 1'b1;
+      for (int unsigned phase = 0; phase < 2; phase++) begin
+        if (pipe_valid[stage] && (pipe_tag[stage].op == OP_DEROT) &&
+            (pipe_tag[stage].obs + row_base[phase] == ram_rd_addr[phase])) begin
+          derot_row_pending = 1'b1;
+        end
       end
     end
   end
@@ -289,7 +354,148 @@ module pyr_chanest_chk
   a_derot_row_ready :
   assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
                    ram_rd_en && (op_issue_op != OP_DEROT) |-> !derot_row_pending)
-  else $error("pyr_chanest: row %0d read before its derotated sample is back", ram_rd_addr);
+  else
+    $error(
+        "pyr_chanest: rows %0d, %0d read before their derotated samples are back",
+        ram_rd_addr[0],
+        ram_rd_addr[1]
+    );
+
+  // Every row read was written by the job's own fetch.
+  a_row_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   ram_rd_en |-> int'(ram_rd_addr[0]) < obs + count / 2 &&
+                   int'(ram_rd_addr[1]) < obs + count / 2)
+  else $error("pyr_chanest: rows %0d, %0d read beyond the fetch", ram_rd_addr[0], ram_rd_addr[1]);
+
+  // PLACEMENT SEARCH
+  // A job of C > 1 candidates runs floor(C/2) + 1 residual passes before its first energy op,
+  // and one of C = 1 runs none.
+  logic [    PassW:0] resid_passes_q;
+  logic               chosen_q;
+  logic [StartsW-1:0] choice_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resid_passes_q <= '0;
+      chosen_q       <= 1'b0;
+      choice_q       <= '0;
+    end else if (regs_dp_clear || job_fire) begin
+      resid_passes_q <= '0;
+      chosen_q       <= 1'b0;
+      choice_q       <= '0;
+    end else begin
+      if (op_issue && (op_issue_op == OP_RESID) && op_issue_last) begin
+        resid_passes_q <= resid_passes_q + 1'b1;
+      end
+      if (search_done) begin
+        chosen_q <= 1'b1;
+        choice_q <= search_choice;
+      end
+    end
+  end
+
+  a_search_passes :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   op_issue && (op_issue_op == OP_ENERGY) |-> int'(resid_passes_q) == passes)
+  else $error("pyr_chanest: %0d search passes for C = %0d", resid_passes_q, count);
+
+  a_search_extra :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   op_issue && (op_issue_op == OP_RESID) |-> int'(resid_passes_q) < passes)
+  else $error("pyr_chanest: residual op beyond the search passes of C = %0d", count);
+
+  a_search_before_job :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   op_issue && (op_issue_op == OP_RESID) |-> !chosen_q)
+  else $error("pyr_chanest: residual op after the choice");
+
+  a_choice_range :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   search_done |-> count > 1 && int'(search_choice) < count && !chosen_q)
+  else $error("pyr_chanest: start %0d chosen among %0d candidates", search_choice, count);
+
+  // The output carries the window of the chosen start, and mid_start of a job without a search.
+  a_out_mid_start :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   est_load_job_valid |-> est_load_job_sync.mid_start ==
+                   mid_start_q + (chosen_q ? WinAddrW'(choice_q) : '0) &&
+                   chosen_q == (passes > 0 && !job_no_burst_in_q))
+  else
+    $error(
+        "pyr_chanest: output mid_start %0d for input %0d", est_load_job_sync.mid_start, mid_start_q
+    );
+
+  c_count_one :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  est_load_job_valid && count == 1 && !job_no_burst_in_q);
+
+  c_count_full :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  search_done && count == 2 * taps);
+
+  c_count_even :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  search_done && count % 2 == 0);
+
+  c_choice_odd :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  search_done && search_choice[0]);
+
+  c_choice_first :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  search_done && search_choice == '0);
+
+  c_choice_last :
+  cover property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                  search_done && int'(search_choice) == count - 1);
+
+  // PSEUDO-INVERSE RUNS
+  // Each LS pass reads the pseudo-inverse in one run of L N cycles, and at least N + 8 cycles
+  // without a read separate two runs of a job.
+  localparam int unsigned IdleW = 8;
+
+  logic              pinv_prev_q;
+  logic              pinv_seen_q;
+  logic [CountW-1:0] pinv_run_q;
+  logic [ IdleW-1:0] pinv_idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pinv_prev_q <= 1'b0;
+      pinv_seen_q <= 1'b0;
+      pinv_run_q  <= '0;
+      pinv_idle_q <= '0;
+    end else if (regs_dp_clear || job_fire) begin
+      pinv_prev_q <= 1'b0;
+      pinv_seen_q <= 1'b0;
+      pinv_run_q  <= '0;
+      pinv_idle_q <= '0;
+    end else begin
+      pinv_prev_q <= est_regs_pinv_rd_en;
+      if (est_regs_pinv_rd_en) begin
+        pinv_seen_q <= 1'b1;
+        pinv_run_q  <= pinv_run_q + 1'b1;
+        pinv_idle_q <= '0;
+      end else begin
+        pinv_run_q <= '0;
+        if (pinv_idle_q != '1) begin
+          pinv_idle_q <= pinv_idle_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_pinv_run :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   est_regs_pinv_rd_en |-> int'(pinv_run_q) < taps * obs)
+  else $error("pyr_chanest: pseudo-inverse run longer than L N = %0d", taps * obs);
+
+  a_pinv_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
+                   est_regs_pinv_rd_en && !pinv_prev_q && pinv_seen_q |->
+                   int'(pinv_idle_q) >= obs + TapGap - 1)
+  else $error("pyr_chanest: only %0d cycles between pseudo-inverse runs", pinv_idle_q);
 
   a_first_fit_before_derot :
   assert property (@(posedge clk) disable iff (!rst_n || regs_dp_clear)
@@ -308,50 +514,59 @@ endmodule
 bind pyr_chanest pyr_chanest_chk #(
     .NumAnt(NumAnt)
 ) u_pyr_chanest_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .regs_dp_clear      (regs_dp_clear),
-    .sync_est_job_valid (sync_est_job_valid),
-    .sync_est_job_ready (sync_est_job_ready),
-    .est_bmem_rd_valid  (est_bmem_rd_valid),
-    .est_bmem_rd_ready  (est_bmem_rd_ready),
-    .est_bmem_rd_req    (est_bmem_rd_req),
-    .bmem_est_rd_valid  (bmem_est_rd_valid),
-    .est_regs_pinv_rd_en(est_regs_pinv_rd_en),
-    .est_load_job_valid (est_load_job_valid),
-    .est_load_job_ready (est_load_job_ready),
-    .est_load_job_desc  (est_load_job_desc),
-    .est_load_job_sync  (est_load_job_sync),
-    .est_load_job_chan  (est_load_job_chan),
-    .est_nco_freq_valid (est_nco_freq_valid),
-    .state              (state_q),
-    .fetch_start        (fetch_start_q),
-    .fetch_done         (fetch_done),
-    .fetch_count        (fetch_count),
-    .ram_wr_even        (ram_wr_en[0]),
-    .ram_wr_odd         (ram_wr_en[1]),
-    .seq_start          (seq_start),
-    .post_done          (post_done),
-    .job_taps           (job_taps_q),
-    .job_no_burst       (est_load_job_sync.no_burst),
-    .job_ambiguous      (est_load_job_sync.ambiguous),
-    .quality_db         (quality_db),
-    .ls_write_s10       (ls_write_s10),
-    .op_valid           (valid_q[5:2]),
-    .op_s2              (tag_q[2].op),
-    .op_s3              (tag_q[3].op),
-    .op_s4              (tag_q[4].op),
-    .op_s5              (tag_q[5].op),
-    .fetch_busy         (fetch_busy),
-    .seq_busy           (seq_busy),
-    .post_busy          (post_busy),
-    .cov_overrun        (cov_overrun),
-    .post_collide       (post_collide),
-    .op_issue           (op_valid),
-    .op_issue_op        (op_tag.op),
-    .op_issue_refine    (op_tag.refine),
-    .ram_rd_en          (seq_ram_rd_en),
-    .ram_rd_addr        (seq_ram_rd_addr),
-    .pipe_valid         (valid_q),
-    .pipe_tag           (tag_q)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .regs_dp_clear         (regs_dp_clear),
+    .sync_est_job_valid    (sync_est_job_valid),
+    .sync_est_job_ready    (sync_est_job_ready),
+    .sync_est_job_num_taps (sync_est_job_desc.num_taps),
+    .sync_est_job_mid_start(sync_est_job_sync.mid_start),
+    .sync_est_job_starts   (sync_est_job_starts),
+    .sync_est_job_no_burst (sync_est_job_sync.no_burst),
+    .est_bmem_rd_valid     (est_bmem_rd_valid),
+    .est_bmem_rd_ready     (est_bmem_rd_ready),
+    .est_bmem_rd_req       (est_bmem_rd_req),
+    .bmem_est_rd_valid     (bmem_est_rd_valid),
+    .est_regs_pinv_rd_en   (est_regs_pinv_rd_en),
+    .est_load_job_valid    (est_load_job_valid),
+    .est_load_job_ready    (est_load_job_ready),
+    .est_load_job_desc     (est_load_job_desc),
+    .est_load_job_sync     (est_load_job_sync),
+    .est_load_job_chan     (est_load_job_chan),
+    .est_nco_freq_valid    (est_nco_freq_valid),
+    .state                 (state_q),
+    .fetch_start           (fetch_start_q),
+    .fetch_done            (fetch_done),
+    .fetch_count           (fetch_count),
+    .ram_wr_even           (ram_wr_en[0]),
+    .ram_wr_odd            (ram_wr_en[1]),
+    .seq_start             (seq_start),
+    .post_done             (post_done),
+    .job_taps              (job_taps_q),
+    .job_no_burst          (est_load_job_sync.no_burst),
+    .job_ambiguous         (est_load_job_sync.ambiguous),
+    .quality_db            (quality_db),
+    .ls_write_s10          (ls_write_s10),
+    .op_valid              (valid_q[5:2]),
+    .op_s2                 (tag_q[2].op),
+    .op_s3                 (tag_q[3].op),
+    .op_s4                 (tag_q[4].op),
+    .op_s5                 (tag_q[5].op),
+    .fetch_busy            (fetch_busy),
+    .seq_busy              (seq_busy),
+    .post_busy             (post_busy),
+    .cov_overrun           (cov_overrun),
+    .post_collide          (post_collide),
+    .op_issue              (op_valid),
+    .op_issue_op           (op_tag.op),
+    .op_issue_refine       (op_tag.refine),
+    .op_issue_last         (op_tag.last),
+    .ram_rd_en             (seq_ram_rd_en),
+    .ram_rd_addr           (seq_ram_rd_addr),
+    .row_base              (row_base),
+    .search_busy           (search_busy),
+    .search_done           (search_done),
+    .search_choice         (search_choice),
+    .pipe_valid            (valid_q),
+    .pipe_tag              (tag_q)
 );

@@ -152,6 +152,10 @@ module pyr_chanest_lane
         operand_a = sample_s5;
         operand_b = ctl_lane_rot_s5;
       end
+      OP_RESID: begin
+        operand_a = resid_s5;
+        operand_b = resid_s5;
+      end
       default: begin
         operand_a = ctl_lane_bcast_s5;
         operand_b = resid_s5;

@@ -4,10 +4,10 @@ package pyr_chanest_pkg;
   import pyr_pkg::*;
 
   // SIZES
-  localparam int unsigned ObsW = 5;  // training sample index n, 0 to 25
-  localparam int unsigned ObsDepth = MidambleLen;  // sample RAM rows
+  localparam int unsigned ObsW = 5;  // sample RAM row, 0 to 26
+  localparam int unsigned ObsDepth = MidambleLen + 1;  // N + L rows for the search
   localparam int unsigned RowW = 3;  // stream index of a covariance row or column
-  localparam int unsigned ReadCountW = 6;  // window samples read per job, up to 52
+  localparam int unsigned ReadCountW = 6;  // window samples read per job, up to 54
   localparam int unsigned ProdW = 2 * ChW;
   localparam int unsigned CsumW = ProdW + 1;  // real or imaginary part of a complex product
   localparam int unsigned AccW = 38;  // lane accumulator
@@ -30,6 +30,8 @@ package pyr_chanest_pkg;
   localparam int unsigned LogInW = 48;
   localparam int unsigned LogLatency = 6;
   localparam int unsigned PresRatioW = 8;  // no-burst ratio of the global settings
+  localparam int unsigned ResidW = 39;  // residual energy R(c) of a candidate start, MON4
+  localparam int unsigned PassW = 3;  // search pass, 0 to 7
 
   // SCALING
   localparam int unsigned LsShift = 15;  // Q1.15 pseudo-inverse
@@ -65,10 +67,12 @@ package pyr_chanest_pkg;
     OP_ENERGY = 3'd1,
     OP_FREQ   = 3'd2,
     OP_COV    = 3'd3,
-    OP_DEROT  = 3'd4
+    OP_DEROT  = 3'd4,
+    OP_RESID  = 3'd5
   } op_e;
 
   typedef logic [RotPhaseW-1:0] rot_phase_t;
+  typedef logic [ObsW-1:0] ram_row_t;
 
   typedef struct packed {
     op_e                op;

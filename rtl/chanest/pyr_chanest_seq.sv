@@ -1,28 +1,33 @@
-// Op sequencer of the channel estimator: LS, energy, frequency, covariance and refinement passes.
+// Op sequencer of the channel estimator: search, LS, energy, frequency, covariance and refinements.
 module pyr_chanest_seq
   import pyr_pkg::*;
   import pyr_chanest_pkg::*;
 #(
     parameter int unsigned NumAnt = 4
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      regs_dp_clear,
-    input  logic                      ctl_seq_start,
-    input  logic    [      TapsW-1:0] ctl_seq_taps,
-    input  logic                      ctl_seq_bank,
-    input  logic    [       TscW-1:0] ctl_seq_tsc,
-    input  logic    [MidambleLen-1:0] ctl_seq_midamble,
-    input  logic                      post_seq_freq_valid,
-    input  logic    [       NcoW-1:0] post_seq_freq_step,
-    output logic                      seq_ctl_busy,
-    output logic                      seq_ctl_done,
-    output logic                      seq_ctl_op_valid,
-    output op_tag_t                   seq_ctl_op_tag,
-    output logic                      seq_ram_rd_en,
-    output logic    [       ObsW-1:0] seq_ram_rd_addr,
-    output logic                      est_regs_pinv_rd_en,
-    output logic    [  PinvAddrW-1:0] est_regs_pinv_rd_addr
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       regs_dp_clear,
+    input  logic                       ctl_seq_start,
+    input  logic     [      TapsW-1:0] ctl_seq_taps,
+    input  logic                       ctl_seq_bank,
+    input  logic     [       TscW-1:0] ctl_seq_tsc,
+    input  logic     [MidambleLen-1:0] ctl_seq_midamble,
+    input  logic     [    StartsW-1:0] ctl_seq_starts,
+    input  logic                       search_seq_chosen,
+    input  logic     [    StartsW-1:0] search_seq_choice,
+    input  logic                       post_seq_freq_valid,
+    input  logic     [       NcoW-1:0] post_seq_freq_step,
+    output logic                       seq_ctl_busy,
+    output logic                       seq_ctl_done,
+    output logic                       seq_ctl_op_valid,
+    output op_tag_t                    seq_ctl_op_tag,
+    output logic                       seq_ram_rd_en,
+    output ram_row_t [            1:0] seq_ram_rd_addr,
+    output ram_row_t [            1:0] seq_ctl_row_base,
+    output logic                       seq_ctl_swap,
+    output logic                       est_regs_pinv_rd_en,
+    output logic     [  PinvAddrW-1:0] est_regs_pinv_rd_addr
 );
 
   localparam int unsigned NumStreams = 2 * NumAnt;
@@ -43,27 +48,33 @@ module pyr_chanest_seq
     PASS_COV    = 4'd5,
     PASS_WAIT   = 4'd6,
     PASS_SETUP  = 4'd7,
-    PASS_DEROT  = 4'd8
+    PASS_DEROT  = 4'd8,
+    PASS_RESID  = 4'd9,
+    PASS_CHOOSE = 4'd10
   } pass_e;
 
-  pass_e               pass_q;
-  logic  [  TapsW-1:0] tap_q;
-  logic  [   ObsW-1:0] obs_q;
-  logic  [   RowW-1:0] row_q;
-  logic  [   GapW-1:0] gap_q;
-  logic  [ SetupW-1:0] setup_q;
-  logic  [RefineW-1:0] refine_q;  // refinements started, 0 in the first fit
-  logic                step_ready_q;
-  logic                done_q;
+  pass_e                  pass_q;
+  logic     [  TapsW-1:0] tap_q;
+  logic     [   ObsW-1:0] obs_q;
+  logic     [   RowW-1:0] row_q;
+  logic     [   GapW-1:0] gap_q;
+  logic     [ SetupW-1:0] setup_q;
+  logic     [RefineW-1:0] refine_q;  // refinements started, 0 in the first fit
+  logic                   step_ready_q;
+  logic                   done_q;
+  logic                   search_q;  // the passes run over the candidate starts
+  logic     [  PassW-1:0] search_pass_q;
+  ram_row_t [        1:0] row_base_q;  // first row of each RAM
+  logic                   swap_q;  // phase-0 lanes read the odd RAM
 
   // JOB CONSTANTS
   // N = 27 - L training samples, the first half is n < H = N/2 and the second n >= N - H.
-  logic  [  TapsW-1:0] taps_last;
-  logic  [   ObsW-1:0] obs_last;
-  logic  [   ObsW-1:0] half_len;
-  logic  [   ObsW-1:0] half_first_last;
-  logic  [   ObsW-1:0] second_first;
-  logic  [   ObsW-1:0] first_symbol;
+  logic     [  TapsW-1:0] taps_last;
+  logic     [   ObsW-1:0] obs_last;
+  logic     [   ObsW-1:0] half_len;
+  logic     [   ObsW-1:0] half_first_last;
+  logic     [   ObsW-1:0] second_first;
+  logic     [   ObsW-1:0] first_symbol;
 
   assign taps_last       = ctl_seq_taps - 1'b1;
   assign obs_last        = ObsW'(MidambleLen) - ObsW'(ctl_seq_taps);
@@ -71,6 +82,14 @@ module pyr_chanest_seq
   assign half_first_last = half_len - 1'b1;
   assign second_first    = obs_last + 1'b1 - half_len;
   assign first_symbol    = ObsW'(taps_last);
+
+  // SEARCH
+  // C = starts + 1 candidates take floor(C/2) + 1 passes, the last one numbered floor(C/2).
+  logic [StartsW-1:0] starts_plus;
+  logic [  PassW-1:0] search_pass_last;
+
+  assign starts_plus      = ctl_seq_starts + 1'b1;
+  assign search_pass_last = PassW'(starts_plus >> 1);
 
   // PASS CONTROL
   logic op_last_obs;
@@ -97,32 +116,44 @@ module pyr_chanest_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_q   <= PASS_IDLE;
-      tap_q    <= '0;
-      obs_q    <= '0;
-      row_q    <= '0;
-      gap_q    <= '0;
-      setup_q  <= '0;
-      refine_q <= '0;
-      done_q   <= 1'b0;
+      pass_q        <= PASS_IDLE;
+      tap_q         <= '0;
+      obs_q         <= '0;
+      row_q         <= '0;
+      gap_q         <= '0;
+      setup_q       <= '0;
+      refine_q      <= '0;
+      done_q        <= 1'b0;
+      search_q      <= 1'b0;
+      search_pass_q <= '0;
+      row_base_q    <= '0;
+      swap_q        <= 1'b0;
     end else if (regs_dp_clear) begin
-      pass_q   <= PASS_IDLE;
-      tap_q    <= '0;
-      obs_q    <= '0;
-      row_q    <= '0;
-      gap_q    <= '0;
-      setup_q  <= '0;
-      refine_q <= '0;
-      done_q   <= 1'b0;
+      pass_q        <= PASS_IDLE;
+      tap_q         <= '0;
+      obs_q         <= '0;
+      row_q         <= '0;
+      gap_q         <= '0;
+      setup_q       <= '0;
+      refine_q      <= '0;
+      done_q        <= 1'b0;
+      search_q      <= 1'b0;
+      search_pass_q <= '0;
+      row_base_q    <= '0;
+      swap_q        <= 1'b0;
     end else begin
       done_q <= 1'b0;
       unique case (pass_q)
         PASS_IDLE: begin
           if (ctl_seq_start) begin
-            pass_q   <= PASS_LS;
-            tap_q    <= '0;
-            obs_q    <= '0;
-            refine_q <= '0;
+            pass_q        <= PASS_LS;
+            tap_q         <= '0;
+            obs_q         <= '0;
+            refine_q      <= '0;
+            search_q      <= (ctl_seq_starts != '0);
+            search_pass_q <= '0;
+            row_base_q    <= '0;
+            swap_q        <= 1'b0;
           end
         end
         PASS_LS: begin
@@ -139,8 +170,12 @@ module pyr_chanest_seq
         PASS_GAP: begin
           gap_q <= gap_q + 1'b1;
           if (gap_q == GapLast) begin
-            pass_q <= (refine_q == '0) ? PASS_ENERGY : PASS_FREQ;
-            obs_q  <= '0;
+            if (search_q) begin
+              pass_q <= PASS_RESID;
+            end else begin
+              pass_q <= (refine_q == '0) ? PASS_ENERGY : PASS_FREQ;
+            end
+            obs_q <= '0;
           end
         end
         PASS_ENERGY: begin
@@ -192,6 +227,35 @@ module pyr_chanest_seq
           if (op_last_obs) begin
             pass_q <= PASS_LS;
             tap_q  <= '0;
+          end
+        end
+        // The next search pass follows at once, because its first tap is written N + 10
+        // cycles after the last residual op has read the taps.
+        PASS_RESID: begin
+          obs_q <= op_last_obs ? '0 : obs_q + 1'b1;
+          if (op_last_obs) begin
+            if (search_pass_q == search_pass_last) begin
+              pass_q <= PASS_CHOOSE;
+            end else begin
+              pass_q        <= PASS_LS;
+              tap_q         <= '0;
+              search_pass_q <= search_pass_q + 1'b1;
+              row_base_q[0] <= row_base_q[0] + 1'b1;
+              row_base_q[1] <= row_base_q[1] + 1'b1;
+            end
+          end
+        end
+        // Stream (a, p) of the job at start c reads the RAM of phase (c + p) mod 2 from row
+        // (c + p) / 2, so an odd c swaps the RAMs of the two lane phases.
+        PASS_CHOOSE: begin
+          if (search_seq_chosen) begin
+            pass_q        <= PASS_LS;
+            tap_q         <= '0;
+            obs_q         <= '0;
+            search_q      <= 1'b0;
+            row_base_q[0] <= ObsW'((search_seq_choice + 1'b1) >> 1);
+            row_base_q[1] <= ObsW'(search_seq_choice >> 1);
+            swap_q        <= search_seq_choice[0];
           end
         end
         default: begin
@@ -321,6 +385,12 @@ module pyr_chanest_seq
         op_tag.first = (obs_q == '0);
         op_tag.last  = op_last_obs;
       end
+      PASS_RESID: begin
+        op_valid     = 1'b1;
+        op_tag.op    = OP_RESID;
+        op_tag.first = (obs_q == '0);
+        op_tag.last  = op_last_obs;
+      end
       PASS_DEROT: begin
         op_valid     = 1'b1;
         op_tag.op    = OP_DEROT;
@@ -338,7 +408,10 @@ module pyr_chanest_seq
 
   // READ PORTS
   assign seq_ram_rd_en         = op_valid && (pass_q != PASS_ENERGY);
-  assign seq_ram_rd_addr       = obs_q;
+  assign seq_ram_rd_addr[0]    = obs_q + row_base_q[0];
+  assign seq_ram_rd_addr[1]    = obs_q + row_base_q[1];
+  assign seq_ctl_row_base      = row_base_q;
+  assign seq_ctl_swap          = swap_q;
   assign est_regs_pinv_rd_en   = (pass_q == PASS_LS);
   assign est_regs_pinv_rd_addr = {ctl_seq_bank, ctl_seq_tsc, tap_q, obs_q};
 
