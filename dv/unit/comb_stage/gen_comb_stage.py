@@ -10,7 +10,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "chanest"))
 
-from pyrmodel import chanest, combiner, sync  # noqa: E402
+from pyrmodel import chanest, combiner, receiver, sync  # noqa: E402
 from pyrmodel import params as P  # noqa: E402
 from pyrmodel.stimulus import GMSK, PSK8, ROTATION, make_case  # noqa: E402
 from pyrmodel.tables import Tables  # noqa: E402
@@ -94,6 +94,7 @@ def draw_case(rng, mod, num_taps, ebn0, cir, bank):
         zq = sat16(np.real(zq)) + 1j * sat16(np.imag(zq))
         samples = zq * rot
         ch = chanest.estimate(samples, sres, tables, cfg)
+        sres = receiver.placed(sres, ch)
         h, cov_words, noise = quantize_channel(ch)
         res = combiner.combine(samples, sres, ch, tables, cfg)
         return tables, sres, zq, h, cov_words, noise, res, ch

@@ -15,7 +15,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 sys.path.insert(0, os.path.join(HERE, "..", "chanest"))
 
-from pyrmodel import chanest, combiner, measure, stimulus, sync  # noqa: E402
+from pyrmodel import chanest, combiner, measure, receiver, stimulus, sync  # noqa: E402
 from pyrmodel import params as P  # noqa: E402
 from pyrmodel import tables as T  # noqa: E402
 from pyrmodel.stimulus import GMSK, PSK8, ROTATION  # noqa: E402
@@ -318,6 +318,7 @@ def burst_job(rng, banks, index, bank, num_taps_code, settings, modulation, leve
         if sres.no_burst or sres.tsc != case.burst.tsc or sres.modulation != modulation:
             continue
         ch = chanest.estimate(q, sres, tab, cfg, quantized_pinv=True)
+        sres = receiver.placed(sres, ch)
         codes = quantize_chan(ch, taps)
         if saturated(codes) and not allow_saturation:
             level *= 0.5
