@@ -240,6 +240,8 @@ def run_stage(args):
         if stage == "single":
             y = spatial_mrc(case)
             one = y[None, :]
+            ch = chanest.estimate(one, sres, tab, cfg1)
+            sres = receiver.placed(sres, ch)
             zs = combiner.symbol_streams(sync.derotate(one, PSK8), sres.mid_start, tab, combiner.burst_symbols(tab))
             wide = true_stream_channel(case, sres.mid_start, range(-8, L + 8))
             inside = wide[:, 8 : 8 + L]
@@ -247,8 +249,6 @@ def run_stage(args):
             outside = float(np.sum(np.abs(wide[stream]) ** 2) - np.sum(np.abs(inside[stream]) ** 2))
             sigma2 = case.noise_var * rx_noise / ANTENNAS + outside
             known, _ = back_end(zs[stream], inside[stream], sigma2, sres, tab, cfg1)
-            ch = chanest.estimate(one, sres, tab, cfg1)
-            sres = receiver.placed(sres, ch)
             sel = combiner.select(one, sres, ch, tab, cfg1)
             estimated, _ = back_end(sel.z, sel.c, sel.sigma2, sres, tab, cfg1)
             rows.append((data_errors(known, case, tab), data_errors(estimated, case, tab)))
