@@ -40,24 +40,28 @@ module pyr_chanest_search
   assign search_ctl_busy = |valid_q;
 
   // ANTENNA PAIRS
-  // A residual energy is a sum of squares, so only the real part is read and its sign is 0.
-  // Lanes are padded with zero lanes to the largest build.
-  logic [MaxStreams-1:0][ResidW-1:0] lane_energy;
+  // A residual energy is a sum of squares below 26 * 2^31, so only the low 36 bits of the real
+  // part are read. Lanes are padded with zero lanes to the largest build.
+  localparam int unsigned LaneW = ResidW - 3;
+
+  logic [MaxStreams-1:0][LaneW-1:0] lane_energy;
   logic [1:0][Pairs-1:0][ResidW-1:0] pair_q;
 
   always_comb begin
     lane_energy = '0;
     for (int unsigned lane = 0; lane < 2 * NumAnt; lane++) begin
-      lane_energy[lane] = ResidW'(lane_search_acc_re[lane][AccW-2:0]);
+      lane_energy[lane] = lane_search_acc_re[lane][LaneW-1:0];
     end
   end
 
+  // The pair sums load in every cycle, because an enable from the dump reaches every bit of
+  // them and made this the slowest path of the unit. The lane sums hold between dumps, so the
+  // sums one cycle after a dump are those of the dump.
   always_ff @(posedge clk) begin
-    if (ctl_search_valid) begin
-      for (int unsigned phase = 0; phase < 2; phase++) begin
-        for (int unsigned pair = 0; pair < Pairs; pair++) begin
-          pair_q[phase][pair] <= lane_energy[4*pair+phase] + lane_energy[4*pair+2+phase];
-        end
+    for (int unsigned phase = 0; phase < 2; phase++) begin
+      for (int unsigned pair = 0; pair < Pairs; pair++) begin
+        pair_q[phase][pair] <= ResidW'(lane_energy[4*pair+phase]) +
+            ResidW'(lane_energy[4*pair+2+phase]);
       end
     end
   end
@@ -160,13 +164,13 @@ module pyr_chanest_search
   assign search_seq_chosen = chosen_q;
   assign search_seq_choice = choice_q;
 
-  // The sign bits are not read.
+  // The bits above a residual energy are not read.
   logic unused_lanes;
 
   always_comb begin
     unused_lanes = 1'b0;
     for (int unsigned lane = 0; lane < 2 * NumAnt; lane++) begin
-      unused_lanes ^= lane_search_acc_re[lane][AccW-1];
+      unused_lanes ^= ^lane_search_acc_re[lane][AccW-1:LaneW];
     end
   end
 
