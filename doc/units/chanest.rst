@@ -1,15 +1,16 @@
 Channel estimator
 =================
 
-The channel estimator takes one job at a time from sync, reads the midamble region of every antenna from burst memory through the shared derotator, and forms a least-squares (LS) estimate of L taps for every stream. A stream is one antenna at one T/2 phase (stream 2a + p), so MON4 has 8 streams and MON1 has 2. From the residual of the fit we form the stream covariance, the noise per stream, SNR and C/I, and from the correlation of the samples with the reconstructed training signal we estimate the burst's frequency error. The estimator also makes the final decision whether the window holds a burst, from the sync unit's decision metric against the residual of the fit. The job leaves with its descriptor, the sync result and a ``chan_result_t``, and a burst that may steer the carrier loop also sends one ``freq_estimate_t`` to the NCO.
+The channel estimator takes one job at a time from sync, reads the midamble region of every antenna from burst memory through the shared derotator, and forms a least-squares (LS) estimate of L taps for every stream. Sync passes C candidate window starts, and when C > 1 we first fit every candidate and keep the start of least LS residual. A stream is one antenna at one T/2 phase (stream 2a + p), so MON4 has 8 streams and MON1 has 2. From the residual of the fit we form the stream covariance, the noise per stream, SNR and C/I, and from the correlation of the samples with the reconstructed training signal we estimate the burst's frequency error. The estimator also makes the final decision whether the window holds a burst, from the sync unit's decision metric against the residual of the fit. The job leaves with its descriptor, the sync result with ``mid_start`` of the chosen window and a ``chan_result_t``, and a burst that may steer the carrier loop also sends one ``freq_estimate_t`` to the NCO.
 
-The datapath has one lane per stream. A lane holds its taps, rebuilds the training signal from them, forms the residual and owns one complex multiplier with an accumulator. A sequencer issues one op per cycle to all lanes together, in passes over a small sample RAM: the LS pass, the tap energy pass, the frequency pass and one covariance pass per stream, then three refinements of the frequency estimate. A refinement derotates the samples in the RAM by the estimate so far, fits the taps again and measures the rotation that is left. Only the refinements wait, each for the step of the pass before, so the length of a job depends only on L and the stream count.
+The datapath has one lane per stream. A lane holds its taps, rebuilds the training signal from them, forms the residual and owns one complex multiplier with an accumulator. A sequencer issues one op per cycle to all lanes together, in passes over a small sample RAM: the search passes over the candidate starts, the LS pass, the tap energy pass, the frequency pass and one covariance pass per stream, then three refinements of the frequency estimate. A refinement derotates the samples in the RAM by the estimate so far, fits the taps again and measures the rotation that is left. Only the refinements wait, each for the step of the pass before, so the length of a job depends only on L, C and the stream count.
 
 The unit is ``pyr_chanest #(NumAnt)`` in ``rtl/chanest``. It contains:
 
 - ``pyr_chanest_fetch``, burst memory reads, one ``pyr_derotator`` per antenna and the sample RAM writes,
 - ``pyr_chanest_seq``, the op sequencer and the pseudo-inverse reads,
 - ``pyr_chanest_lane``, one per stream,
+- ``pyr_chanest_search``, the residual energies of the search passes and the choice of the start,
 - ``pyr_chanest_sum``, the sums over lanes for the tap energy and the half correlations,
 - ``pyr_chanest_cov``, the reciprocal scaling of the covariance rows, the noise, the C/I pairs and the block-scaled covariance,
 - ``pyr_chanest_post``, the normalizer, ``pyr_cordic_vec``, ``pyr_log2db`` and the final SNR, C/I and frequency,
@@ -60,6 +61,10 @@ Ports
      - in
      - ``job_desc_t``, ``sync_result_t``
      - job payload
+   * - ``sync_est_job_starts``
+     - in
+     - ``StartsW``
+     - job payload, C − 1 candidate starts after the first (0 to 2L − 1)
    * - ``est_bmem_rd_valid`` / ``est_bmem_rd_ready``
      - out / in
      - 1
@@ -79,7 +84,7 @@ Ports
    * - ``est_load_job_desc``, ``est_load_job_sync``, ``est_load_job_chan``
      - out
      - ``job_desc_t``, ``sync_result_t``, ``chan_result_t``
-     - job payload, descriptor unchanged, sync result unchanged but for a job found empty
+     - job payload, descriptor unchanged, sync result with ``mid_start`` of the chosen start and otherwise unchanged but for a job found empty
    * - ``est_nco_freq_valid``, ``est_nco_freq``
      - out
      - 1, ``freq_estimate_t``
@@ -99,7 +104,11 @@ Operation
 Job flow
 ~~~~~~~~
 
-``sync_est_job_ready`` is high only while the unit is idle, which is after the previous job has left. The accepted descriptor and sync result are held until the job leaves, together with L and the job's training word ``regs_est_midambles[table_bank][tsc]``. L is the descriptor's ``num_taps``, and a value of 0 is taken as 7.
+``sync_est_job_ready`` is high only while the unit is idle, which is after the previous job has left. The accepted descriptor and sync result are held until the job leaves, together with L, C and the job's training word ``regs_est_midambles[table_bank][tsc]``. L is the descriptor's ``num_taps``, and a value of 0 is taken as 7.
+
+Sync reports ``mid_start`` of the first candidate start and ``starts`` = C − 1. The candidates are the C consecutive starts whose window holds the peak lag (Sync and detection, Rules), so C ≤ 2L. For C > 1 the job begins with the search passes, which fit every candidate and take c* as the first candidate of least residual energy R(c). The job then runs on the window at candidate c*, and every result is that of a job given ``mid_start`` + c*. The output sync result carries ``mid_start`` = (``mid_start`` + c*) mod 512, so the units after the estimator find the burst where the taps put it. A job with C = 1 and a no-burst job run no search and keep ``mid_start``.
+
+We choose the window by the LS residual because a path weaker than the main path's correlation sidelobe does not show in the lag energies, while a window that leaves it out leaves its energy in the residual of the fit (Sync and detection, Why these rules).
 
 A burst job runs the fetch, the passes, the measurements and the presence decision, and then shows ``est_load_job_valid``. Its results stay in the output registers until ``est_load_job_ready`` takes them. A no-burst job reads nothing and goes straight to the output with the floor result given under `Special cases`_. An ambiguous burst is processed in full.
 
@@ -108,9 +117,11 @@ In the first cycle of the output, a good burst pulses ``est_nco_freq_valid`` wit
 Samples
 ~~~~~~~
 
-With N = 27 − L, ``mid_start`` is the window sample of training symbol L − 1 as sync reports it, so the training sample of symbol m = L − 1 + n of stream 2a + p is window sample mid_start + 2n + p, for n = 0 to N − 1. The fetch therefore reads the 2N window samples mid_start + j, j = 0 to 2N − 1, modulo 512, one request per cycle while the memory takes them. Sample j goes to row j/2 of the RAM of phase j mod 2. Every read word carries all antennas, and antenna a is derotated by its own ``pyr_derotator`` with the window address as the index, as the sync unit's document defines. The derotated sample y has the ``ch_iq_t`` format.
+With N = 27 − L, ``mid_start`` is the window sample of training symbol L − 1 as sync reports it, so the training sample of symbol m = L − 1 + n of stream 2a + p is window sample mid_start + 2n + p, for n = 0 to N − 1. The fetch reads the 2N + 2⌊C/2⌋ window samples mid_start + j, j = 0 to 2N + 2⌊C/2⌋ − 1, modulo 512, one request per cycle while the memory takes them, and the passes start when the last one is written. Sample j goes to row ⌊j/2⌋ of the RAM of phase j mod 2. Every read word carries all antennas, and antenna a is derotated by its own ``pyr_derotator`` with the window address as the index, as the sync unit's document defines. The derotated sample y has the ``ch_iq_t`` format.
 
-Each phase has a 26 x (32 · NumAnt) sample RAM behind ``pyr_ram_1r1w``, so one read of row n gives sample n of every stream. Both are 4,096 bits or smaller and are built from flops.
+Each phase has a 27 x (32 · NumAnt) sample RAM behind ``pyr_ram_1r1w``, so one read of row n gives sample n of every stream. A job fills N + ⌊C/2⌋ ≤ N + L = 27 rows of each. Both RAMs are 4,096 bits or smaller and are built from flops.
+
+The job at candidate c* reads stream (a, p) from the RAM of phase (c* + p) mod 2 at rows ⌊(c* + p)/2⌋ + n. Each RAM therefore has its own first row, an odd c* swaps the RAMs of the two lane phases, and a derotate op writes each sample back to the row it was read from.
 
 Tap k of a stream multiplies training symbol m − k, so the L taps are at symbol spacing and the two phases of an antenna interleave them at T/2. The estimate therefore covers L symbols of delay (7 at most), the 2L lags of the sync unit's LS window (Sync and detection, Rules). A path or part of the channel outside that window is not in the taps. Its energy stays in the residual, where it counts as noise in the covariance, the noise, SNR and C/I, and the combiner and equalizer receive it as noise.
 
@@ -127,6 +138,22 @@ Every op multiplies an operand a by the conjugate of an operand b in every lane 
      - ops
      - a, b
      - result
+   * - search LS (pass i)
+     - L · N
+     - y[n] at row i + n of both RAMs, PINV[k][n]
+     - taps at sample offsets 2i (phase-0 lanes) and 2i + 1 (phase-1 lanes)
+   * - gap
+     - 8 idle cycles
+     -
+     - the last tap is written before the residual pass reads the taps
+   * - residual (pass i)
+     - N
+     - e\ :sub:`s`\ [n], e\ :sub:`s`\ [n]
+     - ρ of every lane, summed over the antennas of each phase into Q(2i) and Q(2i + 1)
+   * - choice
+     - 15 idle cycles
+     -
+     - c* and the first rows of the job
    * - LS
      - L · N (k outer, n inner)
      - y\ :sub:`s`\ [n], PINV[k][n]
@@ -159,6 +186,10 @@ Every op multiplies an operand a by the conjugate of an operand b in every lane 
      - L · N, 8, N
      - as above, on the derotated y and the refitted taps
      - refitted taps g\ :sub:`s`, two half correlations
+
+The search passes run only for C > 1, for i = 0 to ⌊C/2⌋. Pass i fits, in every lane, the sequence at sample offset q = 2i + p from ``mid_start`` with the job's pseudo-inverse and rounding, and forms its exact residual energy ρ\ :sub:`a`\ (q). The search block adds the antennas of each phase into Q(q), forms R(c) = Q(c) + Q(c + 1) for the candidates c < C and keeps the first least R(c). The compare is unsigned, and a later candidate replaces the minimum only when it is strictly less, so a tie keeps the earlier start. Every search loads the minimum from R(0), and each add and compare has a cycle of its own. For even C the last pass also forms Q(C + 1), which is discarded. A search pass follows the one before without a gap, because its first tap is written N + 10 cycles after the last residual op has read the taps, and the job's own LS pass overwrites the taps of the search.
+
+The pseudo-inverse is read in one run of L · N cycles per LS pass, and at least N + 8 cycles without a read separate two runs.
 
 The wait to frequency passes run three times. The first fit's taps stay in the lane for the output, and the refits go to a second tap set that only the refinements' reconstruction reads. Nothing reads the original y after the first derotate op, because the energy, first frequency and covariance passes are all issued before it. A derotate op writes row n of both sample RAMs in stage 9, and the LS pass that follows first reads row n at least N − 9 cycles later.
 
@@ -196,6 +227,12 @@ Every quantity is an integer. Shifts are arithmetic, so x >> s is floor(x / 2\ :
    * - r\ :sub:`s`\ [n]
      - exact, 20 bits
      - Σ\ :sub:`k<L` t[L − 1 + n − k] · h\ :sub:`s`\ [k]
+   * - ρ\ :sub:`a`\ (q)
+     - exact, 36 bits
+     - Σ\ :sub:`n` (e\ :sub:`I`\ [n]\ :sup:`2` + e\ :sub:`Q`\ [n]\ :sup:`2`) of antenna a at sample offset q
+   * - R(c)
+     - exact, 39 bits
+     - Q(c) + Q(c + 1), Q(q) = Σ\ :sub:`a` ρ\ :sub:`a`\ (q)
    * - e\ :sub:`s`\ [n]
      - 16-bit I, Q
      - sat16(y\ :sub:`s`\ [n] − r\ :sub:`s`\ [n])
@@ -654,7 +691,7 @@ Special cases
 Cycle count
 -----------
 
-The first passes take L · N + 8 + L + N + S · N cycles and each refinement about 5 + N + L · N + 8 + N more, plus a wait for the step of the pass before (about 30 cycles, hidden behind the covariance passes for the first refinement). Before the passes the fetch takes 2N requests plus the memory latency and 3 cycles of derotation, and after them about 30 cycles drain the pipeline and run the logarithms. We measured, from the job transfer in to the first cycle of the output:
+The first passes take L · N + 8 + L + N + S · N cycles and each refinement about 5 + N + L · N + 8 + N more, plus a wait for the step of the pass before (about 30 cycles, hidden behind the covariance passes for the first refinement). A job with C > 1 adds (⌊C/2⌋ + 1) · (L · N + 8 + N) cycles of search passes and 15 cycles for the choice. Before the passes the fetch takes 2N + 2⌊C/2⌋ requests plus the memory latency and 3 cycles of derotation, and after them about 30 cycles drain the pipeline and run the logarithms. We measured, from the job transfer in to the first cycle of the output, for jobs with C = 1:
 
 .. list-table::
    :header-rows: 1
@@ -672,17 +709,17 @@ The first passes take L · N + 8 + L + N + S · N cycles and each refinement abo
      - always ready, latency 3
      - 976 at most (``chanest_freq1``)
 
-The presence decision runs beside the logarithms and left both figures of MON4 unchanged. The stage budget is 4,000 cycles. The next job can be taken in the cycle after the output transfer.
+The presence decision runs beside the logarithms and left both figures of MON4 unchanged. By the counts above, a MON4 job at L = 7 and C = 14 adds 8 · 168 + 15 = 1,359 cycles of search and 14 reads, so with the memory ready 25 % of cycles it takes about 2,650 cycles. The stage budget is 4,000 cycles. The next job can be taken in the cycle after the output transfer.
 
 Timing
 ------
 
-We synthesized the MON4 estimator alone at the slow corner with the project's constraints and the layout flow's synthesis settings. By the estimate of the layout the 2,778 ps clock is met with 23 ps to spare, and the critical path is the 16x16 product in the lanes. The unit has 130,490 cells, 26,638 of them registers, of which 6,656 hold the two sample RAMs and 2,736 the covariance sums (``make synth SYNTH_TOP=pyr_chanest SYNTH_FLIST="rtl/common/common.f rtl/chanest/deps.f rtl/chanest/rtl.f" SYNTH_DIR=build/synth_chanest``). The rotation step is formed from two 16-bit partial products over two cycles to keep it off the critical path.
+We synthesized the MON4 estimator alone at the slow corner with the project's constraints and the layout flow's synthesis settings. By the estimate of the layout the 2,778 ps clock is met with 23 ps to spare. The worst path by ideal clocks is the 16x16 product in the lanes, and by the layout estimate the reciprocal product of the covariance scaling. The unit has 133,333 cells, 27,322 of them registers, of which 6,912 hold the two sample RAMs and 2,736 the covariance sums (``make synth SYNTH_TOP=pyr_chanest SYNTH_FLIST="rtl/common/common.f rtl/chanest/deps.f rtl/chanest/rtl.f" SYNTH_DIR=build/synth_chanest``). The rotation step is formed from two 16-bit partial products over two cycles to keep it off the critical path. In the search block every add and compare of 39 bits has a cycle of its own, and the antenna pair sums load in every cycle without an enable, because an enable from the residual dump would reach every bit ahead of the adders and make that path slower than the lanes' product.
 
 Resets
 ------
 
-``rst_n`` returns every control flop to idle, and ``regs_dp_clear`` does the same synchronously. Both discard the job in flight, and no output or loop estimate follows for it. While either is asserted, ``sync_est_job_ready``, ``est_load_job_valid`` and ``est_bmem_rd_valid`` are low, and a job offered in the first cycle after the release is taken. The derotators, and our own valid pipes beside the CORDIC and the logarithm, are cleared too, so results still in flight are never taken for the next job. We rely on the burst memory dropping its read pipeline on ``regs_dp_clear``, which it does. Responses that arrive while no read of the job is outstanding are ignored.
+``rst_n`` returns every control flop to idle, and ``regs_dp_clear`` does the same synchronously. Both discard the job in flight, and no output or loop estimate follows for it. While either is asserted, ``sync_est_job_ready``, ``est_load_job_valid`` and ``est_bmem_rd_valid`` are low, and a job offered in the first cycle after the release is taken. The derotators, our own valid pipes beside the CORDIC and the logarithm, and the search block's pipe, pass count and c* are cleared too, so results still in flight are never taken for the next job. ``sync_est_job_starts`` follows the same rules as the rest of the job payload. We rely on the burst memory dropping its read pipeline on ``regs_dp_clear``, which it does. Responses that arrive while no read of the job is outstanding are ignored.
 
 Verification
 ------------
@@ -718,7 +755,7 @@ Taps, noise, covariance entries and ``cov_exp`` are compared exactly. SNR and C/
 
 Every test also checks a job offered in the first cycle after the initial reset, the descriptor passed on unchanged, the sync result unchanged but for the flags of a job found empty, every sync release out in the next cycle and every job found empty releasing its region once, in its first output cycle or the next, the region and bank of every read, and that a burst expected to steer the loop sent exactly one estimate and no other burst sent one. Jobs whose SNR is too close to the loop quality to tell are not held to either.
 
-The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that every job fetches exactly 2N samples, that the passes and measurements finish within 1,200 cycles, that no tap is written while a later op reads the taps, that no row is read before its derotated sample is back and no first-fit op follows a derotate op, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, that a held release never meets a sync release, and that taps beyond L are 0, the covariance diagonal is real, a nonzero ``cov_exp`` leaves some mantissa part at 2\ :sup:`14` or above in magnitude, ``cov_exp`` is at most 21, a no-burst result is the floor result and, in MON1, ``cir_db`` equals ``snr_db``.
+The checker ``pyr_chanest_chk`` asserts the handshakes (output and request held while stalled, no transfer in reset or soft reset, one job at a time), that reads happen only in the fetch and pseudo-inverse reads only in the passes, that C ≤ 2L for every job taken, that every job fetches exactly 2N + 2⌊C/2⌋ samples, that the passes and measurements finish within 1,200 cycles plus L · N + N + 8 for every search pass and 24 for the choice, that no tap is written while a later op reads the taps, that no row of either RAM is read before its derotated sample is back, that every row read was written by the job's fetch, that no first-fit op follows a derotate op, that a job runs ⌊C/2⌋ + 1 search passes for C > 1 and none for C = 1, all before its first energy op, that c* < C, that the output ``mid_start`` is the input's plus c* (plus 0 without a search), that a pseudo-inverse run lasts at most L · N cycles and two runs are at least N + 8 cycles apart, that a covariance row never overruns the scaler and the two normalizer inputs never meet, that a loop estimate comes only in the first output cycle of a good burst, that a held release never meets a sync release, and that taps beyond L are 0, the covariance diagonal is real, a nonzero ``cov_exp`` leaves some mantissa part at 2\ :sup:`14` or above in magnitude, ``cov_exp`` is at most 21, a no-burst result is the floor result and, in MON1, ``cir_db`` equals ``snr_db``. It covers C = 1, C = 2L, even C, odd c*, c* = 0 and c* = C − 1.
 
 Not covered:
 
