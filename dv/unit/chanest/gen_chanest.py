@@ -198,12 +198,63 @@ def place(paths, taps):
     return best
 
 
+# PLACEMENT SEARCH
+# Our own vectorized form of the search, used to build the search cases and to check the
+# model's choice. Positions are window samples of training symbol L - 1 at the first tap, as
+# sync reports them.
+COS = np.array(M.ROT_COS, dtype=np.int64)
+SIN = np.array(M.ROT_SIN, dtype=np.int64)
+
+
+def offset_residuals(window_i, window_q, first, count, modulation, taps, word, table, num_ant):
+    """Q(x) for x = first .. first + count - 1: the exact residual energy of the L-tap fit to
+    the derotated samples x + 2n, summed over antennas, and how many residual parts saturated."""
+    n_obs = 27 - taps
+    addr = ((first + np.arange(count))[:, None] + 2 * np.arange(n_obs)[None, :]) & M.ADDR_MASK
+    phase = (-(addr * M.ROT_STEP[modulation])) & 31
+    c, s = COS[phase], SIN[phase]
+    pinv = np.asarray(table, dtype=np.int64)[:taps, :n_obs]
+    train = [1 - 2 * ((word >> b) & 1) for b in range(M.MIDAMBLE_LEN)]
+    basis = np.array([[train[taps - 1 + n - k] for k in range(taps)] for n in range(n_obs)], dtype=np.int64)
+    total = np.zeros(count, dtype=np.int64)
+    saturated = 0
+    for a in range(num_ant):
+        wi = np.asarray(window_i[a], dtype=np.int64)[addr]
+        wq = np.asarray(window_q[a], dtype=np.int64)[addr]
+        for z in ((wi * c - wq * s + 1024) >> 11, (wi * s + wq * c + 1024) >> 11):
+            h = np.clip((z @ pinv.T + (1 << (M.PINV_SHIFT - 1))) >> M.PINV_SHIFT, M.CH_MIN, M.CH_MAX)
+            d = z - h @ basis.T
+            saturated += int(np.count_nonzero((d > M.CH_MAX) | (d < M.CH_MIN)))
+            e = np.clip(d, M.CH_MIN, M.CH_MAX)
+            total += np.sum(e * e, axis=1)
+    return total, saturated
+
+
+class Search:
+    """Residual energies of one window around a position, for any candidate range in it."""
+
+    def __init__(self, window_i, window_q, centre, reach, modulation, taps, word, table, num_ant):
+        self.first = centre - reach
+        self.q, self.saturated = offset_residuals(window_i, window_q, self.first, 2 * reach + 1, modulation,
+                                                  taps, word, table, num_ant)
+
+    def residuals(self, start, count):
+        """R(c) = Q(c) + Q(c + 1) for the candidates start .. start + count - 1."""
+        q = self.q[start - self.first : start - self.first + count + 1]
+        if start < self.first or len(q) != count + 1:
+            raise ValueError("candidate range outside the searched span")
+        return q[:-1] + q[1:]
+
+    def choice(self, start, count):
+        return 0 if count == 1 else int(np.argmin(self.residuals(start, count)))
+
+
 # JOBS
 class Job:
     pass
 
 
-def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps, edge=None):
+def new_job(rng, index, kind, num_taps):
     job = Job()
     job.index = index
     job.kind = kind
@@ -225,6 +276,14 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps, edge=None):
     job.freq_true = None
     job.freq_low = None
     job.cir_true = None
+    job.starts = 0
+    job.choice = 0
+    job.residuals = None
+    return job
+
+
+def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps, edge=None):
+    job = new_job(rng, index, kind, num_taps)
     taps = M.taps_used(job.num_taps)
     word = tables.midambles[job.bank][job.tsc]
 
@@ -313,6 +372,238 @@ def make_job(rng, tables, num_ant, index, kind, freq_hz, num_taps, edge=None):
     return job
 
 
+# SEARCH JOBS
+def tie_window(rng, num_ant, word, taps, span):
+    """A noiseless GMSK window whose derotated samples are exact: the even window samples carry
+    a channel of span < L symbols with taps in multiples of 8, and the odd ones are zero. Every
+    start whose L taps hold the channel fits it without residual, so R(c) ties at 0.
+
+    Returns the window and the position of the last start that holds the channel."""
+    train = [1 - 2 * ((word >> b) & 1) for b in range(26)]
+    symbols = 1 - 2 * rng.integers(0, 2, BURST_SYMBOLS)
+    symbols[TRAIN_START : TRAIN_START + 26] = train
+    delay = int(rng.integers(-4, 5))
+    out_i = np.zeros((num_ant, BUFFER), dtype=np.int64)
+    out_q = np.zeros((num_ant, BUFFER), dtype=np.int64)
+    for a in range(num_ant):
+        taps_i = rng.integers(-12, 13, span)
+        taps_q = rng.integers(-12, 13, span)
+        taps_i[0] = taps_i[0] or 5
+        for m in range(BURST_SYMBOLS + span):
+            sym = [int(symbols[m - j]) if 0 <= m - j < BURST_SYMBOLS else 0 for j in range(span)]
+            d_i = sum(int(taps_i[j]) * sym[j] for j in range(span))
+            d_q = sum(int(taps_q[j]) * sym[j] for j in range(span))
+            addr = (2 * WIN_PRE + 2 * (m + delay)) & M.ADDR_MASK
+            # Even samples turn by whole quarters, which the derotator undoes exactly.
+            turns = (((-(addr * M.ROT_STEP[0])) & 31) // 8) % 4
+            for _ in range(turns):
+                d_i, d_q = d_q, -d_i
+            out_i[a, addr], out_q[a, addr] = d_i, d_q
+    return out_i, out_q, 2 * WIN_PRE + 2 * (delay + TRAIN_START + taps - 1)
+
+
+def saturating_window(rng, num_ant, table, word, taps):
+    """Full-scale GMSK samples along the fit's residual rows at one even position, so that the
+    residual of that offset saturates, and noise elsewhere."""
+    n_obs = 27 - taps
+    train = [1 - 2 * ((word >> b) & 1) for b in range(26)]
+    basis = np.array([[train[taps - 1 + n - k] for k in range(taps)] for n in range(n_obs)], dtype=float)
+    residual = np.eye(n_obs) - basis @ (np.asarray(table, dtype=float)[:taps, :n_obs] / 32768.0)
+    rows = np.argsort(-np.abs(residual).sum(axis=1))
+    sign_i = np.where(residual[rows[0]] >= 0, 1, -1)
+    sign_q = np.where(residual[rows[1]] >= 0, 1, -1)
+    out_i = np.clip(np.floor(rng.standard_normal((num_ant, BUFFER)) * 300 + 0.5), -2048, 2047).astype(np.int64)
+    out_q = np.clip(np.floor(rng.standard_normal((num_ant, BUFFER)) * 300 + 0.5), -2048, 2047).astype(np.int64)
+    position = 2 * int(rng.integers(80, 160))
+    for a in range(num_ant):
+        for n in range(n_obs):
+            addr = (position + 2 * n) & M.ADDR_MASK
+            d_i, d_q = 2047 * int(sign_i[n]), 2047 * int(sign_q[n])
+            turns = (((-(addr * M.ROT_STEP[0])) & 31) // 8) % 4
+            for _ in range(turns):
+                d_i, d_q = d_q, -d_i
+            out_i[a, addr], out_q[a, addr] = d_i, d_q
+    return out_i, out_q, position
+
+
+def pick_start(rng, search, centre, count, target):
+    """First candidate position whose search chooses the target, or the nearest choice."""
+    low, high = search.first, search.first + len(search.q) - 1 - count
+    options = list(range(max(centre - 2 * count - 4, low), min(centre + 4, high) + 1))
+    if target is None:
+        return centre - int(rng.integers(0, count))
+    choices = {p: search.choice(p, count) for p in options}
+    hits = [p for p in options if choices[p] == target]
+    if hits:
+        return hits[int(rng.integers(len(hits)))]
+    best = min(abs(c - target) for c in choices.values())
+    near = [p for p in options if abs(choices[p] - target) == best]
+    return near[int(rng.integers(len(near)))]
+
+
+def make_search_job(rng, tables, num_ant, index, kind, num_taps, count, target, edge=None):
+    """One job with count candidate starts, placed so that the search lands on target."""
+    job = new_job(rng, index, kind, num_taps)
+    taps = M.taps_used(num_taps)
+    job.starts = count - 1
+    word = tables.midambles[job.bank][job.tsc]
+    table = tables.full[(job.bank, job.tsc, taps)]
+    if kind == "tie":
+        job.modulation = 0
+        wi, wq, centre = tie_window(rng, num_ant, word, taps, int(rng.integers(1, taps)))
+    elif kind == "saturate":
+        job.modulation = 0
+        wi, wq, centre = saturating_window(rng, num_ant, table, word, taps)
+    elif kind in ("zero", "noise", "full"):
+        shape = (num_ant, BUFFER)
+        if kind == "zero":
+            wi, wq = np.zeros(shape, dtype=np.int64), np.zeros(shape, dtype=np.int64)
+        elif kind == "noise":
+            wi = np.clip(np.floor(rng.standard_normal(shape) * 300 + 0.5), -2048, 2047).astype(np.int64)
+            wq = np.clip(np.floor(rng.standard_normal(shape) * 300 + 0.5), -2048, 2047).astype(np.int64)
+        else:
+            wi = np.where(rng.random(shape) < 0.5, -2048, 2047).astype(np.int64)
+            wq = np.where(rng.random(shape) < 0.5, -2048, 2047).astype(np.int64)
+        centre = int(rng.integers(100, 400))
+    else:
+        level = float(rng.uniform(200, 900))
+        snr = float(rng.uniform(10, 40))
+        spread = float(rng.choice([0.0, 1.0, 2.5, 5.0]))
+        paths = random_paths(rng, num_ant, spread, bool(rng.random() < 0.25))
+        freq = float(rng.uniform(-2000, 2000))
+        wi, wq = burst_window(rng, num_ant, job.modulation, word, paths, snr, freq, level)
+        centre = place(paths, taps) + 2 * (taps - 1)
+    search = Search(wi, wq, centre, 24, job.modulation, taps, word, table, num_ant)
+    position = pick_start(rng, search, centre, count, target)
+
+    if kind == "wrap":
+        # Turn the window so that the fetch runs over the end of the buffer, and where the
+        # search allows it, the chosen start too.
+        reads = M.fetch_len(num_taps, count - 1)
+        offset = centre - position
+        turned = []
+        for shift in range(BUFFER):
+            moved = (position + shift) % BUFFER
+            if moved > BUFFER - reads:
+                ti, tq = np.roll(wi, shift, axis=1), np.roll(wq, shift, axis=1)
+                moved_search = Search(ti, tq, moved + offset, 24, job.modulation, taps, word, table, num_ant)
+                over = moved + moved_search.choice(moved, count) >= BUFFER
+                turned.append((over, ti, tq, moved, moved_search))
+        over_end = [t for t in turned if t[0]] or turned
+        _, wi, wq, position, search = over_end[int(rng.integers(len(over_end)))]
+    job.window_i, job.window_q = wi, wq
+    job.mid_start = (position - 2 * (taps - 1)) & M.ADDR_MASK
+    job.search_saturated = search.saturated
+    job.target = target
+
+    if kind == "nob":
+        job.no_burst = 1
+        job.result = M.no_burst_result()
+        return job
+    job.result = M.estimate_placed(wi, wq, position, job.starts, job.modulation, job.num_taps, word,
+                                   lambda k, n: table[k, n], num_ant)
+    job.choice = job.result["choice"]
+    job.residuals = np.array(job.result["residuals"] if count > 1 else [0], dtype=np.int64)
+    if count > 1 and (job.choice != search.choice(position, count) or
+                      list(job.residuals) != list(search.residuals(position, count))):
+        raise SystemExit("job %d: the model's search differs from the generator's" % index)
+    # Bursts are present unless the case puts them on a presence edge or empties them.
+    job.peak = 0 if kind == "empty" else (1 << 40) - 1
+    if kind != "empty":
+        presence_edges(edge, job, num_ant)
+    if not M.present(job.peak, job.region_energy, sum(job.result["noise"]), NOBURST_RATIO, num_ant, job.ambiguous):
+        job.found_empty = 1
+        job.result = M.no_burst_result()
+    return job
+
+
+def search_plan(case, rng):
+    """(kind, NUM_TAPS field, candidates, target choice) of the jobs of a search case."""
+    def field(taps):
+        return int(rng.choice([0, 7])) if taps == 7 else taps
+
+    def aim(count, k):
+        # Round robin over the first, the last, an odd and an even candidate
+        if count == 1:
+            return 0
+        pick = ("first", "last", "odd", "even")[k % 4]
+        if pick == "odd":
+            return int(rng.choice(np.arange(1, count, 2)))
+        if pick == "even" and count > 2:
+            return int(rng.choice(np.arange(2, count, 2)))
+        return 0 if pick in ("first", "even") else count - 1
+
+    plan = []
+    if case.startswith("searchbudget"):
+        return [("search", field(7), 14, aim(14, k)) for k in range(40)]
+    if case.startswith("searchreset"):
+        for k in range(60):
+            taps = int(rng.integers(1, 8))
+            count = int(rng.integers(2, 2 * taps + 1)) if k % 6 else 1
+            kind = "nob" if k % 10 == 9 else "search"
+            plan.append((kind, field(taps), count, aim(count, k)))
+        return plan
+    k = 0
+    for taps in range(1, 8):
+        for count in range(1, 2 * taps + 1):
+            plan.append(("search", field(taps), count, aim(count, k)))
+            k += 1
+    for k in range(10):
+        taps = int(rng.integers(2, 8))
+        count = int(rng.integers(3, 2 * taps + 1))
+        plan.append(("tie", field(taps), count, int(rng.integers(0, min(count, 4)))))
+    for k in range(8):
+        taps = int(rng.integers(1, 8))
+        count = int(rng.integers(1, 2 * taps + 1))
+        plan.append(("wrap", field(taps), count, aim(count, k)))
+    for k in range(4):
+        taps = int(rng.integers(3, 8))
+        plan.append(("saturate", field(taps), int(rng.integers(2, 2 * taps + 1)), None))
+    for k in range(4):
+        taps = int(rng.integers(1, 8))
+        plan.append(("nob", field(taps), int(rng.integers(2, 2 * taps + 1)), None))
+        plan.append(("empty", field(taps), int(rng.integers(2, 2 * taps + 1)), aim(2 * taps, k)))
+    for kind in ("zero", "noise", "full"):
+        taps = int(rng.integers(1, 8))
+        plan.append((kind, field(taps), int(rng.integers(2, 2 * taps + 1)), None))
+    order = rng.permutation(len(plan))
+    return [plan[i] for i in order]
+
+
+def search_summary(case, jobs):
+    """Print what the search jobs cover, and stop if a search case misses a kind it must hold."""
+    searched = [j for j in jobs if j.starts > 0 and not j.no_burst]
+    ties = [j for j in searched if np.count_nonzero(j.residuals == j.residuals.min()) > 1]
+    late_ties = [j for j in ties if j.choice > 0]
+    wraps = [j for j in jobs if not j.no_burst and
+             j.mid_start + 2 * (M.taps_used(j.num_taps) - 1) + M.fetch_len(j.num_taps, j.starts) > BUFFER]
+    out_wraps = [j for j in searched if j.mid_start + 2 * (M.taps_used(j.num_taps) - 1) + j.choice >= BUFFER]
+    saturated = [j for j in jobs if j.starts > 0 and j.search_saturated > 0]
+    empty = [j for j in searched if j.found_empty]
+    pairs = {(M.taps_used(j.num_taps), j.starts + 1) for j in jobs}
+    hits = sum(1 for j in searched if j.target is not None and j.choice == j.target)
+    aimed = sum(1 for j in searched if j.target is not None)
+    print("search jobs %d: choice 0 in %d, last in %d, odd %d, even above 0 %d; aimed choices met %d of %d" % (
+        len(searched), sum(j.choice == 0 for j in searched), sum(j.choice == j.starts for j in searched),
+        sum(j.choice % 2 == 1 for j in searched), sum(j.choice % 2 == 0 and j.choice > 0 for j in searched),
+        hits, aimed))
+    print("ties %d (%d after the first candidate), fetches over the buffer end %d, chosen starts over it %d, "
+          "saturated search residuals in %d jobs, found empty after the search %d, (L, C) pairs %d" % (
+              len(ties), len(late_ties), len(wraps), len(out_wraps), len(saturated), len(empty), len(pairs)))
+    if case.startswith("search") and not case.startswith(("searchbudget", "searchreset")):
+        missing = [name for name, n in (
+            ("choice 0", sum(j.choice == 0 for j in searched)),
+            ("last choice", sum(j.choice == j.starts for j in searched)),
+            ("odd choice", sum(j.choice % 2 == 1 for j in searched)),
+            ("even choice above 0", sum(j.choice % 2 == 0 and j.choice > 0 for j in searched)),
+            ("tie after the first candidate", len(late_ties)), ("fetch over the buffer end", len(wraps)),
+            ("saturated search residual", len(saturated)), ("found empty after a search", len(empty)),
+            ("no-burst job with candidates", sum(1 for j in jobs if j.no_burst and j.starts > 0)),
+            ("every (L, C) pair", int(len(pairs) == 56))) if n == 0]
+        if missing:
+            raise SystemExit("search case lacks: " + ", ".join(missing))
+
+
 def presence_edges(edge, job, num_ant):
     """Best excess window and region energy on either side of one presence test, exactly.
 
@@ -396,20 +687,28 @@ def write_case(case, folder):
     case = case.split("_")[0]
     num_ant = 1 if case.endswith("1") else 4
     seed = {"mon4": 4101, "mon1": 4102, "freq4": 4201, "freq1": 4202, "reset4": 4301, "reset1": 4302,
-            "budget4": 4401, "cir1": 4501, "release1": 4601, "range4": 4701, "range1": 4702}[case]
+            "budget4": 4401, "cir1": 4501, "release1": 4601, "range4": 4701, "range1": 4702,
+            "search4": 4801, "search1": 4802, "searchreset4": 4811, "searchreset1": 4812,
+            "searchbudget4": 4821}[case]
     rng = np.random.default_rng(seed)
     streams = 2 * num_ant
 
     tables = Tables(rng)
-    plan = job_plan(case, num_ant, rng)
+    searching = case.startswith("search")
+    plan = search_plan(case, rng) if searching else job_plan(case, num_ant, rng)
     # Presence edges come from a generator of their own, so the other draws stay the same.
     edge_rng = np.random.default_rng(seed + 17)
     jobs = []
-    for index, (kind, freq, taps) in enumerate(plan):
+    for index, entry in enumerate(plan):
+        kind = entry[0]
         edge = None
-        if kind in EDGE_KINDS and edge_rng.random() < 0.15:
+        if kind in EDGE_KINDS + ("search", "wrap") and edge_rng.random() < 0.15:
             edge = (str(edge_rng.choice(["fit", "fit", "strict"])), int(edge_rng.integers(-1, 2)),
                     int(edge_rng.integers(0, 1 << 20)))
+        if searching:
+            jobs.append(make_search_job(rng, tables, num_ant, index, kind, entry[1], entry[2], entry[3], edge))
+            continue
+        _, freq, taps = entry
         if taps is not None:
             num_taps = taps
         elif case.startswith("budget"):
@@ -439,11 +738,11 @@ def write_case(case, folder):
                 f.write("%0*x\n" % (6 * num_ant, word))
     with open(folder / "jobs.txt", "w") as f:
         for job in jobs:
-            f.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+            f.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                 job.index, job.carrier, job.buffer, job.frame, job.slot, job.bank, job.num_taps,
                 job.no_burst, job.ambiguous, job.modulation, job.tsc,
                 (job.mid_start + 2 * (M.taps_used(job.num_taps) - 1)) & M.ADDR_MASK, job.timing,
-                job.peak, job.region_energy, job.desc_fill))
+                job.peak, job.region_energy, job.desc_fill, job.starts))
     with open(folder / "expect.txt", "w") as f:
         for job in jobs:
             r = job.result
@@ -457,11 +756,15 @@ def write_case(case, folder):
             if job.cir_true is not None:
                 cir_truth = int(round(job.cir_true * 64))
                 cir_truth_tol = int(round(CIR_BOUND_DB * 64))
-            f.write("%d %d %d %d %s %d %s %d %s %d %d %d %d\n" % (
+            taps = M.taps_used(job.num_taps)
+            f.write("%d %d %d %d %s %d %s %d %s %d %d %d %d %d %d %d\n" % (
                 job.index, job.found_empty, loop_expect(job, num_ant),
                 int(round(r["snr"])) if r["snr_tol"] else int(r["snr"]), fmt_tol(r["snr_tol"]),
                 int(round(r["cir"])) if r["cir_tol"] else int(r["cir"]), fmt_tol(r["cir_tol"]),
-                int(round(r["freq"])), fmt_tol(r["freq_tol"]), truth, truth_tol, cir_truth, cir_truth_tol))
+                int(round(r["freq"])), fmt_tol(r["freq_tol"]), truth, truth_tol, cir_truth, cir_truth_tol,
+                (job.mid_start + 2 * (taps - 1) + job.choice) & M.ADDR_MASK,
+                0 if job.no_burst else M.fetch_len(job.num_taps, job.starts),
+                0 if job.no_burst else M.search_passes(job.starts)))
             for s in range(M.MAX_STREAMS):
                 vals = []
                 for k in range(M.MAX_TAPS):
@@ -474,6 +777,8 @@ def write_case(case, folder):
             f.write("%d\n" % job.result["cov_exp"])
     exps = [job.result["cov_exp"] for job in jobs if not job.no_burst]
     print("covariance exponents %d to %d over %d jobs" % (min(exps), max(exps), len(exps)))
+    if searching:
+        search_summary(case, jobs)
 
     # Statistics for the log
     if case.startswith("cir"):

@@ -31,6 +31,7 @@ module tb_chanest
   logic                                                        sync_est_job_ready;
   job_desc_t                                                   sync_est_job_desc;
   sync_result_t                                                sync_est_job_sync;
+  logic           [  StartsW-1:0]                              sync_est_job_starts;
   logic                                                        est_bmem_rd_valid;
   logic                                                        est_bmem_rd_ready = 1'b0;
   bmem_read_t                                                  est_bmem_rd_req;
@@ -63,6 +64,7 @@ module tb_chanest
       .sync_est_job_ready      (sync_est_job_ready),
       .sync_est_job_desc       (sync_est_job_desc),
       .sync_est_job_sync       (sync_est_job_sync),
+      .sync_est_job_starts     (sync_est_job_starts),
       .est_bmem_rd_valid       (est_bmem_rd_valid),
       .est_bmem_rd_ready       (est_bmem_rd_ready),
       .est_bmem_rd_req         (est_bmem_rd_req),
@@ -105,6 +107,7 @@ module tb_chanest
   longint job_peak[MaxJobs];
   longint job_region_energy[MaxJobs];
   longint job_fill[MaxJobs];
+  int job_starts[MaxJobs];
 
   int exp_loop[MaxJobs];
   int exp_empty[MaxJobs];
@@ -122,6 +125,9 @@ module tb_chanest
   longint exp_noise[MaxJobs][MaxStreams];
   int exp_cov[MaxJobs][CovEntries][2];
   int exp_cov_exp[MaxJobs];
+  int exp_out_mid[MaxJobs];  // mid_start of the chosen start
+  int exp_reads[MaxJobs];
+  int exp_passes[MaxJobs];  // search passes
 
   job_desc_t    job_desc[MaxJobs];
   sync_result_t job_sync[MaxJobs];
@@ -147,7 +153,7 @@ module tb_chanest
     for (int j = 0; j < num_jobs; j++) begin
       void'($fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           unused_index,
           job_carrier[j],
           job_buffer[j],
@@ -163,7 +169,8 @@ module tb_chanest
           job_timing[j],
           job_peak[j],
           job_region_energy[j],
-          job_fill[j]
+          job_fill[j],
+          job_starts[j]
       ));
     end
     $fclose(fd);
@@ -172,7 +179,7 @@ module tb_chanest
     for (int j = 0; j < num_jobs; j++) begin
       void'($fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           unused_index,
           exp_empty[j],
           loop_exp,
@@ -185,7 +192,10 @@ module tb_chanest
           exp_truth[j],
           exp_truth_tol[j],
           exp_cir_truth[j],
-          exp_cir_truth_tol[j]
+          exp_cir_truth_tol[j],
+          exp_out_mid[j],
+          exp_reads[j],
+          exp_passes[j]
       ));
       exp_loop[j] = loop_exp;
       for (int s = 0; s < MaxStreams; s++) begin
@@ -261,6 +271,7 @@ module tb_chanest
   int unsigned first_cycle_checks = 0;
   int unsigned latency_max = 0;
   int unsigned latency_max_l7 = 0;
+  int unsigned latency_max_search = 0;
 
   task automatic fail(input string message);
     errors++;
@@ -318,6 +329,7 @@ module tb_chanest
           sync_est_job_valid <= 1'b1;
           sync_est_job_desc  <= job_desc[next_job];
           sync_est_job_sync  <= job_sync[next_job];
+          sync_est_job_starts <= StartsW'(job_starts[next_job]);
         end
       end else if (offered_job < 0) begin
         sync_est_job_valid <= 1'b0;
@@ -343,6 +355,44 @@ module tb_chanest
     return (num_taps == 0) ? 7 : num_taps;
   endfunction
 
+  // Every LS pass reads the pseudo-inverse in one run of at most L * N cycles, and two runs
+  // are at least N + 8 cycles apart.
+  int pinv_runs[MaxJobs];
+  int pass_base = -1;
+  bit pinv_prev = 1'b0;
+  int pinv_run_length;
+  longint unsigned pinv_run_end;
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      pinv_prev <= 1'b0;
+    end else begin
+      pinv_prev <= est_regs_pinv_rd_en;
+      if (est_regs_pinv_rd_en && current_job >= 0) begin
+        int taps;
+        taps = taps_used(job_taps[current_job]);
+        if (!pinv_prev) begin
+          pinv_runs[current_job]++;
+          if (pinv_runs[current_job] > 1) begin
+            checks++;
+            if (cycle - pinv_run_end < longint'(27 - taps + 8)) begin
+              fail($sformatf("job %0d: pseudo-inverse runs %0d cycles apart", current_job,
+                             cycle - pinv_run_end));
+            end
+          end
+          pinv_run_length = 0;
+        end
+        pinv_run_length++;
+        if (pinv_run_length == taps * (27 - taps) + 1) begin
+          fail($sformatf("job %0d: pseudo-inverse run longer than %0d cycles", current_job,
+                         taps * (27 - taps)));
+        end
+      end else if (pinv_prev) begin
+        pinv_run_end = cycle;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (est_regs_pinv_rd_en && !in_reset) begin
       if (current_job < 0) begin
@@ -363,6 +413,25 @@ module tb_chanest
   end
 
   // BURST MEMORY
+  // Each job reads every sample of its fetch once, from the sync result's mid_start on.
+  int reads_done[MaxJobs];
+  int responses_done[MaxJobs];
+  bit read_seen[MaxJobs][Buffer];
+
+  task automatic check_read(input int job, input int addr);
+    int offset;
+    offset = (addr - job_mid_start[job]) & (Buffer - 1);
+    reads_done[job]++;
+    checks++;
+    if (offset >= exp_reads[job]) begin
+      fail($sformatf("job %0d reads sample %0d, %0d after mid_start, beyond its %0d", job, addr,
+                     offset, exp_reads[job]));
+    end else if (read_seen[job][offset]) begin
+      fail($sformatf("job %0d reads sample %0d twice", job, addr));
+    end
+    read_seen[job][offset] = 1'b1;
+  endtask
+
   // Requests are taken with random ready and answered in order after a fixed latency. A soft
   // reset empties the read pipeline, as the burst memory does.
   ant_iq_t mem_pipe_data[$];
@@ -398,6 +467,7 @@ module tb_chanest
             fail("memory request for the wrong region");
           end
           if (job_no_burst[current_job] != 0) fail("memory request for a no-burst job");
+          check_read(current_job, int'(est_bmem_rd_req.addr));
           mem_pipe_data.push_back(window_word(current_job, int'(est_bmem_rd_req.addr)));
           mem_pipe_due.push_back(cycle + mem_latency);
         end
@@ -406,6 +476,7 @@ module tb_chanest
       if (mem_pipe_due.size() > 0 && mem_pipe_due[0] <= cycle + 1) begin
         bmem_est_rd_valid <= 1'b1;
         bmem_est_rd_data  <= mem_pipe_data.pop_front();
+        if (current_job >= 0) responses_done[current_job]++;
         void'(mem_pipe_due.pop_front());
       end else begin
         bmem_est_rd_valid <= 1'b0;
@@ -433,6 +504,7 @@ module tb_chanest
     chan = est_load_job_chan;
     taps = taps_used(job_taps[job]);
     want_sync = job_sync[job];
+    want_sync.mid_start = WinAddrW'(exp_out_mid[job]);
     if (exp_empty[job] != 0) begin
       want_sync.no_burst  = 1'b1;
       want_sync.ambiguous = 1'b0;
@@ -473,6 +545,14 @@ module tb_chanest
     end
     checks++;
     if (exp_loop[job] == 1 && !nco_seen[job]) fail($sformatf("job %0d sent no loop estimate", job));
+    check_value("burst-memory reads", job, reads_done[job], exp_reads[job], 0);
+    if (exp_reads[job] > 0) begin
+      if (pass_base < 0) pass_base = pinv_runs[job] - exp_passes[job];
+      check_value("pseudo-inverse runs less the search passes", job,
+                  pinv_runs[job] - exp_passes[job], pass_base, 0);
+    end else begin
+      check_value("pseudo-inverse runs", job, pinv_runs[job], 0, 0);
+    end
   endtask
 
   // LOOP ESTIMATES
@@ -515,6 +595,12 @@ module tb_chanest
         latency = int'(cycle - fire_cycle);
         latency_open = 1'b0;
         if (accepted_queue.size() > 0 && job_no_burst[accepted_queue[0]] == 0) begin
+          $display("cycles of job %0d (L = %0d, C = %0d): %0d", accepted_queue[0],
+                   taps_used(job_taps[accepted_queue[0]]), job_starts[accepted_queue[0]] + 1,
+                   latency);
+          if (job_starts[accepted_queue[0]] > 0 && latency > latency_max_search) begin
+            latency_max_search = latency;
+          end
           if (latency > latency_max) latency_max = latency;
           if (taps_used(job_taps[accepted_queue[0]]) == 7 && latency > latency_max_l7) begin
             latency_max_l7 = latency;
@@ -626,27 +712,34 @@ module tb_chanest
       sync_est_job_valid = 1'b1;
       sync_est_job_desc = job_desc[next_job];
       sync_est_job_sync = job_sync[next_job];
+      sync_est_job_starts = StartsW'(job_starts[next_job]);
       gap_count = 0;
       first_after_reset = 1'b1;
     end
   endtask
 
-  // Reset k aims at phase k mod 3 of a job (fetch, compute, output wait) and is a soft reset
-  // for k / 3 even and rst_n otherwise, so every phase meets both resets.
-  localparam int StateFetch = 1;
-  localparam int StateCompute = 2;
-  localparam int StateFinish = 3;
-  localparam int StateOut = 4;
+  // Reset k aims at phase k mod P of a job (fetch, passes, output wait and, with
+  // +reset_search, the search passes) and is a soft reset for k / P even and rst_n otherwise,
+  // so every phase meets both resets. The phase is told from the ports: the fetch lasts until
+  // the last sample is back, and the search until the pseudo-inverse run after the last
+  // search pass starts.
+  localparam int PhaseFetch = 0;
+  localparam int PhaseCompute = 1;
+  localparam int PhaseOut = 2;
+  localparam int PhaseSearch = 3;
 
-  int unsigned hits[3][2];
+  int unsigned hits[4][2];
+  int unsigned reset_phases;
 
   function automatic int job_phase();
-    int state;
-    state = int'(dut.state_q);
-    if (state == StateFetch) return 0;
-    if (state == StateCompute || state == StateFinish) return 1;
-    if (state == StateOut) return 2;
-    return -1;
+    int job;
+    if (accepted_queue.size() == 0 || current_job < 0) return -1;
+    job = current_job;
+    if (est_load_job_valid) return PhaseOut;
+    if (exp_reads[job] == 0) return -1;
+    if (responses_done[job] < exp_reads[job] && pinv_runs[job] == 0) return PhaseFetch;
+    if (exp_passes[job] > 0 && pinv_runs[job] <= exp_passes[job]) return PhaseSearch;
+    return PhaseCompute;
   endfunction
 
   initial begin
@@ -655,10 +748,11 @@ module tb_chanest
     int phase;
     @(posedge rst_n);
     while (resets_done < resets_wanted) begin
-      target = resets_done % 3;
-      kind   = (resets_done / 3) % 2;
+      target = resets_done % reset_phases;
+      kind   = (resets_done / reset_phases) % 2;
       while (job_phase() != target) @(posedge clk);
-      repeat ($urandom_range((target == 1) ? 150 : (target == 0) ? 12 : 1, 0)) @(posedge clk);
+      repeat ($urandom_range((target == PhaseCompute || target == PhaseSearch) ? 150 :
+                             (target == PhaseFetch) ? 12 : 1, 0)) @(posedge clk);
       @(negedge clk);
       phase = job_phase();
       if (phase != target || accepted_queue.size() == 0) continue;
@@ -688,6 +782,7 @@ module tb_chanest
     if (!$value$plusargs("resets=%d", resets_wanted)) resets_wanted = 0;
     if (!$value$plusargs("tb_seed=%d", tb_seed)) tb_seed = 7;
     if (!$value$plusargs("release_gap_max=%d", release_gap_max)) release_gap_max = 0;
+    reset_phases = $test$plusargs("reset_search") ? 4 : 3;
     void'($urandom(tb_seed));
     if (mem_latency < 1) mem_latency = 1;
     rst_n = 1'b0;
@@ -720,23 +815,25 @@ module tb_chanest
     if (resets_wanted > 0) begin
       checks++;
       if (first_cycle_checks == 0) fail("no job was offered in the first cycle after a reset");
-      for (int p = 0; p < 3; p++) begin
+      for (int p = 0; p < reset_phases; p++) begin
         for (int k = 0; k < 2; k++) begin
           checks++;
           if (hits[p][k] == 0)
             fail($sformatf("no %s hit job phase %0d", k ? "rst_n" : "soft reset", p));
         end
       end
-      $display("resets in fetch %0d/%0d, compute %0d/%0d, output wait %0d/%0d (soft/rst_n)",
-               hits[0][0], hits[0][1], hits[1][0], hits[1][1], hits[2][0], hits[2][1]);
+      $display("resets in fetch %0d/%0d, compute %0d/%0d, output wait %0d/%0d, search %0d/%0d (soft/rst_n)",
+               hits[0][0], hits[0][1], hits[1][0], hits[1][1], hits[2][0], hits[2][1], hits[3][0],
+               hits[3][1]);
     end
 
     $display("jobs %0d, outputs %0d, aborted %0d, loop estimates %0d, resets %0d", num_jobs,
              outputs, aborted, pulses, resets_done);
     $display("releases: %0d from sync, %0d of jobs found empty, %0d met a sync release",
              sync_releases, own_releases, collisions);
-    $display("cycles per burst job: max %0d, max with L = 7: %0d (budget %0d)", latency_max,
-             latency_max_l7, Budget);
+    $display("cycles per burst job: max %0d, max with L = 7: %0d, max with C > 1: %0d (budget %0d)",
+             latency_max, latency_max_l7, latency_max_search, Budget);
+    if (pass_base >= 0) $display("pseudo-inverse runs per job: %0d and the search passes", pass_base);
     if (checks == 0) fail("no checks were made");
     if (errors == 0) begin
       $display("TEST PASSED %0d checks, %0d jobs, max %0d cycles per job", checks, outputs,

@@ -22,3 +22,10 @@ $(eval $(call vl_test,chanest_range4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem
 $(eval $(call vl_test,chanest_range1,tb_chanest_mon1,$(CHANEST_TEST_FLISTS),+mem_latency=6 +mem_ready_pct=50 +out_ready_pct=40 +release_gap_max=40,chanest-gen-range1))
 $(eval $(call vl_test,chanest_budget4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=8 +mem_ready_pct=25 +out_ready_pct=100 +job_gap_max=0,chanest-gen-budget4))
 $(eval $(call fourstate_test,chanest_reset4_4state,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=4 +mem_ready_pct=60 +out_ready_pct=30 +resets=12,chanest-gen-reset4_4state,))
+
+# PLACEMENT SEARCH
+$(eval $(call vl_test,chanest_search4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=3 +mem_ready_pct=70 +out_ready_pct=60 +release_gap_max=40,chanest-gen-search4))
+$(eval $(call vl_test,chanest_search1,tb_chanest_mon1,$(CHANEST_TEST_FLISTS),+mem_latency=6 +mem_ready_pct=50 +out_ready_pct=40 +release_gap_max=40,chanest-gen-search1))
+$(eval $(call vl_test,chanest_searchreset4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=4 +mem_ready_pct=60 +out_ready_pct=30 +resets=16 +reset_search +release_gap_max=20,chanest-gen-searchreset4))
+$(eval $(call vl_test,chanest_searchreset1,tb_chanest_mon1,$(CHANEST_TEST_FLISTS),+mem_latency=2 +mem_ready_pct=80 +out_ready_pct=30 +resets=16 +reset_search,chanest-gen-searchreset1))
+$(eval $(call vl_test,chanest_searchbudget4,tb_chanest_mon4,$(CHANEST_TEST_FLISTS),+mem_latency=8 +mem_ready_pct=25 +out_ready_pct=100 +job_gap_max=0,chanest-gen-searchbudget4))
