@@ -16,7 +16,7 @@ import sync_signal as sig
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir, "chanest"))
 import chanest_model as est_model  # noqa: E402
-from gen_chanest import pinv_table  # noqa: E402
+from gen_chanest import offset_residuals, pinv_table  # noqa: E402
 
 # CATEGORY KINDS
 KIND_NONE = 0  # bit-exact checks only
@@ -38,6 +38,12 @@ MAX_OFFSET_HZ = 1000.0
 SYMBOL_RATE = 1625e3 / 6
 RESET_RATIOS = (11, 112)
 LATE5_ESN0 = 30.0
+URBAN6_ESN0 = 30.0
+# Lags the LS window must keep on either side of each path's noiseless peak. On urban6 the
+# -8 and -10 dB paths need only their peak lag: the pulse one lag (half a symbol) from the
+# peak is 2.2 dB down, so that lag carries at most 14.4 and 16.4 dB less than the whole
+# channel, and the least residual may give the room to the other side of the channel.
+PATH_MARGINS = {"late5": (1, 1), "urban6": (1, 1, 1, 1, 0, 0)}
 SEARCH_SAMPLES = 16.0  # +-8 symbols around nominal
 PAIRS_FLAGGED_PERMILLE = {4: 988, 1: 670}  # pairs beside the target, by antennas
 
@@ -122,14 +128,14 @@ def random_burst_case(setup, cat, ebn0_db, profile, mod=None, tsc=None, offset=N
 
 
 def channel_lags(setup, case, profile, offset):
-    """First and last lag that the LS window must hold: one lag either side of the noiseless
-    peak of every path. (-1, -1) where the channel does not fit the window or the lags."""
+    """First and last lag that the LS window must hold: the noiseless peak of every path with
+    the profile's margins. (-1, -1) where the channel does not fit the window or the lags."""
     delays = np.asarray(sig.PROFILES[profile][0], dtype=float)
-    lags = []
-    for d in delays:
+    first, last = model.NUM_LAGS, -1
+    for d, margin in zip(delays, PATH_MARGINS[profile]):
         peak = sig.true_peak(np.array([d]), np.ones((1, 1)), offset) + 0.5 * case.half
-        lags.append(int(math.floor(model.LAG_NOMINAL + peak + 0.5)))
-    first, last = min(lags) - 1, max(lags) + 1
+        lag = int(math.floor(model.LAG_NOMINAL + peak + 0.5))
+        first, last = min(first, lag - margin), max(last, lag + margin)
     span = model.window_len(setup.num_taps[case.bank])
     if first < 0 or last > model.NUM_LAGS - 1 or last - first + 1 > span:
         return -1, -1
@@ -324,6 +330,23 @@ def mode_late5(setup, count):
         setup.cases.append(case)
 
 
+def mode_urban6(setup, count):
+    """8PSK on urban6 at Es/N0 30 dB, the project's midambles in bank 0, the whole channel
+    within +-8 symbols and inside the lags. The LS window of each must hold every path."""
+    rng = setup.rng
+    load_midambles(setup, [sig.project_midambles(), setup.mids[1]])
+    delays = sig.PROFILES["urban6"][0]
+    spread = 2.0 * (max(delays) - min(delays))
+    cat = setup.category(f"urban6 8PSK Es/N0 {URBAN6_ESN0:g} dB, channel within +-8 symbols", KIND_MODTSC, 0)
+    ebn0 = URBAN6_ESN0 - sig.esn0_from_ebn0(0.0, 1)
+    while len(setup.cases) < count:
+        offset = rng.uniform(-SEARCH_SAMPLES, SEARCH_SAMPLES - spread)
+        case = random_burst_case(setup, cat, ebn0, "urban6", mod=1, offset=offset, bank=int(rng.integers(2)))
+        case.channel_lags = channel_lags(setup, case, "urban6", offset)
+        if case.channel_lags[0] >= 0:
+            setup.cases.append(case)
+
+
 def mode_flow(setup, count):
     """Random bursts for the reset, backpressure and cycle-count runs."""
     rng = setup.rng
@@ -361,17 +384,36 @@ def sample_words(case, antennas, start, length):
     return lines
 
 
+def candidates(setup, case, r):
+    """starts and the first candidate's mid_start from l*, to check the model's own."""
+    span = model.window_len(setup.num_taps[case.bank])
+    first = max(r["peak_lag"] - span + 1, 0)
+    last = min(r["peak_lag"], model.NUM_LAGS - span)
+    p0 = case.nominal + 2 * TRAINING_STARTS[case.bank]
+    return last - first, (p0 + first - model.LAG_NOMINAL + span - 2) & model.ADDR_MASK
+
+
 def final_decision(setup, case, r):
-    """No-burst and ambiguous flags after the channel estimator's presence decision."""
+    """No-burst and ambiguous flags after the channel estimator's presence decision, and the
+    mid_start of the start that its search chooses."""
     if r["no_burst"]:
-        return 1, 0
+        return 1, 0, r["mid_start"]
     taps = model.window_len(setup.num_taps[case.bank]) // 2
-    noise_total = est_model.residual_noise(case.window_i, case.window_q, r["mid_start"] - 2 * (taps - 1),
-                                           r["modulation"], taps, setup.words[case.bank][r["tsc"]],
-                                           setup.pinv(case.bank, r["tsc"]), setup.antennas)
-    found = est_model.present(r["peak_energy"], r["region_energy"], noise_total, setup.ratios[0], setup.antennas,
-                              r["ambiguous"])
-    return (0, r["ambiguous"]) if found else (1, 0)
+    word = setup.words[case.bank][r["tsc"]]
+    table = setup.pinv(case.bank, r["tsc"])
+    found = est_model.search(case.window_i, case.window_q, r["mid_start"], r["starts"], r["modulation"], taps, word,
+                             lambda k, n: table[k, n], setup.antennas)
+    if r["starts"] > 0:
+        q, _ = offset_residuals(case.window_i, case.window_q, r["mid_start"], r["starts"] + 2, r["modulation"], taps,
+                                word, table, setup.antennas)
+        own = q[:-1] + q[1:]
+        if list(own) != list(found["residuals"]) or found["choice"] != int(np.argmin(own)):
+            raise SystemExit("the estimator model's search differs from the generator's")
+    noise_total = est_model.residual_noise(case.window_i, case.window_q, found["mid_start"] - 2 * (taps - 1),
+                                           r["modulation"], taps, word, table, setup.antennas)
+    found_burst = est_model.present(r["peak_energy"], r["region_energy"], noise_total, setup.ratios[0],
+                                    setup.antennas, r["ambiguous"])
+    return (0, r["ambiguous"], found["mid_start"]) if found_burst else (1, 0, found["mid_start"])
 
 
 def write_pinv(setup, casedir):
@@ -401,11 +443,14 @@ def write_case(setup, casedir, events):
             f.write(f"{job} {delay} {kind} {length}\n")
     checked = 0
     missed = 0
+    unjudged = 0
     with open(os.path.join(casedir, "jobs.txt"), "w") as fj, open(os.path.join(casedir, "expect.txt"), "w") as fe:
         for k, case in enumerate(setup.cases):
             job = model.Job(case.nominal, case.half, case.bank, case.window_i, case.window_q)
             r = model.decide(job, tables, nb, amb, setup.antennas)
-            final_no_burst, final_ambiguous = final_decision(setup, case, r)
+            if candidates(setup, case, r) != (r["starts"], r["mid_start"]):
+                raise SystemExit(f"job {k}: the sync model's candidate starts differ from l*")
+            final_no_burst, final_ambiguous, final_mid = final_decision(setup, case, r)
             region = k % NUM_REGIONS
             carrier = region % 35
             buffer = region // 35
@@ -417,22 +462,25 @@ def write_case(setup, casedir, events):
             fe.write(f"{k} {r['no_burst']} {r['ambiguous']} {r['modulation']} {r['tsc']} {r['mid_start']} "
                      f"{r['timing']} {r['peak_energy']:x} {r['region_energy']:x} "
                      f"{int(case.present)} {case.modulation} {case.tsc} {truth} "
-                     f"{final_no_burst} {final_ambiguous} {case.channel_lags[0]} {case.channel_lags[1]}\n")
+                     f"{final_no_burst} {final_ambiguous} {case.channel_lags[0]} {case.channel_lags[1]} "
+                     f"{r['starts']} {final_mid}\n")
             first, last = case.channel_lags
-            if first >= 0:
+            if first >= 0 and (r["modulation"], r["tsc"]) != (case.modulation, case.tsc):
+                unjudged += 1
+            elif first >= 0:
                 span = model.window_len(setup.num_taps[case.bank])
                 nominal_mid = case.nominal + 2 * TRAINING_STARTS[case.bank]
-                ls_start = (r["mid_start"] - nominal_mid + model.LAG_NOMINAL - (span - 2)) & model.ADDR_MASK
+                ls_start = (final_mid - nominal_mid + model.LAG_NOMINAL - (span - 2)) & model.ADDR_MASK
                 checked += 1
                 missed += not (ls_start <= first and ls_start + span - 1 >= last)
     write_pinv(setup, casedir)
-    return checked, missed
+    return checked, missed, unjudged
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("mode", choices=("exact", "rate", "corner", "cochannel", "target", "cochannel_target", "late5",
-                                           "flow", "reset"))
+                                           "urban6", "flow", "reset"))
     parser.add_argument("casedir")
     parser.add_argument("--antennas", type=int, default=4)
     parser.add_argument("--count", type=int, default=200)
@@ -461,14 +509,17 @@ def main():
         mode_cochannel_target(setup, args.pairs, args.count)
     elif args.mode == "late5":
         mode_late5(setup, args.count)
+    elif args.mode == "urban6":
+        mode_urban6(setup, args.count)
     else:
         mode_flow(setup, args.count)
         if args.mode == "reset":
             events = reset_events(setup, args.count)
-    checked, missed = write_case(setup, args.casedir, events)
+    checked, missed, unjudged = write_case(setup, args.casedir, events)
     print(f"{args.mode}: {len(setup.cases)} jobs, {args.antennas} antennas, {len(events)} resets")
-    if checked:
-        print(f"model: LS window misses the channel on {missed} of {checked} bursts")
+    if checked or unjudged:
+        print(f"model: the chosen LS window misses the channel on {missed} of {checked} bursts, "
+              f"{unjudged} not judged (modulation or TSC wrong)")
     return 0
 
 

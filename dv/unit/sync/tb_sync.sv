@@ -48,6 +48,7 @@ module tb_sync
   logic                                                      est_ready;
   job_desc_t                                                 est_desc;
   sync_result_t                                              est_result;
+  logic             [     StartsW-1:0]                       est_starts;
   logic                                                      release_valid;
   region_t                                                   release_region;
   logic                                                      timing_valid;
@@ -75,6 +76,7 @@ module tb_sync
       .sync_est_job_ready      (est_ready),
       .sync_est_job_desc       (est_desc),
       .sync_est_job_result     (est_result),
+      .sync_est_job_starts     (est_starts),
       .sync_est_release_valid  (release_valid),
       .sync_est_release_region (release_region),
       .sync_resamp_timing_valid(timing_valid),
@@ -117,6 +119,8 @@ module tb_sync
   int                        exp_final_amb[       ];
   int                        chan_first   [       ];
   int                        chan_last    [       ];
+  int                        exp_starts   [       ];
+  int                        exp_final_mid[       ];
 
   task automatic read_case();
     int fd;
@@ -218,12 +222,14 @@ module tb_sync
     exp_final_amb = new[num_jobs];
     chan_first = new[num_jobs];
     chan_last = new[num_jobs];
+    exp_starts = new[num_jobs];
+    exp_final_mid = new[num_jobs];
     fd = $fopen({casedir, "/expect.txt"}, "r");
     if (fd == 0) $fatal(1, "no expect.txt in %s", casedir);
     for (int j = 0; j < num_jobs; j++) begin
       n = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %h %h %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %h %h %d %d %d %d %d %d %d %d %d %d",
           idx,
           exp_no_burst[j],
           exp_ambiguous[j],
@@ -240,9 +246,11 @@ module tb_sync
           exp_final_nb[j],
           exp_final_amb[j],
           chan_first[j],
-          chan_last[j]
+          chan_last[j],
+          exp_starts[j],
+          exp_final_mid[j]
       );
-      if (n != 17 || idx != j) $fatal(1, "expect.txt: bad line for job %0d", j);
+      if (n != 19 || idx != j) $fatal(1, "expect.txt: bad line for job %0d", j);
       exp_peak[j]   = h0;
       exp_region[j] = h1;
     end
@@ -385,6 +393,7 @@ module tb_sync
         .sync_est_job_ready      (est_ready),
         .sync_est_job_desc       (est_desc),
         .sync_est_job_sync       (est_result),
+        .sync_est_job_starts     (est_starts),
         .est_bmem_rd_valid       (est_rd_valid),
         .est_bmem_rd_ready       (est_rd_ready),
         .est_bmem_rd_req         (est_rd_req),
@@ -505,15 +514,21 @@ module tb_sync
   endtask
 
   // LS WINDOW AGAINST THE CHANNEL
-  // The window start comes back from mid_start, and the window must cover every path of the
-  // generator's channel with one lag to spare on either side.
+  // The window start comes back from the estimator's mid_start, and the window must cover the
+  // lags the generator gives for the channel. A burst whose modulation or TSC is wrong was
+  // fitted with another training sequence, so its window is counted apart and not judged.
   int win_checked;
   int win_missed;
+  int win_unjudged;
 
   task automatic check_window(int j, sync_result_t result);
     int bank;
     int span;
     int start;
+    if (int'(result.modulation) != truth_mod[j] || int'(result.tsc) != truth_tsc[j]) begin
+      win_unjudged++;
+      return;
+    end
     bank  = int'(job_descs[j].table_bank);
     span  = (num_taps[bank] == 0) ? 14 : 2 * int'(num_taps[bank]);
     start = (int'(result.mid_start) - int'(job_descs[j].nominal) - 2 * int'(layout[bank][2]) + 18 -
@@ -538,12 +553,13 @@ module tb_sync
     check_int("modulation", j, est_result.modulation, exp_mod[j]);
     check_int("tsc", j, est_result.tsc, exp_tsc[j]);
     check_int("mid_start", j, est_result.mid_start, exp_mid[j]);
+    check_int("starts", j, est_starts, exp_starts[j]);
     check_int("timing", j, est_result.timing, exp_timing[j]);
     check_int("peak_energy", j, est_result.peak_energy, exp_peak[j]);
     check_int("region_energy", j, est_result.region_energy, exp_region[j]);
     check_int("release pulses", j, release_seen[j], exp_no_burst[j]);
     check_int("timing pulses", j, timing_seen[j], !exp_no_burst[j] && !exp_ambiguous[j]);
-    if (chan_first[j] >= 0) check_window(j, est_result);
+    if (chan_first[j] >= 0 && !WithEst) fail($sformatf("job %0d: the window check needs the estimator", j));
     if (!WithEst) score_rates(j, est_result);
   endtask
 
@@ -562,10 +578,11 @@ module tb_sync
     check_int("final ambiguous", j, fin_result.ambiguous, exp_final_amb[j]);
     check_int("final modulation", j, fin_result.modulation, exp_mod[j]);
     check_int("final tsc", j, fin_result.tsc, exp_tsc[j]);
-    check_int("final mid_start", j, fin_result.mid_start, exp_mid[j]);
+    check_int("final mid_start", j, fin_result.mid_start, exp_final_mid[j]);
     check_int("final timing", j, fin_result.timing, exp_timing[j]);
     check_int("final peak_energy", j, fin_result.peak_energy, exp_peak[j]);
     if (exp_final_nb[j] && !exp_no_burst[j]) final_rejects++;
+    if (chan_first[j] >= 0) check_window(j, fin_result);
     score_rates(j, fin_result);
   endtask
 
@@ -758,6 +775,7 @@ module tb_sync
     max_idle_latency = 0;
     win_checked = 0;
     win_missed = 0;
+    win_unjudged = 0;
     last_take = 0;
     first_take = -1;
     gap = 0;
@@ -824,8 +842,9 @@ module tb_sync
                ("  %0d.%0d%% (target %0d.%0d%%)", cat_permille[c] / 10, cat_permille[c] % 10,
                 cat_threshold[c] / 10, cat_threshold[c] % 10) : "");
     end
-    if (win_checked > 0) begin
-      $display("LS window: %0d of %0d bursts miss the channel", win_missed, win_checked);
+    if (win_checked + win_unjudged > 0) begin
+      $display("LS window: %0d of %0d bursts miss the channel, %0d not judged (modulation or TSC wrong)",
+               win_missed, win_checked, win_unjudged);
     end
     $display("jobs %0d, out %0d, dropped %0d, resets %0d, burst-memory reads %0d", num_jobs,
              outputs, dropped_count, resets_done, bmem_reads);
