@@ -582,49 +582,6 @@ module tb_chanest
 
   logic prev_out_valid = 1'b0;
 
-  always @(posedge clk) begin
-    check_loop_estimate();
-    if (!rst_n) begin
-      if (est_load_job_valid) fail("output valid while in reset");
-      est_load_job_ready <= 1'b0;
-      prev_out_valid <= 1'b0;
-    end else begin
-      // Latency from acceptance to the first cycle of valid output
-      if (est_load_job_valid && !prev_out_valid && latency_open && !regs_dp_clear) begin
-        int unsigned latency;
-        latency = int'(cycle - fire_cycle);
-        latency_open = 1'b0;
-        if (accepted_queue.size() > 0 && job_no_burst[accepted_queue[0]] == 0) begin
-          $display("cycles of job %0d (L = %0d, C = %0d): %0d", accepted_queue[0],
-                   taps_used(job_taps[accepted_queue[0]]), job_starts[accepted_queue[0]] + 1,
-                   latency);
-          if (job_starts[accepted_queue[0]] > 0 && latency > latency_max_search) begin
-            latency_max_search = latency;
-          end
-          if (latency > latency_max) latency_max = latency;
-          if (taps_used(job_taps[accepted_queue[0]]) == 7 && latency > latency_max_l7) begin
-            latency_max_l7 = latency;
-          end
-          checks++;
-          if (latency > Budget) fail($sformatf("job took %0d cycles", latency));
-        end
-      end
-      prev_out_valid <= est_load_job_valid;
-      if (est_load_job_valid && est_load_job_ready && !regs_dp_clear) begin
-        if (accepted_queue.size() == 0) begin
-          fail("output with no job accepted");
-        end else begin
-          int job;
-          job = accepted_queue.pop_front();
-          check_output(job);
-          outputs++;
-          if (job == current_job) current_job = -1;
-        end
-      end
-      est_load_job_ready <= ($urandom_range(99, 0) < out_ready_pct);
-    end
-  end
-
   // REGION RELEASES
   // Sync releases arrive at random, never in two cycles running, and must come out in the
   // next cycle. A job found empty must release its region once, from the first cycle of its
@@ -639,7 +596,9 @@ module tb_chanest
   int              own_job = -1;
   longint unsigned own_since;
 
-  always @(posedge clk) begin
+  // Called from the output block before it takes a job off the queue, so that a job found
+  // empty is seen entering its output whatever order the simulator runs the blocks in.
+  task automatic release_step();
     if (in_reset) begin
       sync_est_release_valid <= 1'b0;
       sync_due = 1'b0;
@@ -693,6 +652,50 @@ module tb_chanest
         sync_est_release_valid <= 1'b0;
         if (release_gap > 0) release_gap--;
       end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    check_loop_estimate();
+    release_step();
+    if (!rst_n) begin
+      if (est_load_job_valid) fail("output valid while in reset");
+      est_load_job_ready <= 1'b0;
+      prev_out_valid <= 1'b0;
+    end else begin
+      // Latency from acceptance to the first cycle of valid output
+      if (est_load_job_valid && !prev_out_valid && latency_open && !regs_dp_clear) begin
+        int unsigned latency;
+        latency = int'(cycle - fire_cycle);
+        latency_open = 1'b0;
+        if (accepted_queue.size() > 0 && job_no_burst[accepted_queue[0]] == 0) begin
+          $display("cycles of job %0d (L = %0d, C = %0d): %0d", accepted_queue[0],
+                   taps_used(job_taps[accepted_queue[0]]), job_starts[accepted_queue[0]] + 1,
+                   latency);
+          if (job_starts[accepted_queue[0]] > 0 && latency > latency_max_search) begin
+            latency_max_search = latency;
+          end
+          if (latency > latency_max) latency_max = latency;
+          if (taps_used(job_taps[accepted_queue[0]]) == 7 && latency > latency_max_l7) begin
+            latency_max_l7 = latency;
+          end
+          checks++;
+          if (latency > Budget) fail($sformatf("job took %0d cycles", latency));
+        end
+      end
+      prev_out_valid <= est_load_job_valid;
+      if (est_load_job_valid && est_load_job_ready && !regs_dp_clear) begin
+        if (accepted_queue.size() == 0) begin
+          fail("output with no job accepted");
+        end else begin
+          int job;
+          job = accepted_queue.pop_front();
+          check_output(job);
+          outputs++;
+          if (job == current_job) current_job = -1;
+        end
+      end
+      est_load_job_ready <= ($urandom_range(99, 0) < out_ready_pct);
     end
   end
 
