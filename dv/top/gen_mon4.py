@@ -19,7 +19,7 @@ from gen_top import (DISABLE_FRAMES, DISABLE_NUMBERS, DISABLE_OFFSETS, FULL_RATE
                      LATE5_BINS, LATE5_BURST_ERRORS, LATE5_DETECTED_PPM, LATE5_FRAMES, LATE5_GLOB, LATE5_LEVEL,
                      LATE5_NUMBERS, LATE5_OFFSETS, disable_schedule, late5_positions, late5_slots,
                      quiet_after_decision)
-from pyrmodel import channelizer, hexio, receiver, stimulus, sync, toplevel
+from pyrmodel import channelizer, hexio, stimulus, toplevel
 from pyrmodel import params as P
 from pyrmodel.tables import Tables
 
@@ -144,45 +144,14 @@ def measurements(res, truth_bits, gain):
 
 
 def alternative_sets(job, truth_bits, tables, cfg):
-    """Measurement sets for the model's start and every other start within
-    START_MARGIN of the best, each as [timing low, timing high] and the fields of
-    measurements() after its timing."""
-    res = job.result
-    s = res.sync
-    m = 0 if s.modulation == GMSK else 1
-    row = s.window_metric[m, s.tsc]
-    energy = s.lag_energy[m, s.tsc]
-    span = 2 * tables.num_taps
-    best = row[s.start]
-    r0 = sync.region_start(job.desc.nominal, tables, cfg)
-    syncs = [s]
-    for start in np.argsort(-row):
-        start = int(start)
-        if start == s.start or row[start] * M.START_MARGIN < best:
-            continue
-        peak = int(start + np.argmax(energy[start : start + span]))
-        value, code = M.refined_timing(energy, peak, job.desc.half_sample, cfg)
-        syncs.append(dataclasses.replace(s, start=start, peak_lag=peak, timing=value, timing_code=code,
-                                         mid_start=r0 + start + 2 * (tables.num_taps - 1 - P.REF_OFFSET)))
+    """Measurement sets of every result that top_model.placements() gives, the model's
+    own first, each as [timing low, timing high] and the fields of measurements()
+    after its timing."""
     sets = []
-    seen = set()
-    saved = sync.synchronize
-    try:
-        for sres in syncs:
-            lo, hi = M.timing_range(sres, sres.start, job.desc.half_sample, tables.num_taps, cfg)
-            if sres is s:
-                result = res
-            else:
-                sync.synchronize = lambda window, tab, conf, sres=sres: sres
-                result = receiver.process(job.samples, job.desc, tables, cfg)
-            fields = [lo, hi] + measurements(result, truth_bits, job.desc.gain)[1:]
-            if tuple(fields) not in seen:
-                seen.add(tuple(fields))
-                sets.append(fields)
-            if len(sets) >= M.MAX_ALTERNATIVES:
-                break
-    finally:
-        sync.synchronize = saved
+    for code, result in M.placements(job, tables, cfg):
+        M.merge_sets(sets, code, measurements(result, truth_bits, job.desc.gain)[1:])
+        if len(sets) >= M.MAX_ALTERNATIVES:
+            break
     return sets
 
 

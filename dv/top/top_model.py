@@ -29,10 +29,11 @@ END_MARGIN = 256
 CUT_MARGIN = 12000
 
 # Sync decisions whose runner-up comes this close are marginal, so the block may
-# take either side without being wrong. The window start needs less, because
-# candidate starts of one hypothesis share most of their lags.
+# take either side without being wrong. A candidate LS window start is marginal
+# when its residual comes within RESIDUAL_MARGIN of the least, and a lag when its
+# energy comes within PEAK_MARGIN of the largest.
 DETECT_MARGIN = 1.1
-START_MARGIN = 1.03
+RESIDUAL_MARGIN = 1.05
 PEAK_MARGIN = 1.05
 SELECT_MARGIN = 1.05
 MAX_ALTERNATIVES = 8
@@ -420,76 +421,108 @@ def measurements(res, truth):
     return [rec.timing, rec.snr, cir, rec.noise, rec.evm, min(rec.training_errors, 255), rec.freq_error, errors]
 
 
-def timing_range(sres, start, half_sample, num_taps, cfg):
-    """Timings of every lag in the window that comes within PEAK_MARGIN of its strongest."""
+def peak_sync(job, sres, peak, tables, cfg):
+    """The sync result that names peak as its largest lag: its timing and its
+    candidate LS window starts, for the channel estimator to search."""
     m = 0 if sres.modulation == stimulus.GMSK else 1
     energy = sres.lag_energy[m, sres.tsc]
-    span = 2 * num_taps
-    window = energy[start : start + span]
-    codes = []
-    for k, value in enumerate(window):
-        if value * PEAK_MARGIN >= window.max():
-            codes.append(refined_timing(energy, start + k, half_sample, cfg)[1])
-    return min(codes), max(codes)
-
-
-def alternative_sets(job, truth, tables, cfg):
-    """Measurement sets the block may give: the model's own, every other window start
-    within START_MARGIN of the best (the metric is flat across the starts that hold the
-    whole channel), and for each the other T/2 phase when the two phases' tap energies
-    are within SELECT_MARGIN. Each set is [timing low, timing high] and the fields of
-    measurements() after its timing."""
-    res = job.result
-    s = res.sync
-    m = 0 if s.modulation == stimulus.GMSK else 1
-    row = s.window_metric[m, s.tsc]
-    energy = s.lag_energy[m, s.tsc]
     span = 2 * tables.num_taps
-    best = row[s.start]
-    r0 = sync.region_start(job.desc.nominal, tables, cfg)
-    syncs = [s]
-    for start in np.argsort(-row):
-        start = int(start)
-        if start == s.start or row[start] * START_MARGIN < best:
-            continue
-        peak = int(start + np.argmax(energy[start : start + span]))
-        value, code = refined_timing(energy, peak, job.desc.half_sample, cfg)
-        syncs.append(dataclasses.replace(s, start=start, peak_lag=peak, timing=value, timing_code=code,
-                                         mid_start=r0 + start + 2 * (tables.num_taps - 1 - P.REF_OFFSET)))
+    first, last = max(peak - span + 1, 0), min(peak, len(energy) - span)
+    value, code = refined_timing(energy, peak, job.desc.half_sample, cfg)
+    mid_start = sync.region_start(job.desc.nominal, tables, cfg) + first + 2 * (tables.num_taps - 1 - P.REF_OFFSET)
+    if cfg.integer_back_end:
+        mid_start &= fixed.BUFFER - 1
+    return dataclasses.replace(sres, start=first, starts=last - first, peak_lag=peak, timing=value,
+                               timing_code=code, mid_start=mid_start)
 
-    sets = []
-    seen = set()
+
+def forced(job, sres, tables, cfg, select=None):
+    """receiver.process with the given sync result, and the selector when given."""
     saved_sync = sync.synchronize
     saved_select = combiner.select
     try:
-        for sres in syncs:
-            lo, hi = timing_range(sres, sres.start, job.desc.half_sample, tables.num_taps, cfg)
-            for flip in (False, True):
-                if sres is s and not flip:
-                    result = res
-                else:
-                    sync.synchronize = lambda window, tab, conf, sres=sres: sres
-                    combiner.select = _flipped_select if flip else saved_select
-                    result = receiver.process(job.samples, job.desc, tables, cfg)
-                    combiner.select = saved_select
-                # A placement that the channel estimator finds empty has no measurements; the
-                # no-burst margin covers that side of the record.
-                if result.chan is None:
-                    continue
-                if flip:
-                    taps = np.sum(np.abs(result.chan.h[:2]) ** 2, axis=1)
-                    if max(taps) > SELECT_MARGIN * min(taps):
-                        continue
-                fields = [lo, hi] + measurements(result, truth)[1:]
-                if tuple(fields) not in seen:
-                    seen.add(tuple(fields))
-                    sets.append(fields)
-                if len(sets) >= MAX_ALTERNATIVES:
-                    return sets
+        sync.synchronize = lambda window, tab, conf: sres
+        if select is not None:
+            combiner.select = select
+        return receiver.process(job.samples, job.desc, tables, cfg)
     finally:
         sync.synchronize = saved_sync
         combiner.select = saved_select
-    return sets
+
+
+def placements(job, tables, cfg):
+    """Results the block may give for a job: the model's own first, then every other
+    choice within the margins. Sync may take any lag within PEAK_MARGIN of the largest
+    as its peak, and the channel estimator then any of that peak's candidate starts
+    whose residual R(c) comes within RESIDUAL_MARGIN of the least. A start other than
+    the search's own runs as a job with one candidate, which the estimator fits as it
+    fits the start it chooses. Returns (timing code, result) pairs."""
+    res = job.result
+    s = res.sync
+    m = 0 if s.modulation == stimulus.GMSK else 1
+    energy = s.lag_energy[m, s.tsc]
+    peaks = [s.peak_lag] + [int(lag) for lag in np.argsort(-energy, kind="stable")
+                            if int(lag) != s.peak_lag and energy[lag] * PEAK_MARGIN >= energy[s.peak_lag]]
+    out = [(s.timing_code, res)]
+    for peak in peaks:
+        if peak == s.peak_lag:
+            searched = res
+        else:
+            searched = forced(job, peak_sync(job, s, peak, tables, cfg), tables, cfg)
+            if searched.chan is None:
+                continue
+            out.append((searched.sync.timing_code, searched))
+        chan = searched.chan
+        if chan.residuals is None:
+            continue
+        least = chan.residuals[chan.choice]
+        first = searched.sync.start - chan.choice
+        order = np.argsort(chan.residuals, kind="stable")
+        for c in (int(c) for c in order):
+            if c == chan.choice or chan.residuals[c] > least * RESIDUAL_MARGIN:
+                continue
+            mid_start = searched.sync.mid_start + c - chan.choice
+            if cfg.integer_back_end:
+                mid_start &= fixed.BUFFER - 1
+            one = dataclasses.replace(searched.sync, start=first + c, starts=0, mid_start=mid_start)
+            result = forced(job, one, tables, cfg)
+            if result.chan is not None:
+                out.append((result.sync.timing_code, result))
+            if len(out) >= MAX_ALTERNATIVES:
+                return out
+        if len(out) >= MAX_ALTERNATIVES:
+            break
+    return out
+
+
+def merge_sets(sets, code, fields):
+    """Add a measurement set, or widen the timing range of an equal one."""
+    for entry in sets:
+        if entry[2:] == fields:
+            entry[0] = min(entry[0], code)
+            entry[1] = max(entry[1], code)
+            return
+    sets.append([code, code] + fields)
+
+
+def alternative_sets(job, truth, tables, cfg):
+    """Measurement sets the block may give: each result of placements(), and with it
+    the other T/2 phase when the two phases' tap energies are within SELECT_MARGIN.
+    Each set is [timing low, timing high] and the fields of measurements() after its
+    timing, and the model's own set comes first."""
+    sets = []
+    for code, result in placements(job, tables, cfg):
+        merge_sets(sets, code, measurements(result, truth)[1:])
+        taps = np.sum(np.abs(result.chan.h[:2]) ** 2, axis=1)
+        if max(taps) <= SELECT_MARGIN * min(taps):
+            flipped = forced(job, result.sync, tables, cfg, _flipped_select)
+            # A placement that the channel estimator finds empty has no measurements; the
+            # no-burst margin covers that side of the record.
+            if flipped.chan is not None:
+                merge_sets(sets, code, measurements(flipped, truth)[1:])
+        if len(sets) >= MAX_ALTERNATIVES:
+            break
+    return sets[:MAX_ALTERNATIVES]
 
 
 def _flipped_select(samples, sres, chan, tables, cfg):
