@@ -17,8 +17,8 @@ import numpy as np
 import top_model as M
 from gen_top import (DISABLE_FRAMES, DISABLE_NUMBERS, DISABLE_OFFSETS, FULL_RATE, GEOMETRY_HOLD, GEOMETRY_PRE,
                      LATE5_BINS, LATE5_BURST_ERRORS, LATE5_DETECTED_PPM, LATE5_FRAMES, LATE5_GLOB, LATE5_LEVEL,
-                     LATE5_NUMBERS, LATE5_OFFSETS, disable_schedule, late5_positions, late5_slots,
-                     quiet_after_decision)
+                     LATE5_NUMBERS, LATE5_OFFSETS, URBAN6_FRAMES, disable_schedule, late5_positions,
+                     late5_slots, quiet_after_decision, urban6_positions, urban6_slots)
 from pyrmodel import channelizer, hexio, stimulus, toplevel
 from pyrmodel import params as P
 from pyrmodel.tables import Tables
@@ -456,19 +456,28 @@ def random_tables(seed):
             return Tables(midambles=midambles)
 
 
-def case_late5():
-    """The MON1 late5 case on four antennas, the same channel on each, four rings."""
-    rng = np.random.default_rng(2801)
+def placed_case(name, seed, slots_of, positions_of, frames):
+    rng = np.random.default_rng(seed)
     plans = []
     for k, number in enumerate(LATE5_NUMBERS):
-        slots = late5_slots(rng, k, int(np.ceil(LATE5_FRAMES)) + 1)
+        slots = slots_of(rng, k, int(np.ceil(frames)) + 1)
         plans.append((number, spec(number, LATE5_BINS[k], LATE5_OFFSETS[k], slots, ring=k % 4,
                                    frame_number=90 * number)))
     carriers = table_of(plans)
     rings = [Ring(0x0000_0000_3000_0000 + (r << 20), 4) for r in range(4)]
-    return Mon4Case("late5", 2802, carriers, [M.Segment(LATE5_FRAMES)], rings, ebn0=30.0, level=LATE5_LEVEL,
+    return Mon4Case(name, seed + 1, carriers, [M.Segment(frames)], rings, ebn0=30.0, level=LATE5_LEVEL,
                     glob=LATE5_GLOB, cadence=FULL_RATE, both_banks=True, burst_errors=LATE5_BURST_ERRORS,
-                    detected_ppm=LATE5_DETECTED_PPM, intent=[late5_positions(carriers, LATE5_FRAMES)])
+                    detected_ppm=LATE5_DETECTED_PPM, intent=[positions_of(carriers, frames)])
+
+
+def case_late5():
+    """The MON1 late5 case on four antennas, the same channel on each, four rings."""
+    return placed_case("late5", 2801, late5_slots, late5_positions, LATE5_FRAMES)
+
+
+def case_urban6():
+    """The MON1 urban6 case on four antennas, each path from its own direction."""
+    return placed_case("urban6", 2901, urban6_slots, urban6_positions, URBAN6_FRAMES)
 
 
 # Gaps in cycles: one antenna held in the middle of windows, then two antennas held
@@ -708,6 +717,7 @@ CASES = {
     "detect_long": lambda: case_detect("detect_long", 2601, frames=DETECT_LONG_FRAMES),
     "detect_random_long": lambda: case_detect("detect_random_long", 2701, random_tables(2511), DETECT_LONG_FRAMES),
     "late5": case_late5,
+    "urban6": case_urban6,
 }
 
 

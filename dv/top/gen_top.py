@@ -699,20 +699,26 @@ def case_fastinput():
                   actions=actions, intent=[covered])
 
 
-# LATE5 CASES
-# 8PSK through the late5 profile at Es/N0 30 dB, the 0 dB path from +3 symbols after
-# the slot start to the +8-symbol edge of the search. Both builds share the carriers,
-# the slots and the checks.
+# LATE5 AND URBAN6 CASES
+# 8PSK through a multipath profile at Es/N0 30 dB, the 0 dB path moved across the
+# search from slot to slot. Both builds share the carriers, the slots and the checks,
+# and the urban6 cases take the late5 carriers, level and settings.
 LATE5_NUMBERS = (5, 18, 31, 9, 22, 0)
 LATE5_BINS = (3, 8, 13, 18, 23, 28)
 LATE5_OFFSETS = tuple(140 + 40 * k for k in range(6))
 LATE5_EMPTY = (1, 4, 2, 5, 3, 6)  # slot left empty in every frame
 LATE5_MAIN = (3.0, 5.0, 6.5, 7.5, 8.0)  # symbols from the slot start to the 0 dB path
-LATE5_MAIN_DELAY = stimulus.PROFILES["late5"].delays[-1]
 LATE5_LEVEL = 20.0 * np.log10(2771.0 / 32768.0)
 LATE5_FRAMES = 1.0
 LATE5_GLOB = P.GlobalConfig(agc_enable=False, agc_fixed_gain=24)
 LATE5_MIN_BURSTS = 5  # required bursts at each position of the 0 dB path
+
+# The urban6 0 dB path rises from slot to slot after the empty slot, so that a
+# channel reaching 11.7 symbols late never runs into an early burst in the next slot.
+# The earliest position is -4 symbols because an 8PSK burst more than about 5 symbols
+# early loses its first bits on any profile, which is not what these cases test.
+URBAN6_MAIN = (-4.0, -2.0, 0.0, 2.0, 4.0, 6.0, 7.5)
+URBAN6_FRAMES = 1.0
 
 # 8PSK at Es/N0 30 dB has a symbol error rate far below 1e-6, so a burst detected as
 # sent may have at most one wrong bit, and at least 95 % of the bursts must be
@@ -721,45 +727,83 @@ LATE5_BURST_ERRORS = 1
 LATE5_DETECTED_PPM = 950_000
 
 
-def late5_slots(rng, k, frames):
+def main_delay(profile):
+    powers = stimulus.PROFILES[profile].powers_db
+    return stimulus.PROFILES[profile].delays[int(np.argmax(powers))]
+
+
+def placed_slots(rng, k, frames, profile, main_of):
     """An 8PSK burst of random TSC in every slot but one a frame, each path with its
-    own random phase, the 0 dB path at the positions of LATE5_MAIN in turn."""
+    own random phase, the 0 dB path main_of(frame, slot) symbols after the slot start."""
     slots = {}
+    delay = main_delay(profile)
     for f in range(frames):
         for s in range(P.SLOTS_PER_FRAME):
-            main = LATE5_MAIN[(f * P.SLOTS_PER_FRAME + s + k) % len(LATE5_MAIN)]
-            slots[(f, s)] = stimulus.SlotPlan(PSK8, int(rng.integers(P.NUM_TSC)), LATE5_LEVEL, "late5", "phase",
-                                              timing=main - LATE5_MAIN_DELAY, empty=s == LATE5_EMPTY[k])
+            slots[(f, s)] = stimulus.SlotPlan(PSK8, int(rng.integers(P.NUM_TSC)), LATE5_LEVEL, profile, "phase",
+                                              timing=main_of(f, s) - delay, empty=s == LATE5_EMPTY[k])
     return slots
 
 
-def late5_positions(plans, frames):
+def placed_positions(plans, frames, profile, mains):
     """Intent check: enough required bursts at every position of the 0 dB path."""
     fed = M.samples_for(frames)
+    delay = main_delay(profile)
 
     def placed(k, res, counts, *_):
-        count = {main: 0 for main in LATE5_MAIN}
+        count = {main: 0 for main in mains}
         for job in res.jobs:
             slot = plans[job.carrier].plan.plan_for(job.slot.frame, job.slot.slot)
             if slot is not None and not slot.empty and job.desc.close_sample + M.END_MARGIN <= fed:
-                count[slot.timing + LATE5_MAIN_DELAY] += 1
+                count[round(slot.timing + delay, 6)] += 1
         few = {main: n for main, n in count.items() if n < LATE5_MIN_BURSTS}
         return not few, f"required bursts by position of the 0 dB path {count}"
 
     return placed
 
 
-def case_late5():
-    """8PSK on the late5 profile at Es/N0 30 dB, six carriers at the front end's full rate."""
-    rng = np.random.default_rng(1701)
+def late5_slots(rng, k, frames):
+    def main_of(f, s):
+        return LATE5_MAIN[(f * P.SLOTS_PER_FRAME + s + k) % len(LATE5_MAIN)]
+
+    return placed_slots(rng, k, frames, "late5", main_of)
+
+
+def late5_positions(plans, frames):
+    return placed_positions(plans, frames, "late5", LATE5_MAIN)
+
+
+def urban6_slots(rng, k, frames):
+    def main_of(f, s):
+        rank = (s - LATE5_EMPTY[k] - 1) % P.SLOTS_PER_FRAME
+        return URBAN6_MAIN[min(rank, len(URBAN6_MAIN) - 1)]
+
+    return placed_slots(rng, k, frames, "urban6", main_of)
+
+
+def urban6_positions(plans, frames):
+    return placed_positions(plans, frames, "urban6", URBAN6_MAIN)
+
+
+def placed_case(name, seed, slots_of, positions_of, frames):
+    rng = np.random.default_rng(seed)
     plans = []
     for k, number in enumerate(LATE5_NUMBERS):
-        slots = late5_slots(rng, k, int(np.ceil(LATE5_FRAMES)) + 1)
+        slots = slots_of(rng, k, int(np.ceil(frames)) + 1)
         plans.append((number, spec(number, LATE5_BINS[k], LATE5_OFFSETS[k], slots, frame_number=90 * number)))
     carriers = table_of(plans)
-    return M.Case("late5", 1702, carriers, [M.Segment(LATE5_FRAMES)], ebn0=30.0, level=LATE5_LEVEL,
+    return M.Case(name, seed + 1, carriers, [M.Segment(frames)], ebn0=30.0, level=LATE5_LEVEL,
                   glob=LATE5_GLOB, cadence=FULL_RATE, both_banks=True, burst_errors=LATE5_BURST_ERRORS,
-                  detected_ppm=LATE5_DETECTED_PPM, intent=[late5_positions(carriers, LATE5_FRAMES)])
+                  detected_ppm=LATE5_DETECTED_PPM, intent=[positions_of(carriers, frames)])
+
+
+def case_late5():
+    """8PSK on the late5 profile at Es/N0 30 dB, six carriers at the front end's full rate."""
+    return placed_case("late5", 1701, late5_slots, late5_positions, LATE5_FRAMES)
+
+
+def case_urban6():
+    """As the late5 case on the urban6 profile."""
+    return placed_case("urban6", 1801, urban6_slots, urban6_positions, URBAN6_FRAMES)
 
 
 CASES = {
@@ -780,6 +824,7 @@ CASES = {
     "shortwindow": case_shortwindow,
     "fastinput": case_fastinput,
     "late5": case_late5,
+    "urban6": case_urban6,
 }
 
 

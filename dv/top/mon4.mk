@@ -10,7 +10,7 @@ MON4_RATES_TIMEOUT ?= 9000
 # mon4_detect_long and mon4_detect_random_long (4.1 frames) beside mon4_detect and
 # mon4_detect_random.
 MON4_TESTS := directed rings reset interferer stall skew skew_reset aligned_frame disable window \
-  two_wave_agc two_wave_fixed detect detect_random late5
+  two_wave_agc two_wave_fixed detect detect_random late5 urban6
 MON4_REGRESS := aligned detect_long detect_random_long
 MON4_REGRESS_TIMEOUT ?= 3600
 
@@ -18,7 +18,7 @@ MON4_REGRESS_TIMEOUT ?= 3600
 # gen_mon4.py has it, else NAME up to its first underscore, so mon4_directed_4state
 # gets the directed case.
 MON4_CASES := directed rings reset interferer aligned aligned_frame stall skew skew_reset rates disable window \
-  two_wave_agc two_wave_fixed detect detect_random detect_long detect_random_long late5
+  two_wave_agc two_wave_fixed detect detect_random detect_long detect_random_long late5 urban6
 mon4_case = $(if $(filter $(1),$(MON4_CASES)),$(1),$(firstword $(subst _, ,$(1))))
 
 mon4-gen-%:

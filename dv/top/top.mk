@@ -2,7 +2,7 @@
 TOP_FLISTS := rtl/mon1.f rtl/mon1_chk.f rtl/common/sim.f dv/top/tb.f
 TOP_GEN := cd $(ROOT)/dv/top && PYTHONPATH=$(ROOT)/dv/model $(PYTHON) gen_top.py
 TOP_RUNARGS := +verilator+error+limit+1000
-TOP_TESTS := random bank reset aligned corner gate stall disable window shortwindow fastinput late5
+TOP_TESTS := random bank reset aligned corner gate stall disable window shortwindow fastinput late5 urban6
 TOP_REGRESS_TESTS := agc enable geometry
 TOP_RATES_TIMEOUT ?= 5400
 TOP_TEST_TIMEOUT ?= 1800
