@@ -263,7 +263,7 @@ Global registers
    * - 0x04C
      - ``SYNC``
      - RW
-     - [7:0] no-burst ratio ρ (reset 11). A job has no burst when 256 (MON1) or 512 (MON4) times its best excess window M* is at most ρ times its region energy E_R, or else when both 2^A · M* ≤ ρ · E_R and Q · M* ≤ ρ · N_tot hold, with N_tot the residual noise of the channel estimate and A, Q as the channel estimator's section Presence decision gives them per build, [15:8] ambiguity ratio ρ (reset 112). A job that is not no-burst is ambiguous when 512 times its far excess, taken over the noise floor and 3/16 of its peak lag energy, is at least ρ · M*, so ρ spans 0 to 255/512 of M* in steps of 1/512 and 0 flags every such job, [23:16] loop quality, minimum SNR in 0.25 dB (reset 24)
+     - [7:0] no-burst ratio ρ (reset 11). A job has no burst when 256 (MON1) or 512 (MON4) times its best excess window M* is at most ρ times its region energy E_R, or else when both 2^A · M* ≤ ρ · E_R and Q · M* ≤ ρ · N_tot hold, with N_tot the residual noise of the channel estimate on the chosen LS window and A, Q as the channel estimator's section Presence decision gives them per build, [15:8] ambiguity ratio ρ (reset 112). A job that is not no-burst is ambiguous when 512 times its far excess, taken over the noise floor and 3/16 of its peak lag energy, is at least ρ · M*, so ρ spans 0 to 255/512 of M* in steps of 1/512 and 0 flags every such job, [23:16] loop quality, minimum SNR in 0.25 dB (reset 24)
    * - 0x050
      - ``TIMING_LOOP``
      - RW
@@ -386,7 +386,7 @@ The frequency loop of a carrier applies its first Na estimates with the gain 2^�
 Burst tables
 ~~~~~~~~~~~~
 
-Table bank b (0 or 1) is at 0x8000 + 0x4000·b. The midamble, layout, label and tap fields reset to 0 with ``rst_n``. The pseudo-inverse is held in a RAM that is not reset, so its words are undefined until written. Signed fields read back sign-extended to 32 bits. Software writes the bank that is not active, then selects it with ``CTRL.TABLE_BANK``. A window latches the active bank when it opens, and its job reads that bank until its record is done. A bank is in use while it is active or any job in flight holds it. ``STATUS`` shows it idle otherwise. A write to a bank in use returns SLVERR and changes nothing. Reads are always allowed. The channel estimator has priority on the pseudo-inverse RAM. It reads it in runs of at most 600 cycles per burst, and a bus read of the pseudo-inverse is answered within 8 cycles after such a run ends.
+Table bank b (0 or 1) is at 0x8000 + 0x4000·b. The midamble, layout, label and tap fields reset to 0 with ``rst_n``. The pseudo-inverse is held in a RAM that is not reset, so its words are undefined until written. Signed fields read back sign-extended to 32 bits. Software writes the bank that is not active, then selects it with ``CTRL.TABLE_BANK``. A window latches the active bank when it opens, and its job reads that bank until its record is done. A bank is in use while it is active or any job in flight holds it. ``STATUS`` shows it idle otherwise. A write to a bank in use returns SLVERR and changes nothing. Reads are always allowed. The channel estimator has priority on the pseudo-inverse RAM. It reads it in one run per LS pass, the passes of its placement search included, and a run lasts L·(27 − L) cycles, 140 at most. A bus read of the pseudo-inverse is answered within 8 cycles after the run it meets ends, so it waits at most 148 cycles.
 
 .. list-table::
    :header-rows: 1
