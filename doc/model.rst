@@ -79,7 +79,7 @@ Conventions
 - Symbols have unit energy. GMSK symbols are ±1 (bit v gives 1 − 2v), 8PSK point p is exp(j2πp/8) and carries the bits of ``LABEL[p]``, first-sent bit first. Training symbols are ±1 for both modulations. A burst is rotated by π/2 (GMSK) or 3π/8 (8PSK) per symbol and shaped by the Laurent pulse.
 - Windows are sampled at two samples per symbol. Window sample ``nominal`` (2·``WINDOW[4:0]``) is the nominal burst start, half a sample later when ``half_sample`` is set.
 - Derotation multiplies window sample k by exp(−jθk/2), so sync, the estimator and the loader all use window sample 0 as phase reference.
-- Burst symbol n of T/2 phase p is window sample ``mid_start + p + 2(n − t0 − L + 1)``, where ``mid_start`` is the sync result and t\ :sub:`0` the first training symbol. Streams are numbered 2·antenna + phase.
+- Burst symbol n of T/2 phase p is window sample ``mid_start + p + 2(n − t0 − L + 1)``, where ``mid_start`` is that of the LS window the channel estimator chose and t\ :sub:`0` the first training symbol. Streams are numbered 2·antenna + phase.
 - The symbol-spaced burst buffer starts at burst symbol −16 (``ZPAD``) and has 180 entries. Samples outside the window are taken as zero.
 - Eb/N0 is per antenna. Noise of PSD N0 is white at 2 samples per symbol and then passes a 41-tap lowpass cut off at 130 kHz with unit passband gain (``noise="bank"``), so one T/2 phase sees the noise the front end leaves. The combiner's two-wave case uses white noise (``noise="white"``) and states the SNR per sample.
 
@@ -138,16 +138,18 @@ Receiver chain
 
 **Frame model.** Quarter symbol Q of a carrier is output sample Q/2. Slot g starts at 625g + ``frame_offset``, its window opens 4·``WINDOW[4:0]`` quarter symbols earlier, rounded down to a sample (the remainder is ``half_sample``), and holds 2·``WINDOW[15:8]`` samples. The strobe ending slot g is at quarter symbol 625g + ``GUARD`` + ``frame_offset``, on the output sample that covers it (the quarter symbol halved and rounded down), as the scheduler places it. It switches the gain to that of slot g + 1 and applies the estimates of burst g − 1. As in the scheduler, the channelizer's strobe falls on the output that covers the guard point less 24 quarter symbols and the NCO's on the one less 16, and each unit applies it from the bank frame after the one that made that output (output n of frame k stands between frames k − 2 and k − 1).
 
-**Sync.** Each of the two rotations is removed and every lag ℓ correlates window samples ``r0 + ℓ + 2i`` (i = 0 to 25) with the ±1 midamble, with ``r0 = nominal + 2 t0 − 18``, so lag 18 is a path at the nominal position. There are 33 + 2L − 1 lags (46 for L = 7), so every one of the 33 window starts has a whole window of 2L lags. Energy is summed over antennas. The best window metric over rotation, TSC and start decides all three (ties to GMSK, the lower TSC, the earlier start). The timing is the strongest single lag in that window, refined by a three-point parabola clamped to ±0.5, less 18 and half a sample when ``half_sample`` is set. ``mid_start`` is ``r0 + start + 2(L − 1)``.
+**Sync.** Each of the two rotations is removed and every lag ℓ correlates window samples ``r0 + ℓ + 2i`` (i = 0 to 25) with the ±1 midamble, with ``r0 = nominal + 2 t0 − 18``, so lag 18 is a path at the nominal position. There are 33 + 2L − 1 lags (46 for L = 7), so every one of the 33 window starts has a whole window of 2L lags. Energy is summed over antennas. The best window metric over rotation, TSC and start decides the rotation and TSC (ties to GMSK, then the lower TSC). The timing is the first strongest lag ℓ* of that pass, refined by a three-point parabola clamped to ±0.5, less 18 and half a sample when ``half_sample`` is set. Every start whose window of 2L lags holds ℓ* is a candidate LS window. ``mid_start`` is that of the first, ``r0 + start + 2(L − 1)``, and ``starts`` counts the candidates after it.
 
 - No burst: the best window energy is at most ``SYNC.noburst/4`` times the energy of the region's samples (96 per antenna from ``r0``), which is the sync unit's rule without its fixed-point scaling. At the reset ratio (32) the ratio of the two is about 22 for noise and 45 to 55 for a burst at Eb/N0 3 dB.
 - Ambiguous: the excess of the chosen pass over the noise floor and 3/16 of the peak lag energy, summed over the lags 7 symbols or more from the peak, reaches ``SYNC.ambiguity/512`` of the best excess window.
 
-In integer mode ``fixed.synchronize`` gives the sync unit's result bit for bit: the window is placed in a 512-sample buffer at address 0, and the unit testbench's model forms the lag energies, the decisions, ``mid_start`` and the timing code, and the integer no-burst rule replaces the one above.
+In integer mode ``fixed.synchronize`` gives the sync unit's result bit for bit: the window is placed in a 512-sample buffer at address 0, and the unit testbench's model forms the lag energies, the decisions, ``mid_start``, ``starts`` and the timing code, and the integer no-burst rule replaces the one above.
 
-**Channel estimator.** h = P·y per stream on training symbols L − 1 to 25. The residual covariance is EEᴴ/(27 − 2L), the noise floor its mean diagonal, the signal the mean tap energy per stream. SNR is signal over noise floor. C/I is signal over the mean magnitude of the same-phase cross-antenna terms (MON1: equal to SNR). The frequency error is the phase step between the correlations of the two halves of the observations with the reconstructed training signal, summed over streams, divided by 2π times the distance between the half centres.
+**Channel estimator.** With more than one candidate the estimator first chooses the LS window. Q(q) is the residual energy, summed over antennas, of the LS fit to the derotated samples ``mid_start + q + 2n`` (n = 0 to 26 − L), and candidate c has R(c) = Q(c) + Q(c + 1). The first candidate c* of least R(c) is taken, and the estimate is made at ``mid_start`` + c*. ``receiver.placed`` gives the sync result with that ``mid_start``, which every later stage is given.
 
-In integer mode ``fixed.estimate`` follows the channel estimator document: taps, residual, covariance and noise per stream are exact, and SNR (and MON1 C/I, which equals it) comes from the common decibel conversion, which is exact too. The angles of the half correlations and the magnitudes of the MON4 pairs come from ``fixed.cordic_vector``, which follows the channel estimator document's section on its CORDIC step by step, so the frequency error and the MON4 C/I are meant to be exact too. The result still carries the CORDIC's bound against the exact angle and magnitude (``freq_tol``, ``cir_tol``), and the top-level tests compare the MON4 C/I within it. They compare the frequency exactly on records whose carrier is still in step with the model. ``top_directed`` and ``top_random`` matched on all 14 and 271 such records, and ``mon4_directed``, ``mon4_rings``, ``mon4_reset``, ``mon4_interferer`` and ``mon4_ber`` on all 11, 12, 20, 15 and 88. The per-pass bound counts both angles (1 + 3,687/\|z\| steps each, plus one step) and, for the first three passes, twice, because a different step also moves the samples of the next pass. The noise field is then the selector's ``noise_db`` from the integer noise (MON4: the sum of the eight noise values shifted right by 3).
+h = P·y per stream on training symbols L − 1 to 25. The residual covariance is EEᴴ/(27 − 2L), the noise floor its mean diagonal, the signal the mean tap energy per stream. SNR is signal over noise floor. C/I is signal over the mean magnitude of the same-phase cross-antenna terms (MON1: equal to SNR). The frequency error is the phase step between the correlations of the two halves of the observations with the reconstructed training signal, summed over streams, divided by 2π times the distance between the half centres.
+
+In integer mode ``fixed.estimate`` follows the channel estimator document: the search's residual sums and choice, and the taps, residual, covariance and noise per stream are exact, and SNR (and MON1 C/I, which equals it) comes from the common decibel conversion, which is exact too. The angles of the half correlations and the magnitudes of the MON4 pairs come from ``fixed.cordic_vector``, which follows the channel estimator document's section on its CORDIC step by step, so the frequency error and the MON4 C/I are meant to be exact too. The result still carries the CORDIC's bound against the exact angle and magnitude (``freq_tol``, ``cir_tol``), and the top-level tests compare the MON4 C/I within it. They compare the frequency exactly on records whose carrier is still in step with the model. ``top_directed`` and ``top_random`` matched on all 14 and 271 such records, and ``mon4_directed``, ``mon4_rings``, ``mon4_reset``, ``mon4_interferer`` and ``mon4_ber`` on all 11, 12, 20, 15 and 88. The per-pass bound counts both angles (1 + 3,687/\|z\| steps each, plus one step) and, for the first three passes, twice, because a different step also moves the samples of the next pass. The noise field is then the selector's ``noise_db`` from the integer noise (MON4: the sum of the eight noise values shifted right by 3).
 
 **Loaded burst.** The combiner and the selector take the window with every sample outside the slot's guard strobes set to zero, as the loader does, so a neighbouring slot at its own gain stays out of the burst. Sync and the channel estimator see the whole window.
 
@@ -229,7 +231,7 @@ The command line writes files with fixed seeds:
    * - ``jobs.txt``
      - carrier, frame, slot, window samples, nominal, half_sample
    * - ``sync.txt``
-     - no burst, ambiguous, 8PSK, TSC, mid_start, timing (1/256 sample)
+     - no burst, ambiguous, 8PSK, TSC, mid_start (of the window the channel estimator chose), timing (1/256 sample)
    * - ``records.txt``
      - carrier, frame, slot, flags, TSC, 8PSK, gain, timing, freq_error, nco_freq, soft bits
    * - ``carriers.txt``
@@ -237,7 +239,7 @@ The command line writes files with fixed seeds:
 
 ``python3 -m pyrmodel.selftest`` checks the CORDIC against the points that the channel estimator document gives and against the common blocks' bounds on random inputs, then checks the chain end to end in double precision and prints the figures below. It exits 1 on a failure and ends with ``TEST PASSED`` on success. ``make test-model_selftest`` runs it as part of ``make test`` (about 25 s of processor time), with its log in ``build/tests/model_selftest``.
 
-At Eb/N0 40 dB every burst must be decoded without a bit error. A burst that sync takes for the wrong modulation or TSC is decoded again with the right ones, from sync's own placement and timing for that hypothesis, and must then be exact as well. Such a miss fails the run on the single path, where the detection target applies. On urban6 it is counted and printed, because blind detection on multipath is measured by the sync rate tests. The case that used to fail is one of these: a one-antenna GMSK burst on urban6 (TSC 1, 2.95 symbols early) that sync takes for TSC 3 at 40 dB, and that the channel estimator then finds empty. The unit's integer sync takes the same decision. With one antenna the noise floor under the lag energies is 69/64 of the region energy, and the static urban6 channel spreads its energy over so many lags that most of it stays under that floor, so a wrong TSC with two strong lags wins.
+At Eb/N0 40 dB every burst must be decoded without a bit error. A burst that sync takes for the wrong modulation or TSC is decoded again with the right ones, from sync's candidate windows and timing for that hypothesis and the channel estimator's choice among them, and must then be exact as well. Such a miss fails the run on the single path, where the detection target applies. On urban6 it is counted and printed, because blind detection on multipath is measured by the sync rate tests. The case that used to fail is one of these: a one-antenna GMSK burst on urban6 (TSC 1, 2.95 symbols early) that sync takes for TSC 3 at 40 dB, and that the channel estimator then finds empty. The unit's integer sync takes the same decision. With one antenna the noise floor under the lag energies is 69/64 of the region energy, and the static urban6 channel spreads its energy over so many lags that most of it stays under that floor, so a wrong TSC with two strong lags wins.
 
 Measured figures
 ----------------
@@ -368,5 +370,5 @@ Known weaknesses
 - The top level's frequency loop runs on the model's own estimates, so once one differs from the block's, that carrier's NCO phase and so its window samples drift from the block's by an LSB or two, and its later records can no longer be compared field by field.
 - The top level assumes that the back end keeps up. It makes no drop, takes no commits and no soft reset, and models no DMA ring. ``framing.region_drops`` gives the drops for given release times.
 - Blind TSC and modulation detection by the window metric is weak on multipath at Eb/N0 3 dB, because wrong hypotheses collect data correlation over 14 lags. The composite peak of a profile with close paths is also flat, so timing within half a sample is met on single path but not on every profile.
-- The window metric has a plateau on short channels, so the LS window can cut a tap at its edge. On the noise-free top level this limits the reported SNR of some bursts to about 18 dB.
+- The channel estimator takes the least of up to 2L residuals, so the residual noise of an empty window reads low and empty windows pass the presence decision slightly more often than with one fixed window.
 - The cubic Farrow at 400 kS/s has an interpolation error that varies with the fraction, which sets a noise floor near 30 dB on the top level.
