@@ -119,7 +119,7 @@ Jobs flow over valid/ready, one job per transfer, in order.
      - ``job_desc_t``
    * - sync
      - channel estimator
-     - ``job_desc_t``, ``sync_result_t``
+     - ``job_desc_t``, ``sync_result_t``, the count of candidate LS window starts after the first (``StartsW`` bits)
    * - channel estimator
      - selector or combiner
      - ``job_desc_t``, ``sync_result_t``, ``chan_result_t``
@@ -137,6 +137,8 @@ Jobs flow over valid/ready, one job per transfer, in order.
      - ``rec_word_t`` words, header first, ``last`` on the final word
 
 A no-burst job passes every stage without processing and still yields a record.
+
+The ``mid_start`` of the sync unit's result names the first candidate LS window. The channel estimator chooses one of the candidates and passes the sync result on with that window's ``mid_start``, which every later stage uses.
 
 Ping-pong buffers
 ~~~~~~~~~~~~~~~~~
@@ -270,7 +272,7 @@ A record is in step with the model when its gain equals the model's, neither the
      - Σ over the four passes of d · K[L] / 8 NCO words, with d = a\ :sub:`1` + a\ :sub:`2` + 1 steps for the last pass and twice that for the first three, where a is 1 + 3,687 / \|z\| for each angle. About 93,000 words (8.7 Hz) on a strong burst
      - the CORDIC angles are specified by their bound, the model takes the exact angle rounded to a step, and a different step also moves the samples that the next pass sees
 
-A record that is not in step sees samples that differ from the model's by an LSB or two, because a loop estimate that the CORDIC bound let differ has moved its NCO. The model's decisions can then be marginal, and its fields are compared with tolerances that cover a differing sample. For each such record the test also accepts any window start whose window metric is within 1/1.03 of the best, any lag within 1/1.05 of the window's strongest and the other T/2 phase where the two phases' tap energies are within 5 %. It accepts the other side of a decision that is within a factor of 1.1 of its threshold (detection, the sync unit's no-burst pre-screen, the channel estimator's region test, ambiguous) or, for the estimator's fit test, within a factor of 1.41 (1.5 dB, as the residual noise of such a record may move), of a low-quality decision within 1.5 dB, and of a clipped flag where the model counts 1 to 3 clipped samples.
+A record that is not in step sees samples that differ from the model's by an LSB or two, because a loop estimate that the CORDIC bound let differ has moved its NCO. The model's decisions can then be marginal, and its fields are compared with tolerances that cover a differing sample. For each such record the test also accepts any lag within 1/1.05 of the chosen pass's strongest as the peak, any candidate start of that peak whose LS residual is at most 1.05 times the least, and the other T/2 phase where the two phases' tap energies are within 5 %. It accepts the other side of a decision that is within a factor of 1.1 of its threshold (detection, the sync unit's no-burst pre-screen, the channel estimator's region test, ambiguous) or, for the estimator's fit test, within a factor of 1.41 (1.5 dB, as the residual noise of such a record may move), of a low-quality decision within 1.5 dB, and of a clipped flag where the model counts 1 to 3 clipped samples.
 
 .. list-table:: Record not in step, and fields that are never exact
    :header-rows: 1
