@@ -32,11 +32,11 @@ Unit tests
      - ``scheduler_{frame,aligned,backlog,commit,agc,mon1,reset,release_fault}``, ``scheduler_chain``, ``scheduler_chain4``
      - quarter-symbol slot starts, all carriers aligned without a drop (DR-9), a backlog that drops exactly what it counts, releases of no-burst jobs (DR-5), commits and ±100 quarter-symbol moves (DR-6, R2-5), strobes at quarter symbol 616 and power between strobes (R2-2, R2-6), release faults caught by the checker, the timestamp of every window from the bank frame of its first sample with the front end at the full input rate and with gaps (FRONT-R9)
    * - sync
-     - ``sync_derot``, ``sync_exact_{a4,a1}``, ``sync_corner_{a4,a1}``, ``sync_ratio_zero_a4``, ``sync_ratio_full_a1``, ``sync_rate_single_{a4,a1}``, ``sync_rate_multi_{a4,a1}``, ``sync_cochannel_{a4,a1}``, ``sync_target_{a4,a1}``, ``sync_cochannel_target_{a4,a1}``, ``sync_late5_{a4,a1}``, ``sync_reset_{a4,a1}``, ``sync_reset_a4_4state``, ``sync_cycles_a4``
-     - bit-exact decisions, every TSC and modulation, ±8-symbol edges, a late burst with a weak leading tap (R2-4), the detection target after the channel estimator's presence decision (DR-1, SYNC-11), at most 1 % of empty windows reported as bursts, the same-midamble interferer flagged, clean bursts and the detection target on the project's and a random midamble set not flagged, the LS window holding both late5 paths, cycle count
+     - ``sync_derot``, ``sync_exact_{a4,a1}``, ``sync_corner_{a4,a1}``, ``sync_ratio_zero_a4``, ``sync_ratio_full_a1``, ``sync_rate_single_{a4,a1}``, ``sync_rate_multi_{a4,a1}``, ``sync_cochannel_{a4,a1}``, ``sync_target_{a4,a1}``, ``sync_cochannel_target_{a4,a1}``, ``sync_late5_{a4,a1}``, ``sync_urban6_{a4,a1}``, ``sync_reset_{a4,a1}``, ``sync_reset_a4_4state``, ``sync_cycles_a4``
+     - bit-exact decisions, every TSC and modulation, ±8-symbol edges, a late burst with a weak leading tap (R2-4), the detection target after the channel estimator's presence decision (DR-1, SYNC-11), at most 1 % of empty windows reported as bursts, the same-midamble interferer flagged, clean bursts and the detection target on the project's and a random midamble set not flagged, the candidate LS window starts and ``mid_start`` of every job, the window that the channel estimator chooses holding both late5 paths and every urban6 path, cycle count
    * - chanest
-     - ``chanest_{mon4,mon1,release1,freq4,freq1,cir1,range4,range1,reset4,reset1,budget4}`` and a four-state run
-     - bit-exact taps, noise, covariance mantissas and exponent from a few LSB to full scale (CHANEST-6), the presence decision one below, at and one above either threshold, releases of jobs found empty meeting sync releases (SYNC-10), SNR and C/I within stated bounds, frequency at ±1 and ±5 kHz for L = 5 and 7 with the mean error inside the spread, one-antenna C/I with and without an interferer, cycle count against 4,000
+     - ``chanest_{mon4,mon1,release1,freq4,freq1,cir1,range4,range1,reset4,reset1,budget4}``, ``chanest_search{4,1}``, ``chanest_searchreset{4,1}``, ``chanest_searchbudget4`` and a four-state run
+     - bit-exact taps, noise, covariance mantissas and exponent from a few LSB to full scale (CHANEST-6), the presence decision one below, at and one above either threshold, releases of jobs found empty meeting sync releases (SYNC-10), SNR and C/I within stated bounds, frequency at ±1 and ±5 kHz for L = 5 and 7 with the mean error inside the spread, one-antenna C/I with and without an interferer, the placement search at every L and candidate count with the first, last, an odd and an even start chosen, exact ties of the residual, fetches across the end of the window buffer, saturated residuals, candidates on jobs that sync rejected or that are found empty, resets and soft resets inside the search (CHANEST-12 to CHANEST-21), cycle count against 4,000 with 14 candidates at L = 7
    * - selector
      - ``selector_{main,latency,reset,cycles,a4,free_anytime}`` and a four-state run
      - burst alignment and zeroing outside the guard strobes (R2-2), derotation, stream choice, release once per burst (DR-5), prefilter backpressure
@@ -158,10 +158,10 @@ The decisions that a commit waits for come once a frame, and the first one after
      - 
      - ``mon4_detect``, ``mon4_detect_random``
      - 
-   * - 8PSK at Es/N0 30 dB on a channel with a path 10 dB down 5 symbols ahead of the main one, the main path up to 8 symbols late, against the sent bits
-     - ``top_late5``
+   * - 8PSK at Es/N0 30 dB against the sent bits, on a channel with a path 10 dB down 5 symbols ahead of the main one (the main path up to 8 symbols late) and on urban6 (the main path from 4 symbols early to 7.5 late)
+     - ``top_late5``, ``top_urban6``
      - 
-     - ``mon4_late5``
+     - ``mon4_late5``, ``mon4_urban6``
      - 
    * - run from unknown state
      - ``top_directed_4state`` and every MON1 case but ``top_directed``, in the four-state simulator
@@ -186,7 +186,7 @@ Measured targets
    * - equalizer at most 3,000 cycles per 8PSK burst, for layouts whose longer half has at most 96 data symbols
      - ``equalizer_8psk``, ``equalizer_lopsided``
    * - every back-end stage at most 4,000 cycles per burst, and the combiner's first job into an empty stage at most 4,500
-     - ``sync_cycles_a4``, ``chanest_budget4``, ``selector_cycles``, ``combiner_flow``, ``prefilter_bursts``, ``demapper_8psk``
+     - ``sync_cycles_a4``, ``chanest_budget4``, ``chanest_searchbudget4``, ``selector_cycles``, ``combiner_flow``, ``prefilter_bursts``, ``demapper_8psk``
    * - all 280 timeslots sustained with no dropped burst
      - ``scheduler_aligned`` (scheduler alone), ``top_aligned`` and ``mon4_aligned``
    * - raw BER within 0.3 dB of the double-precision model, combiner SINR within 0.5 dB of Wiener
