@@ -58,7 +58,7 @@ Once a carrier's loops have left the model's, its samples differ from the model'
 
 When the block takes the other side of a marginal detection or no-burst decision, the rest of the record is not compared, except that a record flagged no burst must have no soft bits. The counts are printed.
 
-The window metric is flat across the starts whose window holds the whole channel, and at high SNR it often differs by less than 1% between them. The LS placement, and so the SNR, EVM, frequency estimate and decisions, depends on the start the block takes. For every start within 1/1.03 of the best, the generator runs the model's back end again from that start and writes its measurements. Where the two T/2 phases' tap energies are within 5% of each other, it also writes the measurements with the other phase selected. For each of these sets the timing may be that of any lag within 1/1.05 of the strongest lag of the window. A record must match one set in all of timing, carrier frequency, SNR, C/I, noise, EVM and training errors, and a record that matches no set fails. Up to eight sets are written per record.
+Samples an LSB or two apart can move the peak to another lag of nearly equal energy, or the LS window to another candidate start whose residual is close to the least, and the SNR, EVM, frequency estimate and decisions depend on the start the block takes. The generator therefore runs the model's back end again for every lag within 1/1.05 of the strongest lag of the chosen pass, taken as the peak with the channel estimator's search over its own candidate starts, and for every candidate start whose residual is at most 1.05 times the least, and writes the measurements of each. Where the two T/2 phases' tap energies are within 5% of each other, it also writes the measurements with the other phase selected. A record must match one set in all of timing, carrier frequency, SNR, C/I, noise, EVM and training errors, and a record that matches no set fails. Up to eight sets are written per record.
 
 Bits
 ----
@@ -193,6 +193,11 @@ The cases of ``make test`` run about one frame after their set-up. The runs of m
      - 1.0
      - 1701, 1702
      - Six carriers (5, 18, 31, 9, 22, 0) on bins 3, 8, 13, 18, 23 and 28, an 8PSK burst on the late5 profile in seven slots of eight, Es/N0 30 dB, the 0 dB path from +3 to +8 symbols after the slot start, ``AGC`` off at gain code 24, both table banks loaded, input at the front end's full rate (`Weak lead path`_).
+   * - ``top_urban6``
+     - test
+     - 1.0
+     - 1801, 1802
+     - The carriers, settings and checks of ``top_late5``, an 8PSK burst on the urban6 profile in seven slots of eight, Es/N0 30 dB, the 0 dB path from 4 symbols early to 7.5 symbols late (`Urban6 cases`_).
    * - ``top_agc``
      - regress
      - 1.6
@@ -249,6 +254,13 @@ The set-up is that of every case, with these values:
 Every slot but one a frame holds an 8PSK normal burst with random TSC and data, 2,771 rms at the 16-bit input (the sum of both paths), with complex white noise at Es/N0 30 dB. Each path has its own random phase, and both arrive from broadside, so the four MON4 antennas see the same channel. The 0 dB path lies 3, 5, 6.5, 7.5 or 8 symbols after the slot's nominal start, taken in turn from slot to slot, so the lead path lies between 2 symbols before and 3 symbols after it. The input runs at the front end's full rate for one frame, which gives 42 records, 36 of them bursts.
 
 Records are compared with the model as in every case. Apart from the model, the testbench scores the block's hard decisions (the signs of its soft bytes, a 0 counting as wrong) against the sent bits of every burst detected as sent, that is with the sent modulation and TSC and flagged neither no-burst nor ambiguous. 8PSK at Es/N0 30 dB has a symbol error rate far below 1e-6, so the case fails when such a burst has more than one wrong bit of its 348, and when fewer than 95 % of the bursts sent are detected as sent. A burst counts as sent when its record is required or has arrived. A ``FIGURE`` line gives the bursts sent and detected, the wrong bits and the worst burst with its carrier, frame number, slot, timing and SNR. The plan file carries these limits as ``expect burst_errors`` and ``expect detected_ppm``, and the second bank as ``both_banks``.
+
+Urban6 cases
+------------
+
+``top_urban6`` and ``mon4_urban6`` take the carriers, level, settings and checks of the late5 cases and send 8PSK over the urban6 profile, whose six paths span 5 symbols with the 0 dB path second. Each path has its own random phase. In MON4 each path arrives from its own direction (the profile's angle offsets), so the antennas see different channels.
+
+The 0 dB path lies 4 and 2 symbols before the slot's nominal start and 0, 2, 4, 6 and 7.5 symbols after it, in the seven slots that follow the empty one. It rises from slot to slot, so that a channel reaching 11.7 symbols late never runs into an early burst in the next slot. It starts no earlier than 4 symbols before the slot, because an 8PSK burst more than about 5 symbols early loses its first bits on any profile, which these cases are not about. The generator refuses the case unless enough required bursts lie at every position.
 
 Figures
 -------
@@ -465,6 +477,12 @@ The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned
      - the scene of ``top_late5`` on four antennas with the same channel on each, its six carriers on rings 0 to 3 in turn (`Weak lead path`_)
      - record checks, at most one wrong hard bit in a burst detected as sent, at least 95 % of the bursts detected as sent
      - fails, all 36 bursts detected as sent, 4 of them with 8 to 49 wrong bits, 150 wrong bits in 12,528 in block and model alike, worst carrier 9, frame 810, slot 4 (49 bits, timing 3,270/256 sample, SNR 9.27 dB), every record field by field as the model's, 883,904 cycles in the four-state simulator
+   * - ``mon4_urban6``
+     - test
+     - 1.0
+     - the scene of ``top_urban6`` on four antennas, each path from its own direction, the six carriers on rings 0 to 3 in turn (`Urban6 cases`_)
+     - as ``mon4_late5``
+     - none recorded
    * - ``mon4_detect_long``
      - regress
      - 4.1
