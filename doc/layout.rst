@@ -137,7 +137,7 @@ Each unit takes two proofs, each with a wall budget of ``PNR_EQUIV_BUDGET`` seco
 
 Only a proof that ends equivalent passes. An answer of "no answer" fails the unit. ``PNR_LAYOUT=0`` stops a run after synthesis and the first proof, so a netlist and its proof take minutes instead of a layout.
 
-Both proofs ended equivalent on every unit of the results table, within the budget of 3,600 s. Times are wall seconds on two cores of a shared, heavily loaded machine (three for the sync unit) and are given in the table.
+Both proofs ended equivalent on every unit of the results table, within the budget of 3,600 s. Times are wall seconds on two cores of a shared, heavily loaded machine (four for the channel estimator) and are given in the table.
 
 The whole combiner (498,399 cells) was also proved equal to its synthesized netlist at deaa12d, before the recursion change, in 1,850 s with a peak of 9.4 GB. Its layout had not finished, so its second proof has not been run. Its seven submodule units in the results table pass on their own.
 
@@ -156,12 +156,12 @@ Glue and large units
 
 ``pyr_rx_core`` holds no logic. It contains no process, and its continuous assignments only connect ports, split structures, tie unused outputs to constants or XOR unused inputs into signals that nothing reads. ``pyr_mon1_top`` and ``pyr_mon4_top`` are the same apart from the reset synchronizer (``pyr_rst_sync``, three flops), which is not laid out. Every port connection of the unit instances is a plain signal. We therefore lay out the units and not the glue.
 
-Units past 40,000 cells may be laid out by their submodules or at a reduced size. The NCO (55,259 cells), resampler, sync unit, scheduler, channel estimator (133,019), prefilter (102,742) and channelizer (118,642 at its default parameters) were laid out whole, each in under 20 minutes on two cores. The combiner (498,399 cells, 40 register files of 64x64) is laid out by its submodules: the recursion ``comb_rls``, the reference unit ``comb_ref``, the prefilter's solver ``dfe_solver`` (which the combiner instantiates as the prefilter does), the dot product engine ``comb_dot``, the recursion sequencer ``comb_seq``, the recombination ``comb_recomb`` and the input power ``comb_power``. A reduced size by parameter is not possible, because ``NumAnt`` sizes only the input buffer and the operand words, while the recursion and the reference unit follow ``MaxStreams`` of the package. One run of the whole combiner was stopped in detailed placement, after global placement alone had taken 13.6 minutes and 4.4 GB. The logic in ``pyr_combiner`` itself (the two job banks, the arbiter and the operand selection, some 30,000 cells, and the input buffer with 32 of the 40 register files) therefore has no layout, because the flow cannot keep submodules as black boxes.
+Units past 40,000 cells may be laid out by their submodules or at a reduced size. The NCO (55,259 cells), resampler, sync unit, scheduler, channel estimator (133,333), prefilter (102,742) and channelizer (118,642 at its default parameters) were laid out whole, each in under 20 minutes on two cores (four for the channel estimator). The combiner (498,399 cells, 40 register files of 64x64) is laid out by its submodules: the recursion ``comb_rls``, the reference unit ``comb_ref``, the prefilter's solver ``dfe_solver`` (which the combiner instantiates as the prefilter does), the dot product engine ``comb_dot``, the recursion sequencer ``comb_seq``, the recombination ``comb_recomb`` and the input power ``comb_power``. A reduced size by parameter is not possible, because ``NumAnt`` sizes only the input buffer and the operand words, while the recursion and the reference unit follow ``MaxStreams`` of the package. One run of the whole combiner was stopped in detailed placement, after global placement alone had taken 13.6 minutes and 4.4 GB. The logic in ``pyr_combiner`` itself (the two job banks, the arbiter and the operand selection, some 30,000 cells, and the input buffer with 32 of the 40 register files) therefore has no layout, because the flow cannot keep submodules as black boxes.
 
 Results
 -------
 
-Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured with ``make pnr-<unit>`` on two cores (``PNR_CORES=2``) of a shared, heavily loaded machine, the sync row on three (``PNR_CORES=3``), with the present constraints and settings and with both proofs. Cells are those of the synthesized netlist and of the routed one, and macros the memory macros that the netlist holds. Unrouted nets are signal nets left without wire. Slack is the worst slack in ps, and the total negative slack was 0 in every row. The equivalence column gives the wall time of the proof of the RTL against the synthesized netlist and of the synthesized netlist against the routed one. The RTL commit is the last commit that changed ``rtl/`` in the tree that was laid out.
+Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured with ``make pnr-<unit>`` on two cores (``PNR_CORES=2``) of a shared, heavily loaded machine, the chanest row on four (``PNR_CORES=4``), with the present constraints and settings and with both proofs. Cells are those of the synthesized netlist and of the routed one, and macros the memory macros that the netlist holds. Unrouted nets are signal nets left without wire. Slack is the worst slack in ps, and the total negative slack was 0 in every row. The equivalence column gives the wall time of the proof of the RTL against the synthesized netlist and of the synthesized netlist against the routed one. The RTL commit is the last commit that changed ``rtl/`` in the tree that was laid out.
 
 .. list-table::
    :header-rows: 1
@@ -311,30 +311,30 @@ Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured wit
      - 1e24dbd
      - pass, ``make pnr-nco``
    * - chanest
-     - 133,019
-     - 149,912
+     - 133,333
+     - 161,383
      - 0
      - 0
      - 0
-     - 477.7
-     - 51.8
-     - 835.2
-     - 12.3
-     - 154 s, 7 s
-     - 553a59a
+     - 478.0
+     - 45.3
+     - 782.6
+     - 9.7
+     - 94 s, 3 s
+     - 77d2091
      - pass, ``make pnr-chanest``
    * - sync
-     - 60,630
-     - 71,584
+     - 59,031
+     - 69,721
      - 16 RF 64x64
      - 0
      - 0
-     - 360.7
-     - 48.0
-     - 769.1
-     - 13.7
-     - 38 s, 6 s
-     - 8ed2795
+     - 367.3
+     - 52.2
+     - 780.6
+     - 12.8
+     - 73 s, 5 s
+     - 95bf5ff
      - pass, ``make pnr-sync``
    * - scheduler
      - 78,462
@@ -454,7 +454,7 @@ Figures are from ``build/pnr/<unit>/summary.txt``, and each row was measured wit
      - 553a59a
      - pass, ``make pnr-dfe_solver``
 
-Every unit of the table passes every check. The combiner as a whole is laid out by its seven submodule units (see `Glue and large units`_). The units laid out at 553a59a have the same RTL at 1e24dbd, whose changes touched only the NCO, resampler, scheduler and channelizer and the carrier word that they pass. Since 1e24dbd only the sync unit has changed, and it was laid out again at 8ed2795 with its new LS placement and far floor, so every row holds for the RTL at 8ed2795. Its latest path at WC is in the far floor's product (``u_decide.far_factor_q`` to ``far_product_low_q``). The whole run took 300 s, 247 s of it in the flow.
+Every unit of the table passes every check. The combiner as a whole is laid out by its seven submodule units (see `Glue and large units`_). The units laid out at 553a59a have the same RTL at 1e24dbd, whose changes touched only the NCO, resampler, scheduler and channelizer and the carrier word that they pass. Since 1e24dbd only the sync unit and the channel estimator have changed, together with the package constant of the candidate start count and the glue that passes the starts between them. The sync unit was laid out again at 95bf5ff and the channel estimator at 77d2091, whose RTL differs from 95bf5ff only in the estimator's search, so every row holds for the RTL at 77d2091. The sync unit's latest path at WC is in the far floor's product (``u_decide.far_factor_q[9]`` to ``far_product_high_q[39]``), and the channel estimator's in its adder tree (``u_sum.level2_im`` to ``u_sum.level3_im``). The sync run took 263 s, 179 s of it in the flow, and the channel estimator run 442 s, 331 s of it in the flow. Both ran side by side with the two build syntheses, on cores of their own.
 
 Gate-level simulation
 ---------------------
