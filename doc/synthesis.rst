@@ -14,7 +14,11 @@ We judge timing by the verdict that synthesis gives on its estimate of the layou
 Present figures
 ---------------
 
-The present tree (RTL 8ed2795) was synthesized with the port delays of the slow corner's range (302 to 332 ps of insertion delay, interface document, Clock and resets). MON1 came to 678,348 cells, 156,432 registers and 167,249 µm² and met the clock with 22 ps to spare. Its latest path is in the sync unit's far floor (``u_sync.u_decide.far_factor_q`` to ``far_product_low_q``, a carry chain of 34 full adders), and its worst input path is 628 ps clear. MON4 came to 1,179,257 cells, 220,744 registers and 358,821 µm² and met it with 61 ps to spare, its latest path inside the combiner's ``u_dot`` (``lane_q_s2`` to ``half_q_s3``) and its worst input path 583 ps clear. The MON4 report also lists a path of −3 ps inside the kept module ``pyr_comb_ref_lane`` (``acc_init`` to ``acc_q``), which was not traced. The columns below are earlier trees with the fast corner's range.
+The present tree (RTL 77d2091) was synthesized with the port delays of the slow corner's range (302 to 332 ps of insertion delay, interface document, Clock and resets). MON1 came to 678,905 cells, 156,675 registers and 167,402 µm² and met the clock with 106 ps to spare. Its latest path is in the sync unit's far floor (``u_sync.u_decide.far_factor_q`` to ``far_product_low_q``), and its worst input path is 801 ps clear. MON4 came to 1,175,899 cells, 221,266 registers and 358,602 µm² and met it with 57 ps to spare, its latest path inside the combiner's ``u_dot`` (``lane_q_s2`` to ``half_q_s3``) and its worst input path 544 ps clear. Both builds hold the same 237 macros as before. Each run took one thread, beside a layout and the other build's synthesis: MON1 132 s of CPU and 2.0 GB, MON4 214 s and 3.2 GB.
+
+The MON4 report also times the kept module ``pyr_comb_ref_lane`` on its own and lists a path of −6.8 ps there (``acc_init`` to ``acc_q``, a 39-bit carry chain behind the module input). In the reference unit that input is a select of ``load_q`` or ``vec_y_q`` by the lane's address. The path has not been traced in the flat netlist and is open with the designers.
+
+The tree before the estimator's last search change (RTL 95bf5ff) gave MON1 679,338 cells and 9 ps to spare on the same far-floor path, and MON4 1,176,039 cells and 64 ps (``u_rls.en_im_q`` to a partial product of ``u_rls.g_ge[7].u_ri``). Only the estimator's search differs between the two trees, so we put the 97 ps that the MON1 margin moved down to the draw of synthesis and not to the sync unit. The columns below are earlier trees with the fast corner's range.
 
 Each column is one ``make synth`` run. "Before" is the tree before the reset change described below, "after" the tree with it and with the registered demapper clear. For MON4 the column "gain shift" adds the gain shift of the combiner's recursion summed a stage earlier (see below), the column "narrowed" the combiner's words narrowed to its error budget (`Word lengths from the error budget`_), and the last column the work store read of the combiner's reference unit with registered selects (`Work store read of the reference unit`_), which is the present RTL.
 
