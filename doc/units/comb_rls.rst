@@ -219,7 +219,7 @@ The width of each word and its range:
 - **Weights, Q4.18 inside, Q4.16 at the port.** The weights carry x to z at the scale of x, so they are near 1 for the strongest stream and below 8 for any stream. A late step is about \|w\|/N·\|e\|/\|d\|, 10\ :sup:`−4`, and 2\ :sup:`−18` holds it to 4 %. At the port, rounding to 2\ :sup:`−16` adds about 10\ :sup:`−7` of the output noise.
 - **c and s, Q2.16, and λ\ :sup:`−1/2`, Q1.16.** \|c\| and \|s\| are at most λ\ :sup:`−1/2` < 2, and 16 fraction bits keep their rounding below that of the factor.
 
-The invariants hold in fixed point whatever the rounding. ℓ\ :sub:`j+1` is zero in row j because the entries above the diagonal are constant zero, so the diagonal of L'\ :sub:`j` is c\ :sub:`j` L\ :sub:`jj` and stays real. H\ :sub:`j+1` ≥ λ and H\ :sub:`j` < 2\ :sup:`18` give c\ :sub:`j` ≥ r\ :sub:`j` > 2\ :sup:`−9`, so the diagonal stays positive while L\ :sub:`jj` ≥ 2\ :sup:`−6`. Only a run of saturated inputs could push it lower. On the recursion's test bursts the model's fixed-point factor kept a smallest diagonal of 0.031 (516 LSB). H\ :sub:`0` ≥ λ holds after rounding because every term of the prefix sum is non-negative, so γ stays in (0, 1]. ``pyr_comb_rls_chk`` asserts ``rls_gamma_ok`` and ``rls_diag_ok`` on every update.
+The diagonal stays real in fixed point whatever the rounding. ℓ\ :sub:`j+1` is zero in row j because the entries above the diagonal are constant zero, so the diagonal of L'\ :sub:`j` is c\ :sub:`j` L\ :sub:`jj` and stays real. H\ :sub:`j+1` ≥ λ and H\ :sub:`j` < 2\ :sup:`18` give c\ :sub:`j` ≥ r\ :sub:`j` > 2\ :sup:`−9`, so the diagonal stays positive while L\ :sub:`jj` ≥ 2\ :sup:`−6`. A factor clipped at its Q6.14 ceiling can push it lower with no saturated input. A weakly excited direction that clips still feeds b, H and the rotations, so the factor no longer matches the inverse correlation, and a run of small cosines can drive a diagonal entry to zero. A zero diagonal stays zero for the rest of the burst, because the new diagonal is c\ :sub:`j` L\ :sub:`jj`. On the recursion's test bursts the model's fixed-point factor kept a smallest diagonal of 0.031 (516 LSB). H\ :sub:`0` ≥ λ holds after rounding because every term of the prefix sum is non-negative, so γ stays in (0, 1]. ``pyr_comb_rls_chk`` asserts ``rls_gamma_ok`` and ``rls_diag_ok`` on every update.
 
 The model's fixed-point recursion (``FixedQrRls`` in the reference model, used by ``combine`` when the receiver configuration has ``comb_fixed_point`` set) applies exactly these formats and roundings to the same prefix-sum recursion. It is written from this table, not from the RTL, and computes the roots and the rotation factors once, without the pipeline's intermediate roundings, so it is not bit-exact. ``dv/unit/comb_rls/fixed_figures.py`` runs each two-wave burst of the combiner document twice from the same generator state, once with the double-precision recursion and once with the fixed-point one. The combiner document gives its results: the mean loss changes by less than 0.001 dB in every cell and by at most 0.019 dB on one burst.
 
@@ -228,6 +228,7 @@ Limits
 
 - λ must be above 0.25. Smaller values overflow λ\ :sup:`−1/2` and the rotation factors.
 - A direction that the inputs never excite grows by λ\ :sup:`−1/2` per update and saturates the factor at 32 after enough updates with a small λ. The double-precision model has no such limit, and its fixed-point model saturates in the same way.
+- The diagonal is kept positive only while the factor stays below its ceiling. On a clean GMSK single-path burst of ``combiner_invariants`` at λ = 0.75 (0xC000) a weakly excited direction clips from update 8, a diagonal entry falls to 1 LSB, and c·L\ :sub:`jj` rounds to 0 at update 107. The factor also clips on that burst at 0xE000 and 0xE666, where the smallest diagonal is 4,687 LSB in the RTL and 846 LSB in the fixed-point model, and no bound keeps it off zero there.
 - Elements of x / 2\ :sup:`E` above about 8 in magnitude saturate b in the first update. This needs a single input far above the training power.
 - ``init_power`` of 0 is taken as 1.
 
