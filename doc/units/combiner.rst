@@ -529,7 +529,7 @@ We placed the lower end with ``make comb-rls-lambda-range``, which runs ``fixed_
      - 0.008
      - 0.019
 
-Every cell at 10 and 20 dB stays below 0.005 dB in the mean at every code, so the losses come from the 30 dB cells, where the noise no longer hides a saturated direction. 0xDC00 is the lowest code that held the budget. We chose 0xE000, the round value above it, which leaves one step of 0x400 and is the λ at which the recursion's own tests already drive a dead element (``comb_rls_random``) and the two-wave updates (``comb_rls_twowave``). At 0xE000 the excess is as small as at λ = 1 (0.019 dB on the worst burst in both). Note that double precision itself loses 1.6 to 4.9 dB against the Wiener solution there, so the SINR target is met only near λ = 1 and the reset value.
+Every cell at 10 and 20 dB stays below 0.005 dB in the mean at every code, so the losses come from the 30 dB cells, where the noise no longer hides a saturated direction. 0xDC00 is the lowest code that held the budget. We chose 0xE000, the round value above it, which leaves one step of 0x400 and is the λ at which the recursion's own tests already drive a dead element (``comb_rls_random``) and the two-wave updates (``comb_rls_twowave``). At 0xE000 the excess is as small as at λ = 1 (0.019 dB on the worst burst in both). Note that double precision itself loses 1.6 to 4.9 dB against the Wiener solution there, so the SINR target is met only near λ = 1 and the reset value. The factor can still clip on a clean burst at 0xE000, and no bound keeps its diagonal off zero there (recursion document, Limits).
 
 ``make test-combiner_lambda_low`` runs the two-wave case at 0xE000 through the combiner, 24 bursts a cell (seed 5205), with the recursion's checker, which asserts the invariants (``rls_gamma_ok``, ``rls_diag_ok``) on every update. It holds z, c and σ² to the model as ``combiner_two_wave`` does, and the RTL's mean SINR in every cell to at most 0.1 dB below the model's.
 
