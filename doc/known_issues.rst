@@ -13,26 +13,27 @@ Failing tests
    * - test
      - reason
    * - ``sync_rate_single_a1``
-     - One antenna on a single path, after the channel estimator's presence decision, reaches 99.0 % of 1,000 bursts at Eb/N0 3 dB in this test. With the sync testbench's random midamble sets (sidelobes at most 4 up to 14 symbols, cross-correlations at most 9) the long run of ``make sync-rates`` gives 19,860 of 20,000 (99.30 %, 95 % bounds 99.18 to 99.41 %, target 99.5 %), with 21 bursts found empty and 0.39 % of 20,000 empty windows reported as bursts, and 99.15 % at the ±8-symbol edges. The misses are GMSK bursts whose timing lands beyond half a sample. The sync unit's timing fit has a spread of 48.5/256 sample at one antenna, and no estimator from the channel estimator's LS taps did better (``make sync-timing-study``). Two reworks of the detection have not reached the target, so it is missed in this release.
+     - One antenna on a single path, after the channel estimator's presence decision, reaches 99.0 % of 1,000 bursts at Eb/N0 3 dB in this test. With the sync testbench's random midamble sets (sidelobes at most 4 up to 14 symbols, cross-correlations at most 9) the long run of ``make sync-rates`` gave 19,860 of 20,000 (99.30 %, 95 % bounds 99.18 to 99.41 %, target 99.5 %) at commit 5b0c1e0, before the channel estimator's placement search, with 21 bursts found empty and 99.15 % at the ±8-symbol edges. The misses are GMSK bursts whose timing lands beyond half a sample. The sync unit's timing fit has a spread of 48.5/256 sample at one antenna, and no estimator from the channel estimator's LS taps did better (``make sync-timing-study``). Two reworks of the detection have not reached the target, so it is missed in this release.
    * - ``sync_rate_multi_a4``
-     - Four antennas on the multipath profiles reach 99.75 to 100 % of 4,000 bursts each in ``make sync-rates`` (modulation and TSC, the same midamble sets), but urban6 reaches 98.78 % (95 % bounds 98.45 to 99.05 %), with 23 bursts found empty and 20 flagged ambiguous.
+     - Four antennas on the multipath profiles reach 99.75 to 100 % of 4,000 bursts each in ``make sync-rates`` (modulation and TSC, the same midamble sets), but urban6 reaches 98.78 % (95 % bounds 98.45 to 99.05 %), with 23 bursts found empty and 20 flagged ambiguous (commit 5b0c1e0, not run again with the placement search).
    * - ``sync_rate_multi_a1``
-     - One antenna on the multipath profiles reaches, in ``make sync-rates`` (4,000 bursts each, the same midamble sets), 93.88 % on two_path, 83.38 % on urban6, 94.30 % on weak_lead and 99.00 % on late5, mostly bursts found empty by the channel estimator (241, 641, 216 and 38).
+     - One antenna on the multipath profiles reaches 93.0 % on two_path, 81.3 % on urban6 and 92.6 % on weak_lead in this test, mostly bursts found empty by the channel estimator. ``make sync-rates`` (4,000 bursts each, the same midamble sets) gave 93.88 %, 83.38 %, 94.30 % and 99.00 % on late5 at commit 5b0c1e0, before the placement search, and has not been run since.
    * - ``sync_cochannel_a1``
-     - The same-midamble case with one antenna is flagged in 73.8 % of 800 pairs (target 99.5 %), because the two bursts' cross term hides the weaker peak, and 161 of the test's jobs are found empty by the channel estimator. The far floor that follows the chosen midamble's sidelobes raised it from 56.1 %, and ``sync_cochannel_target_a1`` holds it at 67.0 % or more.
+     - The same-midamble case with one antenna is flagged in 76.0 % of 800 pairs (target 99.5 %), because the two bursts' cross term hides the weaker peak. The far floor that follows the chosen midamble's sidelobes raised it from 56.1 %, and ``sync_cochannel_target_a1`` holds it at 67.0 % or more.
    * - ``sync_late5_a4``, ``sync_late5_a1``
-     - On late5 at Es/N0 30 dB (a −10 dB path 5 symbols before the 0 dB path) the LS window misses one lag before the lead path's noiseless peak or one after the main path's on 914 (four antennas) and 756 (one antenna) of 2,400 bursts, and leaves the lead path's peak itself out on 396 and 411. The lead path lies under the main path's correlation sidelobe at that delay and does not show in the lag energies (LS placement on a channel with a weak path, below).
+     - On late5 at Es/N0 30 dB (a −10 dB path 5 symbols before the 0 dB path) the test asks the LS window to hold one lag before the lead path's noiseless peak to one lag after the main path's. On 3 (four antennas) and 9 (one antenna) of 2,400 bursts the window that the channel estimator chooses holds the lead path's peak lag but gives the spare lag to the main path's far side. The estimator model makes the same choice, because the main path's skirt one symbol out (about −9.7 dB of the main path) leaves more residual than the lead path's skirt half a symbol before its peak (about −12.2 dB).
    * - ``top_late5``
-     - MON1, 8PSK on late5 at Es/N0 30 dB with the main path from +3 to +8 symbols: 404 of the 12,528 hard bits of the 36 bursts detected as sent are wrong (3.22 %), where the case allows at most 1 per burst. Every record equals the model's. The bursts whose window leaves the lead path out lose their bits, and with one antenna the frequency loop is also steered by estimates that the 7-tap fit biases on this channel (model, 80 dB, main path 3 to 8 symbols late: 62 Hz rms with the best LS placement, 0.2 Hz with 9 or 11 taps). The receiver has no phase tracking within a burst, so an NCO 200 Hz off loses the ends of both halves.
-   * - ``mon4_late5``
-     - MON4, the same case: 150 of 12,528 hard bits wrong (1.20 %) in 4 bursts. Every record equals the model's. The cause is the window of the row above.
+     - MON1, 8PSK on late5 at Es/N0 30 dB with the main path from +3 to +8 symbols: one of the 36 bursts detected as sent has 3 of its 348 bits wrong (3 of 12,528 in the case), where the case allows 1. Every record equals the model's. The frequency loop has drifted 55 Hz when that burst arrives (MON1 frequency estimate on late5, below), and with the frequency loop's gains at 0 the case has no wrong bit.
+   * - ``combiner_invariants``
+     - Job 33, a clean GMSK single-path burst with L = 4 at λ = 0xC000 (0.75, below the register's floor of 0xE000), fires the recursion's diagonal check 35 times, from update 107 to its last. The RTL follows the recursion document (Combiner diagonal at the factor's ceiling, below).
 
 Missed targets and weaknesses
 -----------------------------
 
 - **MON1 detection at the top level.** With the project's own eight midambles (aperiodic autocorrelation sidelobes up to 10 within 14 symbols, cross-correlations up to 17), ``make top-rates`` gets 2,095 of 2,106 bursts right on carriers without a neighbour bin (99.48 %, 95 % bounds 99.14 to 99.71 %), so the 99.5 % target is missed (earlier tree, before the per-antenna input FIFOs, which change nothing for one antenna in step). The model has the same figure on the same bursts. All 11 misses are GMSK bursts at one antenna (8 timing only, 2 found empty, 1 with modulation, TSC and timing wrong). Beside an equal-power neighbour 692 of 729 are right (94.92 %). A narrower prototype of the same length (120 kHz) raised that to 98.41 % in the model but raised the clear carriers' 8PSK BER at 10 dB from 1.23 % to 1.42 %, so the reference prototype was kept. ``make top-rates-mon4`` gets 862 of 862 on clear carriers (lower bound 99.65 %) and 298 of 298 beside a neighbour.
 - **Record check of the MON4 rates run.** ``make top-rates-mon4`` fails one check of 206,990: carrier 27, frame 31, slot 0, an 8PSK burst (TSC 6) with 10 training errors where the model has 0 (tolerance 2), EVM −5.9 dB against −9.75 dB and 131 bit errors against the model's 81. SNR, C/I, noise, timing and frequency error match exactly. The loaded samples have not been compared, so the cause is not known and the release has an unexplained record mismatch. ``make top-rates`` now passes every check (143,248 over 2,835 records), the earlier gain mismatch included.
-- **LS placement on a channel with a weak path.** A path weaker than the main path's own correlation sidelobe at its delay (about −8 dB for the project's midambles) does not show in the lag energies, so sync cannot tell on which side of the peak it lies. The placement keeps every lag that reaches the placement floor in the window and lets the plain window give the rest of the room to one side (sync document, Rules). In ``make sync-late5-study`` one antenna loses 1.90 % of the bits of 8PSK bursts at Es/N0 30 dB on late5 (a −10 dB path 5 symbols before the 0 dB path, main path from −0.5 to +5.5 symbols, 38 of 200 bursts in error), 2.18 % with the main path from +5 to +8 symbols and 1.35 % on urban6, where the best LS fit over every start loses none on late5 and 0.01 % on urban6. With four antennas no bit is wrong, but the estimated SNR falls to 7.9 dB. Keeping the better LS fit of two windows, one that ends one lag after the last lag at the floor and one that starts two lags before the first, loses 0.01 % and none on late5 and 0.66 % on urban6, and needs a second fit in the channel estimator. With the main path anywhere within ±8 symbols, a lead path before the correlator's first lag is outside the search region altogether. Bursts on this channel therefore still lose data in both builds (``top_late5``, ``mon4_late5``), after two placement rules. A window chosen by the LS fit would need a second fit per burst in the channel estimator, which is not built.
+- **LS window on long channels.** The channel estimator places the LS window at the start of least LS residual among every start that holds the strongest lag l* (sync document, Why these rules). A path that shares no window of 2L lags with l* is cut whatever the start, and with the main path near the ±8-symbol edges a lead path before the correlator's first lag is outside the search region altogether. Taking the least of up to 2L residuals reads an empty window's residual noise low, so more empty windows pass the presence decision. ``sync_rate_single_a1`` reports 0.70 % of its 4,000 empty windows as bursts (limit 1 %), and the model 0.67 % of 10,000 against 0.40 % with one window (``make sync-late5-study``).
+- **MON1 frequency estimate on late5.** With one antenna the 7-tap fit biases the per-burst frequency estimate on late5 (model, 80 dB, main path 3 to 8 symbols late: 62 Hz rms with the best LS window, 0.2 Hz with 9 or 11 taps). In ``top_late5`` the estimates reach 118 to 270 Hz on a carrier at 0 Hz. The receiver has no phase tracking within a burst, so an NCO some tens of hertz off costs bits at the ends of both halves.
 - **Same-midamble interferer closer than 7 symbols.** Below about 6.5 symbols it is not flagged ambiguous and shows only in the training errors and the EVM. From 6.5 symbols its main lobe reaches the first far lag and it is flagged on part of the pairs, which no bit-exact run has measured.
 - **Ambiguity limit and the loaded midambles.** The limit of 0.5 % of the detection target's bursts flagged ambiguous is met on sets whose far response is at most 0.20 of the peak (sync document, Ambiguity rule), which the project's own set meets at 0.188. Two sets of uniformly random sequences beyond it (0.258 and 0.273) stayed within the limit in the model, but no set outside the property is qualified and no test loads one. GMSK alone is flagged on 0.25 % (MON4) and 0.43 % (MON1) of the project set's target bursts in the model. Every figure holds for L = 7; a shorter window flags more at the same ratio and has not been measured.
 - **Same-midamble pairs with four antennas.** ``sync_cochannel_a4`` flags 797 of 800 pairs (99.6 %) on the testbench's set, one pair above its limit, which cannot tell 99.5 % from 99.2 %. On the project's set the model flags 97.9 % of 8,000 pairs (``make sync-ambiguity-study``), because all eight of its sequences have a sidelobe of 10 at 16 symbols where the far floor rises to about 0.26 of the peak, so the 99.5 % target is missed there.
@@ -41,6 +42,7 @@ Missed targets and weaknesses
 - **Combiner solver and job banks.** The combiner keeps its own DFE solver and both banks of the channel result in flops. The two solves overlap by about 1,000 cycles in every stage period, and a RAM for the banks would delay the reference of a first job, which has 16 of its 4,500 cycles to spare (combiner document, Solver and job banks).
 - **MON4 timing in the combiner's reference unit.** ``make synth SYNTH_TOP=pyr_mon4_top SYNTH_FLIST=rtl/mon4.f SYNTH_DIR=build/synth_mon4`` missed the clock by 221 ps from a lane address of the reference unit through its 108-to-1 work store read and the normalizing shift. The sequencer now registers each address decoded to a one-hot select, and the same run meets the clock with 78 ps to spare, with no path of the reference unit among the 20 it lists. The cycle counts did not change (393 for the reference, at most 3,892 per job in a stream and 4,419 to 4,484 for a first job into an empty stage, ``make test-comb_ref_cycles`` and ``make test-comb_stage``). The margin rests on one run, and MON4 has not been placed and routed.
 - **Combiner recursion near λ's lower limit.** The ``COMBINER`` register holds a write below 0xE000 (0.875) at 0xE000. Below about 0xDC00 unexcited directions saturate the factor and the fixed-point recursion departs from double precision (19.5 dB worst burst at 0xC800, 0.92 dB at 0xD800, ``make comb-rls-lambda-range``), and at 0xE000 it is within 0.02 dB (``combiner_lambda_low``).
+- **Combiner diagonal at the factor's ceiling.** A weakly excited direction grows by λ\ :sup:`−1/2` per update and clips at the Q6.14 ceiling of the factor (31.99994). The clipped entries still feed the rotations, so the factor departs from the inverse correlation and can drive a diagonal entry to zero with no saturated input, and a zero diagonal stays zero for the rest of the burst. On job 33 of ``combiner_invariants`` at λ = 0xC000 the factor clips from update 8 and c·L\ :sub:`jj` rounds to 0 at update 107. The same burst clips at 0xE000 and 0xE666 too (from updates 19 and 24, smallest diagonal 4,687 LSB in the RTL and 846 LSB in the fixed-point model) without reaching zero, and no bound keeps the diagonal off zero there. Four more integer bits of the factor (Q10.14) in the RTL and the model would mend it and are not built. At 0xE000 ``combiner_lambda_low`` passes, with its 8PSK cell at 10 dB 5.87 dB from the Wiener solution and the RTL within 0.01 dB of the model.
 - **Combiner with a strong interferer.** No combiner test has a co-channel interferer 10 dB or more above the desired signal, because sync locks onto the stronger burst in the generator.
 - **Detection under a stronger co-channel burst.** With a burst of random symbols from −40° at C/I −6 dB, sync takes the wrong TSC or modulation on 11 of 16 bursts in ``mon4_two_wave_agc`` and 8 of 15 in ``mon4_two_wave_fixed``, in the block and in the model alike, so those bursts are lost before the combiner. At C/I 0 dB it errs on 1 of 38. The requirements set no figure for detection under a stronger interferer.
 - **Interferer above the burst in the combiner model.** In the channel estimator's covariance study, with the interferer 6 dB above the burst, single bursts can lose up to 16 dB of SINR in the model's combiner whatever the form of the covariance (``dv/unit/combiner/cov_range_study.py``). The mean over a cell stays within the target but for the cell at −50 dBFS and SNR 20 dB (0.70 dB, one burst that both forms lose).
