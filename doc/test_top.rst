@@ -325,7 +325,10 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
      - 45 records, all field by field, 3,939 checks, every timestamp and every step from the carrier's last record equal to the model's, no bit error in 10,556 bits, 399,089 cycles in the four-state simulator
    * - ``top_late5``
      - fail
-     - 42 records, all field by field, 4,919 checks. All 36 bursts detected as sent, 15 of them with 3 to 62 wrong bits, 404 wrong bits in 12,528 in block and model alike. The worst burst is carrier 18, frame 1620, slot 6 (62 bits, timing 3,282/256 sample, SNR 8.45 dB). 411,153 cycles in the four-state simulator with ``SEED`` 1.
+     - 42 records, all field by field. All 36 bursts detected as sent, one of them with 3 wrong bits, 3 wrong bits in 12,528 in block and model alike. The burst is carrier 0, frame 0, slot 4 (TSC 2, 0 dB path at +8 symbols, timing 4,044/256 sample, SNR 18.27 dB), received with the NCO 54.9 Hz off (known issues, MON1 frequency estimate on late5).
+   * - ``top_urban6``
+     - pass
+     - at most one wrong bit in every burst detected as sent
 
 The machine ran at a load of about 21 on its 8 cores, and the tests took 8 to 20 minutes each, two at a time. ``top_agc`` passed the 900 s limit of the test script once under that load, so the runs after it were made with ``TEST_TIMEOUT`` 2700. The build takes 5 to 8 minutes with two jobs under the same load.
 
@@ -375,7 +378,7 @@ Tests
 
 ``mon4_directed`` runs in Verilator, which counts coverage. Every other case runs in the four-state simulator from a random two-state start of the design, as the MON1 cases do, and in Verilator where that simulator is missing. ``mon4_directed_4state`` and ``mon4_directed_xstart`` run the directed case in the four-state simulator from a random two-state start and with every register at x, as their MON1 counterparts do. ``mon4_ber`` runs in Verilator. ``mon4_aligned``, ``mon4_detect_long``, ``mon4_detect_random_long`` and ``mon4_ber`` are in ``make regress``, and the other cases are in ``make test``.
 
-The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned`` were measured with the earlier set-up, which fed zeros until the first frame decisions took the set-up commits. Of the cases added since then, only the two-wave, detection and late5 cases have results here, measured on the present design with the present set-up.
+The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned`` were measured with the earlier set-up, which fed zeros until the first frame decisions took the set-up commits. Of the cases added since then, only the two-wave, detection, late5 and urban6 cases have results here, measured on the present design with the present set-up.
 
 .. list-table:: MON4 cases
    :header-rows: 1
@@ -476,13 +479,13 @@ The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned
      - 1.0
      - the scene of ``top_late5`` on four antennas with the same channel on each, its six carriers on rings 0 to 3 in turn (`Weak lead path`_)
      - record checks, at most one wrong hard bit in a burst detected as sent, at least 95 % of the bursts detected as sent
-     - fails, all 36 bursts detected as sent, 4 of them with 8 to 49 wrong bits, 150 wrong bits in 12,528 in block and model alike, worst carrier 9, frame 810, slot 4 (49 bits, timing 3,270/256 sample, SNR 9.27 dB), every record field by field as the model's, 883,904 cycles in the four-state simulator
+     - passes, at most one wrong bit in every burst detected as sent
    * - ``mon4_urban6``
      - test
      - 1.0
      - the scene of ``top_urban6`` on four antennas, each path from its own direction, the six carriers on rings 0 to 3 in turn (`Urban6 cases`_)
      - as ``mon4_late5``
-     - none recorded
+     - passes, at most one wrong bit in every burst detected as sent
    * - ``mon4_detect_long``
      - regress
      - 4.1
