@@ -15,7 +15,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - DR-1
      - Timing taken from a channel-wide energy window lands anywhere on the 4 to 5 symbol plateau of a single-path burst, so only about 1 burst in 5 to 11 is within half a sample at Eb/N0 3 dB.
      - high
-     - The window metric picks only the rotation, TSC and LS placement. Timing is the strongest single-lag energy inside that window, refined by a parabola through the log energies of the peak and its neighbours.
+     - The window metric picks only the rotation and TSC. Timing is the strongest single-lag energy of that pass, refined by a parabola through the log energies of the peak and its neighbours.
      - ``sync_rate_*`` and ``make sync-rates`` (unit), ``make top-rates`` (MON1). The target is met with four antennas on a single path and missed with one antenna, see the known issues.
    * - DR-2
      - A combiner trained on 20 midamble snapshots for 8 weights stays about 2 dB from the Wiener solution, and the decision-directed halves reach 0.5 dB only near their ends.
@@ -247,6 +247,56 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - low
      - No design change. The reference unit's model is the double-precision ``reference_channel``, and the unit is held to it within 0.4 % of \|h\ :sub:`ref`\| plus 1 LSB per tap, as its document states.
      - ``comb_ref_range`` (``cov_exp`` 0 to 19), ``comb_ref_main`` (any ``cov_exp``)
+   * - CHANEST-12
+     - The sync unit takes L = 7 and finds l* = 20, so it sends ``starts`` = 13. An estimator that took L = 1 for the same job would fetch 66 samples and read sample RAM rows up to 32 against a depth of 27.
+     - medium
+     - No design change. Both units take L from the job's table bank, which refuses writes from the window's opening until its record is done, so they cannot see different values. As a guard, the bound checkers of both units assert ``starts`` ≤ 2L − 1 on every job.
+     - ``pyr_chanest_chk.a_starts_range`` and ``pyr_sync_chk.a_out_starts`` in every ``chanest_*`` and ``sync_*`` test, ``regs_mon1``, ``regs_mon4`` (writes to a bank in use refused)
+   * - CHANEST-13
+     - For even C the fetch of 2N + 2⌊C/2⌋ samples reads one sample that only Q(C + 1) uses. At L = 7 and l* = 34 (C = 12) it is the 52nd sample, past the lag region of the last start.
+     - low
+     - Kept, so that every RAM row a pass reads is written by the job's own fetch. The sample lies inside the 512-sample window, which holds the whole capture window. Q(C + 1) is formed and discarded.
+     - ``chanest_search4``, ``chanest_search1`` (every L and candidate count, fetches across the end of the window buffer)
+   * - CHANEST-14
+     - The derotation of a search sample was not given. Had it depended on the stream's T/2 phase or on ``mid_start`` + c*, R(c*) would differ from the job's own residual by a rounding, and a bit-exact model could not follow near ties.
+     - low
+     - Stated: every fetched sample is derotated with its window address as the derotator's index. The search and the job read the same RAM contents, so R(c*) is the job's residual energy bit for bit.
+     - ``chanest_search4``, ``chanest_search1`` (the chosen ``mid_start`` and the taps exact against the model, exact ties of R(c))
+   * - CHANEST-15
+     - c* was not defined where no search runs. A design that kept c* = 13 from one job would place a following job with C = 1 (l* = 45) 13 lags past its only start.
+     - low
+     - Stated: with C = 1 and for a no-burst job c* is 0 and the output ``mid_start`` is the input's. c* and the running minimum are set on every job, the minimum loaded with R(0).
+     - ``chanest_search4``, ``chanest_search1``, ``chanest_searchreset4``, ``chanest_searchreset1`` (jobs with C = 1, and no-burst jobs with candidates)
+   * - CHANEST-16
+     - A reset or soft reset in the middle of a search was not covered, neither what is cleared nor whether the job yields a result.
+     - low
+     - As for every other phase of a job: the job is discarded with no output and no loop estimate, and every search register returns to idle. ``sync_est_job_starts`` is a job payload under the same rules as the descriptor and the sync result.
+     - ``chanest_searchreset4``, ``chanest_searchreset1`` (resets and soft resets inside the search passes)
+   * - CHANEST-17
+     - No width was given for the residual sums. With e saturated to 16 bits, ρ needs 36 bits, Q 38 and R 39 in MON4 (R 37 in MON1).
+     - low
+     - Stated: exact unsigned sums of those widths and an unsigned compare. Only a strictly smaller R(c) replaces the minimum, so ties keep the earlier start.
+     - ``chanest_search4``, ``chanest_search1`` (saturated residuals)
+   * - CHANEST-18
+     - The search reads the pseudo-inverse in up to 8 runs over about 1,400 cycles before the job's own passes. A table rewrite between them could choose c* with one table and fit the taps with another.
+     - low
+     - None needed: the bank is held for the job's life and refuses writes, so the search and the job read the same pseudo-inverse and midamble.
+     - ``regs_mon1``, ``regs_mon4``
+   * - CHANEST-19
+     - It was not said whether a search pass waits for the whole fetch, and the stated cost of the search (1,430 cycles) leaves out the 14 extra reads, about 56 cycles with the memory ready 25 % of cycles.
+     - low
+     - A pass may start once the rows it reads are written, and the design may wait for the whole fetch. The cycle counts are taken from the job's transfer to its first output cycle and include the fetch.
+     - ``chanest_searchbudget4`` (L = 7, 14 candidates, memory ready 25 % of cycles, latency 8: 2,685 cycles at most)
+   * - CHANEST-20
+     - The sync result now carries the ``mid_start`` of the first candidate, and only the selector, combiner and demapper were named as taking the chosen one. A prefilter or equalizer that took sync's would read the burst from the wrong start.
+     - low
+     - Stated: every unit after the channel estimator takes ``mid_start`` from the estimator's output sync result. No record field reports a window position, and the record's timing stays the sync unit's, from l*.
+     - ``sync_late5_*`` and ``sync_urban6_*`` (the estimator's ``mid_start`` against the channel), ``top_late5``, ``top_urban6``, ``mon4_late5``, ``mon4_urban6``
+   * - CHANEST-21
+     - For even C the last search pass also yields R(C), whose start s_lo + C is no candidate and can lie past 46 − D.
+     - low
+     - The choice runs over 0 ≤ c < C only. The tests must reach even C with s_hi = 46 − D, odd c*, c* = 0, c* = C − 1, C = 1 and C = 2L.
+     - ``chanest_search4``, ``chanest_search1`` (the first, last, an odd and an even start chosen, every L and candidate count)
    * - SYNC-1
      - On multipath, bursts flagged no-burst were counted as having the right modulation and TSC.
      - high
@@ -380,13 +430,23 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - SYNC-27
      - A single path whose own correlation sidelobes reach the placement floor more than D − 1 lags from its first lag at the floor falls back to the plain window, which can leave out a lag at the floor, where the text said every such lag is kept.
      - low
-     - Wording: the text says where the rule falls back. The rule is unchanged.
+     - No longer applies. The sync unit has no placement floor, and the channel estimator places the LS window at the start of least residual among every start that holds l*.
      - ``make sync-late5-study``
    * - SYNC-28
      - On an all-zero window every M(r, t) is 0, and a strictly-greater compare against a best register that starts at 0 would keep no pass, so the result could carry the previous job's TSC and timing.
      - low
      - The first pass of a job always loads the best, and the first lag of a pass always loads the pass's largest lag energy and its lag.
      - ``sync_exact_a4``, ``sync_exact_a1`` (all-zero windows)
+   * - SYNC-29
+     - The placement study ran 8PSK at Es/N0 30 dB only, at one L, with no carrier offset and no interferer, and gave the empty-window rate at one noise level. Taking the least of up to 14 residuals also biases the residual noise, and so SNR, C/I and the presence decision.
+     - low
+     - No design change. The study ran at L = 7. The estimator testbench covers L = 1 to 7, and the top-level cases run with the loops closed. With the search ``sync_rate_single_a1`` reports 0.70 % of 4,000 empty windows as bursts (limit 1 %).
+     - ``make sync-late5-study``, ``sync_rate_single_a1`` (empty windows), ``sync_cochannel_*``, ``combiner_two_wave``, ``mon4_two_wave_agc``, ``mon4_two_wave_fixed``
+   * - SYNC-30
+     - Detection at Eb/N0 3 dB on the fading multipath profiles with one antenna stays far below 99.5 % (two_path 83.5 %, urban6 83.0 % in the placement study).
+     - low
+     - Outside this change. The target is judged on the static single path, and the multipath figures stand in the known-issues list.
+     - ``sync_rate_multi_a1``, ``make sync-rates``
    * - COMB-1
      - A recursion load of 2P scales with the interferer's power, so a strong interferer swamps the nulling (model: 11 dB from Wiener with the interferer 20 dB above the desired signal at SNR 20 dB).
      - high
