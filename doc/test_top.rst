@@ -328,7 +328,7 @@ Each test was run on the MON1 top as integrated at the time of writing, with ``S
      - 42 records, all field by field. All 36 bursts detected as sent, one of them with 3 wrong bits, 3 wrong bits in 12,528 in block and model alike. The burst is carrier 0, frame 0, slot 4 (TSC 2, 0 dB path at +8 symbols, timing 4,044/256 sample, SNR 18.27 dB), received with the NCO 54.9 Hz off (known issues, MON1 frequency estimate on late5).
    * - ``top_urban6``
      - pass
-     - at most one wrong bit in every burst detected as sent
+     - 1 wrong bit in the bursts detected as sent
 
 The machine ran at a load of about 21 on its 8 cores, and the tests took 8 to 20 minutes each, two at a time. ``top_agc`` passed the 900 s limit of the test script once under that load, so the runs after it were made with ``TEST_TIMEOUT`` 2700. The build takes 5 to 8 minutes with two jobs under the same load.
 
@@ -479,13 +479,13 @@ The results given for ``mon4_directed`` to ``mon4_stall`` and for ``mon4_aligned
      - 1.0
      - the scene of ``top_late5`` on four antennas with the same channel on each, its six carriers on rings 0 to 3 in turn (`Weak lead path`_)
      - record checks, at most one wrong hard bit in a burst detected as sent, at least 95 % of the bursts detected as sent
-     - passes, at most one wrong bit in every burst detected as sent
+     - passes, no wrong bit
    * - ``mon4_urban6``
      - test
      - 1.0
      - the scene of ``top_urban6`` on four antennas, each path from its own direction, the six carriers on rings 0 to 3 in turn (`Urban6 cases`_)
      - as ``mon4_late5``
-     - passes, at most one wrong bit in every burst detected as sent
+     - passes, 1 wrong bit
    * - ``mon4_detect_long``
      - regress
      - 4.1
