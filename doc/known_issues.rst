@@ -34,6 +34,8 @@ Missed targets and weaknesses
 - **Record check of the MON4 rates run.** ``make top-rates-mon4`` fails one check of 206,990: carrier 27, frame 31, slot 0, an 8PSK burst (TSC 6) with 10 training errors where the model has 0 (tolerance 2), EVM −5.9 dB against −9.75 dB and 131 bit errors against the model's 81. SNR, C/I, noise, timing and frequency error match exactly. The loaded samples have not been compared, so the cause is not known and the release has an unexplained record mismatch. ``make top-rates`` now passes every check (143,248 over 2,835 records), the earlier gain mismatch included.
 - **LS window on long channels.** The channel estimator places the LS window at the start of least LS residual among every start that holds the strongest lag l* (sync document, Why these rules). A path that shares no window of 2L lags with l* is cut whatever the start, and with the main path near the ±8-symbol edges a lead path before the correlator's first lag is outside the search region altogether. Taking the least of up to 2L residuals reads an empty window's residual noise low, so more empty windows pass the presence decision. ``sync_rate_single_a1`` reports 0.70 % of its 4,000 empty windows as bursts (limit 1 %), and the model 0.67 % of 10,000 against 0.40 % with one window (``make sync-late5-study``).
 - **MON1 frequency estimate on late5.** With one antenna the 7-tap fit biases the per-burst frequency estimate on late5 (model, 80 dB, main path 3 to 8 symbols late: 62 Hz rms with the best LS window, 0.2 Hz with 9 or 11 taps). In ``top_late5`` the estimates reach 118 to 270 Hz on a carrier at 0 Hz. The receiver has no phase tracking within a burst, so an NCO some tens of hertz off costs bits at the ends of both halves.
+- **Early 8PSK bursts.** In the model an 8PSK burst whose main path lies more than about 5 symbols before the slot's nominal start loses its first bits on any profile, single path with the loops off included (errors at −6, −7 and −8 symbols, none from −5). The cause has not been looked for. It limits 8PSK within the ±8-symbol search, and the urban6 cases start at −4 symbols because of it.
+- **Record alternatives.** No record of the top-level late5 and urban6 cases needed an alternative measurement set, so the 5 % residual margin of the record checks was not exercised there.
 - **Same-midamble interferer closer than 7 symbols.** Below about 6.5 symbols it is not flagged ambiguous and shows only in the training errors and the EVM. From 6.5 symbols its main lobe reaches the first far lag and it is flagged on part of the pairs, which no bit-exact run has measured.
 - **Ambiguity limit and the loaded midambles.** The limit of 0.5 % of the detection target's bursts flagged ambiguous is met on sets whose far response is at most 0.20 of the peak (sync document, Ambiguity rule), which the project's own set meets at 0.188. Two sets of uniformly random sequences beyond it (0.258 and 0.273) stayed within the limit in the model, but no set outside the property is qualified and no test loads one. GMSK alone is flagged on 0.25 % (MON4) and 0.43 % (MON1) of the project set's target bursts in the model. Every figure holds for L = 7; a shorter window flags more at the same ratio and has not been measured.
 - **Same-midamble pairs with four antennas.** ``sync_cochannel_a4`` flags 797 of 800 pairs (99.6 %) on the testbench's set, one pair above its limit, which cannot tell 99.5 % from 99.2 %. On the project's set the model flags 97.9 % of 8,000 pairs (``make sync-ambiguity-study``), because all eight of its sequences have a sidelobe of 10 at 16 symbols where the far floor rises to about 0.26 of the peak, so the 99.5 % target is missed there.
