@@ -13,11 +13,11 @@ Failing tests
    * - test
      - reason
    * - ``sync_rate_single_a1``
-     - One antenna on a single path, after the channel estimator's presence decision, reaches 99.0 % of 1,000 bursts at Eb/N0 3 dB in this test. With the sync testbench's random midamble sets (sidelobes at most 4 up to 14 symbols, cross-correlations at most 9) the long run of ``make sync-rates`` gave 19,860 of 20,000 (99.30 %, 95 % bounds 99.18 to 99.41 %, target 99.5 %) at commit 5b0c1e0, before the channel estimator's placement search, with 21 bursts found empty and 99.15 % at the ±8-symbol edges. The misses are GMSK bursts whose timing lands beyond half a sample. The sync unit's timing fit has a spread of 48.5/256 sample at one antenna, and no estimator from the channel estimator's LS taps did better (``make sync-timing-study``). Two reworks of the detection have not reached the target, so it is missed in this release.
+     - One antenna on a single path, after the channel estimator's presence decision, misses 99.5 % at Eb/N0 3 dB in this test (99.0 % of 1,000 bursts at RTL 8ed2795). With the sync testbench's random midamble sets (sidelobes at most 4 up to 14 symbols, cross-correlations at most 9) the long run of ``make sync-rates`` gives 19,868 of 20,000 (99.34 %, 95 % bounds 99.22 to 99.44 %, target 99.5 %), and 99.75 % near the ±8-symbol edges. The misses are GMSK bursts whose timing lands beyond half a sample. The sync unit's timing fit has a spread of 48.5/256 sample at one antenna, and no estimator from the channel estimator's LS taps did better (``make sync-timing-study``). Two reworks of the detection have not reached the target, so it is missed in this release.
    * - ``sync_rate_multi_a4``
-     - Four antennas on the multipath profiles reach 99.75 to 100 % of 4,000 bursts each in ``make sync-rates`` (modulation and TSC, the same midamble sets), but urban6 reaches 98.78 % (95 % bounds 98.45 to 99.05 %), with 23 bursts found empty and 20 flagged ambiguous (commit 5b0c1e0, not run again with the placement search).
+     - Four antennas on the multipath profiles reach 99.75 to 100 % of 4,000 bursts each in ``make sync-rates`` (modulation and TSC, the same midamble sets), but urban6 reaches 98.78 % (95 % bounds 98.45 to 99.05 %).
    * - ``sync_rate_multi_a1``
-     - One antenna on the multipath profiles reaches 93.0 % on two_path, 81.3 % on urban6 and 92.6 % on weak_lead in this test, mostly bursts found empty by the channel estimator. ``make sync-rates`` (4,000 bursts each, the same midamble sets) gave 93.88 %, 83.38 %, 94.30 % and 99.00 % on late5 at commit 5b0c1e0, before the placement search, and has not been run since.
+     - One antenna on the multipath profiles reaches 93.0 % on two_path, 81.3 % on urban6 and 92.6 % on weak_lead in this test, mostly bursts found empty by the channel estimator. ``make sync-rates`` (4,000 bursts each, the same midamble sets) gives 95.05 %, 84.35 %, 95.43 % and 99.30 % on late5.
    * - ``sync_cochannel_a1``
      - The same-midamble case with one antenna is flagged in 76.0 % of 800 pairs (target 99.5 %), because the two bursts' cross term hides the weaker peak. The far floor that follows the chosen midamble's sidelobes raised it from 56.1 %, and ``sync_cochannel_target_a1`` holds it at 67.0 % or more.
    * - ``sync_late5_a4``, ``sync_late5_a1``
@@ -32,7 +32,7 @@ Missed targets and weaknesses
 
 - **MON1 detection at the top level.** With the project's own eight midambles (aperiodic autocorrelation sidelobes up to 10 within 14 symbols, cross-correlations up to 17), ``make top-rates`` gets 2,095 of 2,106 bursts right on carriers without a neighbour bin (99.48 %, 95 % bounds 99.14 to 99.71 %), so the 99.5 % target is missed (earlier tree, before the per-antenna input FIFOs, which change nothing for one antenna in step). The model has the same figure on the same bursts. All 11 misses are GMSK bursts at one antenna (8 timing only, 2 found empty, 1 with modulation, TSC and timing wrong). Beside an equal-power neighbour 692 of 729 are right (94.92 %). A narrower prototype of the same length (120 kHz) raised that to 98.41 % in the model but raised the clear carriers' 8PSK BER at 10 dB from 1.23 % to 1.42 %, so the reference prototype was kept. ``make top-rates-mon4`` gets 862 of 862 on clear carriers (lower bound 99.65 %) and 298 of 298 beside a neighbour.
 - **Record check of the MON4 rates run.** ``make top-rates-mon4`` fails one check of 206,990: carrier 27, frame 31, slot 0, an 8PSK burst (TSC 6) with 10 training errors where the model has 0 (tolerance 2), EVM −5.9 dB against −9.75 dB and 131 bit errors against the model's 81. SNR, C/I, noise, timing and frequency error match exactly. The loaded samples have not been compared, so the cause is not known and the release has an unexplained record mismatch. ``make top-rates`` now passes every check (143,248 over 2,835 records), the earlier gain mismatch included.
-- **LS window on long channels.** The channel estimator places the LS window at the start of least LS residual among every start that holds the strongest lag l* (sync document, Why these rules). A path that shares no window of 2L lags with l* is cut whatever the start, and with the main path near the ±8-symbol edges a lead path before the correlator's first lag is outside the search region altogether. Taking the least of up to 2L residuals reads an empty window's residual noise low, so more empty windows pass the presence decision. ``sync_rate_single_a1`` reports 0.70 % of its 4,000 empty windows as bursts (limit 1 %), and the model 0.67 % of 10,000 against 0.40 % with one window (``make sync-late5-study``).
+- **LS window on long channels.** The channel estimator places the LS window at the start of least LS residual among every start that holds the strongest lag l* (sync document, Why these rules). A path that shares no window of 2L lags with l* is cut whatever the start, and with the main path near the ±8-symbol edges a lead path before the correlator's first lag is outside the search region altogether. Taking the least of up to 2L residuals reads an empty window's residual noise low, so more empty windows pass the presence decision. One antenna reports 0.57 % of 20,000 empty windows as bursts in ``make sync-rates`` and 0.70 % of 4,000 in ``sync_rate_single_a1`` (limit 1 %), and the model 0.67 % of 10,000 against 0.40 % with one window (``make sync-late5-study``).
 - **MON1 frequency estimate on late5.** With one antenna the 7-tap fit biases the per-burst frequency estimate on late5 (model, 80 dB, main path 3 to 8 symbols late: 62 Hz rms with the best LS window, 0.2 Hz with 9 or 11 taps). In ``top_late5`` the estimates reach 118 to 270 Hz on a carrier at 0 Hz. The receiver has no phase tracking within a burst, so an NCO some tens of hertz off costs bits at the ends of both halves.
 - **Early 8PSK bursts.** In the model an 8PSK burst whose main path lies more than about 5 symbols before the slot's nominal start loses its first bits on any profile, single path with the loops off included (errors at −6, −7 and −8 symbols, none from −5). The cause has not been looked for. It limits 8PSK within the ±8-symbol search, and the urban6 cases start at −4 symbols because of it.
 - **Record alternatives.** No record of the top-level late5 and urban6 cases needed an alternative measurement set, so the 5 % residual margin of the record checks was not exercised there.
@@ -74,12 +74,12 @@ Missed targets and weaknesses
 - **Test time limits on a loaded machine.** Every top-level case ends on its own cycle budget, and the wall-clock limits (1,800 s in ``make test``, 3,600 s in ``make regress``) only catch a simulator that hangs. The unit tests keep the 900 s limit, and two formal proofs needed more than their 600 s on a machine at a load of about 40.
 - **Formal sizes and progress.** The DMA ring proof runs on two rings of two slots and the dispatch proof on two carriers. Larger rings, rings 2 and 3, and 35 carriers at dispatch rest on the unit tests. The proofs are safety properties, so that a queued job or record eventually leaves rests on simulation. The DMA cover run takes about 4 minutes and is outside the formal stage (``make formal-dma_rings-cover``).
 - **Dispatch checker in simulation.** It has not been seen failing on a deliberate bug in simulation, because the scheduler's own checker fires first.
-- **Timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 22 ps to spare (latest path in the sync unit's far-floor product, 77 ps before that floor) and MON4 with 61 ps, both with the slow corner's port range (``make synth`` at RTL 8ed2795). The MON4 run also lists a path of −3 ps inside the kept module ``pyr_comb_ref_lane`` (``acc_init`` to ``acc_q``) while its verdict is met. The path was not traced, and the reference unit laid out alone meets setup at WC by 387.9 ps. Synthesis draws its cells anew on any change of the text. Neither build has been placed and routed whole.
+- **Timing margin.** MON1 meets 2,778 ps at the slow corner by the synthesis estimate of the layout with 106 ps to spare and MON4 with 57 ps, both with the slow corner's port range (``make synth`` on this tree). A MON4 run at RTL 95bf5ff (met by 64 ps) listed a path of −6.8 ps inside the kept module ``pyr_comb_ref_lane`` (``acc_init`` to ``acc_q``, a 39-bit carry chain from the port) while its verdict was met. The path was not traced, and the reference unit laid out alone meets setup at WC by 387.9 ps. Synthesis draws its cells anew on any change of the text. Neither build has been placed and routed whole.
 
 Not yet built or not yet measured
 ---------------------------------
 
 - **Layout of the whole combiner.** The combiner is laid out by its seven submodule units. The logic of ``pyr_combiner`` outside them (job banks, arbiter, operand selection and the input buffer with 32 register files, about 30,000 cells) has no layout, because a run of the whole combiner (498,399 cells) did not get past detailed placement in five hours on two cores. Its proof of the RTL against the synthesized netlist passed (1,850 s) on the RTL before the recursion change, and its second proof was not run.
-- **Layout rows and settings.** Every unit of the layout note (21, the combiner by its seven submodules) was laid out again with each corner timed with its own port range and with the present settings, at RTL 553a59a or 1e24dbd and the sync unit at 8ed2795, and passes both corners, the router and both proofs (``make pnr-<unit>``). The scheduler keeps 19.5 ps of setup slack at WC on an input path and comb_recomb 54.6 ps. Neither build has been placed and routed whole.
+- **Layout rows and settings.** Every unit of the layout note (21, the combiner by its seven submodules) was laid out again with each corner timed with its own port range and with the present settings, at RTL 553a59a or 1e24dbd, the sync unit at 95bf5ff and the channel estimator at 77d2091, and passes both corners, the router and both proofs (``make pnr-<unit>``). The scheduler keeps 19.5 ps of setup slack at WC on an input path and comb_recomb 54.6 ps. Neither build has been placed and routed whole.
 - **Hold at the ports.** Hold binds at BC on registered outputs. A unit whose own clock tree is shallower than the neighbours' range pays hold buffers there (loader 17,289 for 19,045 cells of logic, selector 3,427 for 10,595). The repair reaches a clean extracted result only with a margin of 50 ps on registered outputs, because its wire estimate puts the unit's own tree up to 47 ps later than extraction finds it. Sign-off takes the margin off and times the constraints as written.
 - **Netlists in simulation.** Neither build runs whole as a netlist. MON1 runs with its channelizer, prefilter, equalizer and demapper as netlists and MON4 with its combiner, prefilter, equalizer and demapper (``make gates``). The MON4 channelizer stays RTL, because with it the run did not finish in 6,000 s. Checkers bound inside a unit that runs as a netlist are not part of those runs.
