@@ -440,8 +440,8 @@ The plan was reviewed before design work by reviewers who had no part in it. The
    * - SYNC-29
      - The placement study ran 8PSK at Es/N0 30 dB only, at one L, with no carrier offset and no interferer, and gave the empty-window rate at one noise level. Taking the least of up to 14 residuals also biases the residual noise, and so SNR, C/I and the presence decision.
      - low
-     - No design change. The study ran at L = 7. The estimator testbench covers L = 1 to 7, and the top-level cases run with the loops closed. With the search ``sync_rate_single_a1`` reports 0.70 % of 4,000 empty windows as bursts (limit 1 %).
-     - ``make sync-late5-study``, ``sync_rate_single_a1`` (empty windows), ``sync_cochannel_*``, ``combiner_two_wave``, ``mon4_two_wave_agc``, ``mon4_two_wave_fixed``
+     - No design change. The study ran at L = 7. The estimator testbench covers L = 1 to 7, and the top-level cases run with the loops closed. With the search one antenna reports 0.57 % of 20,000 empty windows as bursts in ``make sync-rates`` (limit 1 %).
+     - ``make sync-late5-study``, ``make sync-rates``, ``sync_rate_single_a1`` (empty windows), ``sync_cochannel_*``, ``combiner_two_wave``, ``mon4_two_wave_agc``, ``mon4_two_wave_fixed``
    * - SYNC-30
      - Detection at Eb/N0 3 dB on the fading multipath profiles with one antenna stays far below 99.5 % (two_path 83.5 %, urban6 83.0 % in the placement study).
      - low
