@@ -244,7 +244,7 @@ At Eb/N0 40 dB every burst must be decoded without a bit error. A burst that syn
 Measured figures
 ----------------
 
-All figures are from the model alone, with the seeds in the code.
+All figures are from the model alone, with the seeds in the code. They were taken before the channel estimator chose the LS window and have not been taken again, apart from the self-test, which passes in ``make test``.
 
 .. list-table:: Self-test, Eb/N0 40 dB, static channels, timing within ±6 symbols
    :header-rows: 1
